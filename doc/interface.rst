@@ -275,6 +275,92 @@ becomes ZERO and holds no chunk.
 Two examples: a page whose 64 lines all encode as REP8 gets S = 16 in a 1 KB chunk with no
 exception capacity. A page with four nonzero lines gets S = 0 and a 256 B chunk with capacity 4.
 
+Cold pages
+----------
+
+A COLD page is stored as four LZ4 blocks, one per 1 KB of the page, as the COLD layout above
+describes. Its zero bits mark the all-zero lines, and the blocks hold those lines as zeros too.
+Cold data is never read or written in place. Every host request that finds its page COLD parks,
+and the page is promoted by a rewrite job under the page's hold:
+
+#. The job reads the entry again under the hold. If the page is no longer COLD it acts on the
+   type it finds, as every rewrite job does.
+#. It reads the stored blocks and decompresses them into its buffer. A block of length 0 gives
+   1,024 zero bytes, a block of length 1,024 is copied raw, and any other length is decoded as an
+   LZ4 block stream, which must decode to exactly 1,024 bytes.
+#. Every parked read is answered from the buffer as soon as the lines it covers are there, with
+   OKAY, and counts its lines in COLD_LINE_RD.
+#. The parked writes are merged in acceptance order, and the job chooses the hot layout from the
+   merged page, reserves quota, allocates, writes, and commits the HOT (or ZERO) entry after every
+   write has its B. The cold chunks are freed after the commit. PROMOTIONS counts the commit.
+
+A promotion that the quota refuses, or that finds no free space, is skipped. The page stays COLD
+with its entry and chunks as they were, the parked reads are still answered from the buffer with
+OKAY, and every parked write completes with SLVERR and keeps its old data, because a write on a
+COLD page writes nothing before it parks. PROMO_SKIPPED counts the skipped promotion, and
+QUOTA_REFUSALS or ERR_SPACE count as for any rewrite.
+
+A stored block that does not decode to exactly 1,024 bytes, or has a length outside 0 to 512 and
+1,024, is a malformed block. It fails the job like an error response.
+
+Demotion
+~~~~~~~~
+
+The scanner (below) queues demotions of HOT pages. A demotion job takes the hold and reads the
+entry again. It goes on only if the page is still HOT and is owned by the tenant it was queued
+for, and otherwise ends with nothing changed. It reads and decodes the page and compresses each
+block:
+
+* a block of 16 all-zero lines is stored as length 0 with no chunk;
+* a block whose LZ4 stream is at most 512 bytes is stored as that stream, in the smallest chunk of
+  64 B to 1 KB that holds it;
+* any other block is stored raw, as 1,024 bytes in a 1 KB chunk.
+
+The zero bits of the COLD entry are those of the page's all-zero lines. The demotion gives up
+(DEMO_ABANDONED) and leaves the page HOT if the chunks of the four blocks together are not
+smaller than the hot chunk, or if any request on the page was accepted before the demotion's
+commit and has not completed. Otherwise it allocates the block chunks, writes them, commits the
+COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
+never needs quota, because it always frees more than it takes, and it never allocates before its
+size check has passed.
+
+So a write to a page during its demotion, at any phase, makes the demotion give up. The write
+then completes as a hot write, and the page stays HOT. A request accepted after the commit finds
+the page COLD and parks for a promotion.
+
+Access bits and epochs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Host space is divided into regions of 256 KB (64 pages, HPN bits 23:6). Each region has one
+access bit, which every request that passes the partition check sets. An epoch starts when the
+epoch timer expires (every EPOCH_CYCLES cycles, if that register is not 0) or when software writes
+CTRL.EPOCH. At the start of an epoch each tenant's token count is set to its DEMOTE_TOKENS, and the
+scanner visits the regions that overlap an enabled tenant's partition, in ascending order. It reads
+and clears each region's bit. For a region whose bit was clear, it looks up every page of the
+region inside the partition, without filling the translation cache with them, and queues a
+demotion for each HOT page while the tenant has a token left. Each queued demotion takes one
+token. A tenant whose tokens run out gets no more demotions in this epoch. Tokens left over are
+not carried into the next epoch.
+
+A mark that arrives while the scanner clears the same region is kept, so the region counts as
+accessed in the next epoch. The access bits are not reset, so the first epoch after INIT or
+RESTORE only clears them and queues nothing.
+
+An epoch that starts while the previous scan is still running, or while the jobs are paused, is
+skipped and counted in EPOCH_SKIPPED, and the tokens are not refilled. EPOCH_COUNT counts the
+epochs whose scan started. Scanner lookups and demotions are background traffic charged to the
+tenant that owns the partition.
+
+Errors on migration jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Any error response on a job's traffic (entry read, block or slot read, chunk write, allocator
+access, the commit) or a malformed cold block aborts the job before its commit. The job frees what
+it allocated, keeps the old entry and chunks, and completes every parked read that has not been
+answered yet and every parked write with SLVERR. Reads already answered keep their OKAY. It sets
+STATUS.MIG_ERR and its interrupt, and counts the aborted job once in JOB_ERRORS of the job's
+tenant. Each SLVERR it returns also counts in ERR_MEMORY.
+
 DRAM layout
 -----------
 
@@ -317,6 +403,12 @@ A write that parks on overflow or a ZERO page Completes with the job. OKAY if th
                                               SLVERR if it fails (see below).
 A write without its W data                    Blocks only later conflicting requests on its own
                                               lines. It never holds off a job on its page.
+A request on a COLD page                      Parks and is served by the page's promotion (see
+                                              Cold pages). Requests that arrive while the
+                                              promotion holds the page wait and then run on the
+                                              HOT page.
+A request on a page under demotion            The demotion gives up, and the request runs on the
+                                              HOT page after the hold is released.
 ============================================= ===================================================
 
 Trackers and buffers
@@ -358,9 +450,11 @@ reset only after a completed flush with the ports idle.
 Flush
 ~~~~~
 
-FLUSH pauses the migration jobs, waits until both migration buffers and every allocator operation
-are idle, writes back every dirty mapping entry, and writes the allocator state to the control
-block last. After FLUSH_DONE the DRAM image is self-consistent. Jobs stay paused until RESUME.
+FLUSH stops the epoch timer and the scanner and pauses the migration jobs, waits until both
+migration buffers and every allocator operation are idle, writes back every dirty mapping entry, and writes the allocator state to the control
+block last. After FLUSH_DONE the DRAM image is self-consistent. Jobs, the scanner and the epoch
+timer stay paused until RESUME. A scan that was under way goes on from where it stopped, and
+demotions it queued run after RESUME.
 Host traffic during a flush is served, but a flush is only complete for data whose requests
 ended before the flush started.
 

@@ -19,11 +19,12 @@ Offset  Name           Access Reset        Fields
 ======= ============== ====== ============ ======================================================
 0x000   ID             RO     0x494D4301   [31:0] block identifier
 0x004   CTRL           WO     0            Write 1 to start: [0] INIT, [1] FLUSH, [2] RESTORE,
-                                           [3] EPOCH (reserved, ignored), [4] RESUME. Reads 0.
+                                           [3] EPOCH, [4] RESUME. Reads 0.
 0x008   STATUS         RO     0x100        [0] INIT_BUSY, [1] FLUSH_BUSY, [2] RESTORE_BUSY,
                                            [3] READY, [4] JOBS_PAUSED, [5] META_ERR (sticky),
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
-                                           request, job or memory access in flight)
+                                           request, job or memory access in flight),
+                                           [9] SCAN_BUSY
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
                                            [3] USAGE_WMARK, [4] FLUSH_DONE, [5] INIT_DONE,
                                            [6] RESTORE_DONE
@@ -37,12 +38,15 @@ Offset  Name           Access Reset        Fields
                                            0x800000 is stored as 0x800000.
 0x034   BG_SHARE       RW     1024         [12:0] background beats per 4,096 cycles. A value
                                            below 16 is stored as 16.
-0x038   (reserved)     RO     0            EPOCH_CYCLES in a later release
+0x038   EPOCH_CYCLES   RW     0            [31:0] cycles from one epoch start to the next. 0
+                                           stops the timer.
 0x03C   FREE_WMARK_LO  RW     0            [31:0] low-space watermark in bytes, low word
 0x040   FREE_WMARK_HI  RW     0            [3:0] watermark bits 35:32
 0x044   WMARK_STATUS   RO     0            [0] LOW_SPACE, [7:4] USAGE_OVER, one bit per tenant.
                                            The live watermark conditions.
-0x048   (reserved)     RO     0            0x048 to 0x05C, reserved for later use
+0x048   EPOCH_COUNT    RO     0            [31:0] epochs whose scan started, wrapping
+0x04C   EPOCH_SKIPPED  RO     0            [31:0] epochs skipped, wrapping
+0x050   (reserved)     RO     0            0x050 to 0x05C, reserved for later use
 ======= ============== ====== ============ ======================================================
 
 Page numbers are DRAM byte addresses shifted right by 12. The offsets 0x018 and 0x01C and the
@@ -93,7 +97,10 @@ Offset  Name             Access Reset    Fields
 +0x2C   USAGE_WMARK_LO   RW     0        [31:0] usage watermark in bytes, low word. 0 turns the
                                          tenant's USAGE_OVER condition off.
 +0x30   USAGE_WMARK_HI   RW     0        [3:0] watermark bits 35:32
-+0x34   (reserved)       RO     0        +0x34 to +0x3C
++0x34   DEMOTE_TOKENS    RW     16       [15:0] demotions the scanner may queue for the tenant
+                                         in one epoch
++0x38   TOKENS_LEFT      RO     0        [15:0] tokens left in the current epoch
++0x3C   (reserved)       RO     0
 ======= ================ ====== ======== ==========================================================
 
 USAGE and CHUNK_BYTES come from the allocator, which describes both figures. USAGE is the charge
@@ -106,13 +113,13 @@ the low word and then the high word, and gets a 36-bit value that the figure act
 Counters
 --------
 
-Each tenant has 20 counters of 64 bits. Counter ``k`` of tenant ``t`` has its low word at
+Each tenant has 21 counters of 64 bits. Counter ``k`` of tenant ``t`` has its low word at
 ``0x1000 + 0x200 * t + 8 * k`` and its high word 4 bytes above. Reading a low word also latches
 that counter's high word, and the next read of any high word returns the latched value. So
 software reads a counter as the low word followed by the high word, and gets a 64-bit value that
 the counter actually held. A high word read without a low word read first returns whatever was
 latched last. The counters are cleared by reset only, and writes to them are ignored.
-Addresses in a tenant's counter range above the last counter (``+0xA0`` to ``+0x1FF``) and the
+Addresses in a tenant's counter range above the last counter (``+0xA8`` to ``+0x1FF``) and the
 range from 0x1800 up are not mapped.
 
 === ====================== ===================================================================
@@ -138,10 +145,11 @@ k   Name                   Counts
 17  ERR_MEMORY             SLVERR caused by a memory port error response
 18  ERR_SPACE              SLVERR because no space was found
 19  QUOTA_REFUSALS         Rewrites refused for quota
+20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
 === ====================== ===================================================================
 
-Each counter steps by one in every cycle in which its event input is asserted, and all 80 can
-step in the same cycle.
+Every event is counted, also when several units report events of the same counter in one cycle,
+and all 84 counters can step in the same cycle.
 
 Commands
 --------
@@ -172,7 +180,10 @@ RESUME
   Releases the job pause. It has no effect while a FLUSH runs.
 
 EPOCH
-  Reserved for the epoch scanner. Writing it has no effect in this release.
+  Starts an epoch at once, as if the epoch timer had expired (see the interface specification,
+  Access bits and epochs). It does not restart the timer. It takes no time of its own, so it can
+  be written while another command runs, and it is then skipped and counted like any epoch that
+  starts while the jobs are paused.
 
 TENANT_EN takes effect only while READY is set. So after reset, and from the start of an INIT or
 RESTORE until it succeeds, every tenant port is disabled whatever TENANT_EN holds.

@@ -47,6 +47,8 @@ package imc_pkg;
   localparam int NUM_JOBS = 2;
   localparam int JOB_W = 1;
   localparam int BG_BURST_MAX = 16;
+  localparam int LOOKUP_ID_W = 2;
+  localparam logic [LOOKUP_ID_W-1:0] LOOKUP_ID_SCAN = 2'd2;
 
   // Memory port
   localparam int NUM_RD_SLOTS = 64;
@@ -214,16 +216,22 @@ package imc_pkg;
     logic [HPN_W-1:0] hpn;
   } hold_req_t;
 
-  // Job lookup at imc_xlat
+  // Demotion queued by the epoch scanner
   typedef struct packed {
-    logic [JOB_W-1:0] job;
+    logic [TENANT_W-1:0] tenant;
+    logic [HPN_W-1:0] hpn;
+  } demote_req_t;
+
+  // Job and scanner lookups at imc_xlat, answered by id (buffer index, or LOOKUP_ID_SCAN)
+  typedef struct packed {
+    logic [LOOKUP_ID_W-1:0] job;
     logic noalloc;
     logic [TENANT_W-1:0] tenant;
     logic [HPN_W-1:0] hpn;
   } job_lookup_t;
 
   typedef struct packed {
-    logic [JOB_W-1:0] job;
+    logic [LOOKUP_ID_W-1:0] job;
     logic hit;
     logic err;
     entry_t entry;
@@ -334,10 +342,11 @@ package imc_pkg;
     CNT_ERR_BURST      = 5'd16,
     CNT_ERR_MEMORY     = 5'd17,
     CNT_ERR_SPACE      = 5'd18,
-    CNT_QUOTA_REFUSALS = 5'd19
+    CNT_QUOTA_REFUSALS = 5'd19,
+    CNT_JOB_ERRORS     = 5'd20
   } counter_e;
 
-  localparam int NUM_COUNTERS = 20;
+  localparam int NUM_COUNTERS = 21;
 
   // Helpers
   function automatic logic [DRAM_ADDR_W-1:0] chunk_addr(input logic [CHUNK_PTR_W-1:0] ptr);

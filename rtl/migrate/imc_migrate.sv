@@ -175,7 +175,7 @@ module imc_migrate
   logic [$clog2(WBUF_ORDER_DEPTH + 1)-1:0] wbuf_order_count;
 
   for (genvar j = 0; j < NUM_JOBS; j++) begin : g_route
-    assign entry_valid[j] = i_entry_valid && (i_entry.job == JOB_W'(j));
+    assign entry_valid[j] = i_entry_valid && (i_entry.job == LOOKUP_ID_W'(j));
     assign upd_rsp_valid[j] = i_upd_rsp_valid && (i_upd_rsp.tag == TRK_W'(j));
     assign alloc_rsp_valid[j] = i_alloc_rsp_valid && (i_alloc_rsp.job == JOB_W'(j));
     assign resv_rsp_valid[j] = i_resv_rsp_valid && (i_resv_rsp_job == JOB_W'(j));

@@ -453,7 +453,7 @@ module imc_migrate_job
   assign o_hold_release    = (state_r == J_RELEASE);
 
   assign o_lookup_valid    = (state_r == J_LOOKUP);
-  assign o_lookup.job      = JOB_W'(JOB);
+  assign o_lookup.job      = LOOKUP_ID_W'(JOB);
   assign o_lookup.noalloc  = 1'b0;
   assign o_lookup.tenant   = tenant_r;
   assign o_lookup.hpn      = hpn_r;

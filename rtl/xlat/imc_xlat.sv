@@ -712,7 +712,7 @@ module imc_xlat
     o_hot_upd_rsp.exc_idx  <= upd_exc_idx;
     o_job_upd_rsp          <= '0;
     o_job_upd_rsp.tag      <= s2_r.op.req.tag;
-    o_job_entry.job        <= JOB_W'(s2_r.op.req.tag);
+    o_job_entry.job        <= LOOKUP_ID_W'(s2_r.op.req.tag);
     o_job_entry.hit        <= !s2_r.err && !s2_r.use_mshr_data && !s2_r.op.replay;
     o_job_entry.err        <= s2_r.err;
     o_job_entry.entry      <= s2_r.err ? '0 : s2_entry;

@@ -112,6 +112,7 @@
 #define IMC_CNT_ERR_MEMORY      17
 #define IMC_CNT_ERR_SPACE       18
 #define IMC_CNT_QUOTA_REFUSALS  19
-#define IMC_NUM_COUNTERS        20
+#define IMC_CNT_JOB_ERRORS      20
+#define IMC_NUM_COUNTERS        21
 
 #endif

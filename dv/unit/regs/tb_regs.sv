@@ -445,7 +445,7 @@ module tb_regs;
     expect_error(16'h0FC);
     expect_error(16'h200);
     expect_error(16'h0FFC);
-    expect_error(16'h1000 + 16'h0A0);
+    expect_error(16'h1000 + 16'h0A8);
     expect_error(16'h1000 + 16'h1FC);
     expect_error(16'h1800);
     expect_error(16'hFFFC);

@@ -757,7 +757,7 @@ module tb_xlat;
           if (!job_pending[job] && !(job_lookup_valid && job_lookup_ready &&
               int'(job_lookup.job) == job)) begin
             job_lookup_valid   <= 1'b1;
-            job_lookup.job     <= JOB_W'(job);
+            job_lookup.job     <= LOOKUP_ID_W'(job);
             job_lookup.noalloc <= job_queue[0].noalloc;
             job_lookup.tenant  <= TENANT_W'(job_queue[0].tenant);
             job_lookup.hpn     <= HPN_W'(job_queue[0].hpn);
