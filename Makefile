@@ -13,6 +13,7 @@ SLANG       ?= slang
 -include model/model.mk
 -include dv/unit/*/*.mk
 -include dv/dv.mk
+-include dv/coverage.mk
 -include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab ci

@@ -1,0 +1,9 @@
+# Line and branch coverage of the RTL, merged over the top-level tests run in Verilator
+
+COVERAGE_DIR := $(DV_BUILD)/coverage
+
+.PHONY: coverage
+
+coverage: test-top-verilator
+	python3 dv/scripts/coverage.py --data '$(DV_BUILD)/verilator-runs/*/coverage.dat' \
+	  --out $(COVERAGE_DIR) --exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.txt
