@@ -289,7 +289,7 @@ and the page is promoted by a rewrite job under the page's hold:
    1,024 zero bytes, a block of length 1,024 is copied raw, and any other length is decoded as an
    LZ4 block stream, which must decode to exactly 1,024 bytes.
 #. Every parked read is answered from the buffer as soon as the lines it covers are there, with
-   OKAY, and counts its lines in COLD_LINE_RD.
+   OKAY, and counts every line it covers in COLD_LINE_RD, zero bit set or not.
 #. The parked writes are merged in acceptance order, and the job chooses the hot layout from the
    merged page, reserves quota, allocates, writes, and commits the HOT (or ZERO) entry after every
    write has its B. The cold chunks are freed after the commit. PROMOTIONS counts the commit.
@@ -311,7 +311,7 @@ entry again. It goes on only if the page is still HOT and is owned by the tenant
 for, and otherwise ends with nothing changed. It reads and decodes the page and compresses each
 block:
 
-* a block of 16 all-zero lines is stored as length 0 with no chunk;
+* a block of 16 all-zero lines is stored as length 0 with no chunk and a chunk pointer of 0;
 * a block whose LZ4 stream is at most 512 bytes is stored as that stream, in the smallest chunk of
   64 B to 1 KB that holds it;
 * any other block is stored raw, as 1,024 bytes in a 1 KB chunk.
@@ -322,7 +322,10 @@ smaller than the hot chunk, or if any request on the page was accepted before th
 commit and has not completed. Otherwise it allocates the block chunks, writes them, commits the
 COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
 never needs quota, because it always frees more than it takes, and it never allocates before its
-size check has passed.
+size check has passed. Its allocations are charged when they are made and its free when it is
+applied, so between the two the tenant's USAGE can exceed QUOTA by the frames the demotion
+carved. A rewrite of the same tenant that reserves in that window is checked against the raised
+charge and may be refused, although it would fit after the demotion's free.
 
 So a write to a page during its demotion, at any phase, makes the demotion give up. The write
 then completes as a hot write, and the page stays HOT. A request accepted after the commit finds
@@ -337,8 +340,10 @@ epoch timer expires (every EPOCH_CYCLES cycles, if that register is not 0) or wh
 CTRL.EPOCH. At the start of an epoch each tenant's token count is set to its DEMOTE_TOKENS, and the
 scanner visits the regions that overlap an enabled tenant's partition, in ascending order. It reads
 and clears each region's bit. For a region whose bit was clear, it looks up every page of the
-region inside the partition, without filling the translation cache with them, and queues a
-demotion for each HOT page while the tenant has a token left. Each queued demotion takes one
+region inside the partition, in ascending HPN order and without filling the translation cache
+with them, and queues a demotion for each HOT page while the tenant has a token left. A lookup
+that gets an error response queues nothing for its page and sets STATUS.META_ERR and its
+interrupt, as any mapping entry fill does. Each queued demotion takes one
 token. A tenant whose tokens run out gets no more demotions in this epoch. Tokens left over are
 not carried into the next epoch.
 
