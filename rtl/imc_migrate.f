@@ -12,4 +12,5 @@ rtl/migrate/imc_migrate_merge.sv
 rtl/migrate/imc_migrate_choose.sv
 rtl/migrate/imc_migrate_write.sv
 rtl/migrate/imc_migrate_job.sv
+rtl/migrate/imc_migrate_scan.sv
 rtl/migrate/imc_migrate.sv
