@@ -1,0 +1,819 @@
+// Unit testbench of the epoch scanner with a model of the access bits and the translation cache
+module tb_scan;
+  import imc_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int REGIONS = 2 ** (HPN_W - 6);
+  localparam int SCAN_LIMIT = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  longint test_start = 0;
+  int errors = 0;
+  string test_name = "none";
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle - test_start > WATCHDOG_CYCLES) begin
+      $error("watchdog: test %s ran past %0d cycles", test_name, WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors < 40) begin
+      $error("[%0d] %s: %s", cycle, test_name, msg);
+    end
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // DUT
+  logic mark_valid;
+  logic [HPN_W-1:0] mark_hpn;
+  logic [31:0] epoch_cycles = '0;
+  logic epoch_cmd = 1'b0;
+  logic bits_unknown = 1'b0;
+  logic pause = 1'b0;
+  logic [NUM_TENANTS-1:0] tenant_en = '0;
+  logic [NUM_TENANTS-1:0][HPN_W-1:0] part_base = '0;
+  logic [NUM_TENANTS-1:0][HPN_W-1:0] part_limit = '0;
+  logic [NUM_TENANTS-1:0][15:0] demote_tokens = '0;
+  logic [NUM_TENANTS-1:0][15:0] tokens_left;
+  logic epoch_started;
+  logic epoch_skipped;
+  logic scan_busy;
+  logic idle;
+  logic lookup_valid;
+  logic lookup_ready;
+  job_lookup_t lookup;
+  logic entry_valid = 1'b0;
+  job_entry_t entry = '0;
+  logic demote_valid;
+  logic demote_ready;
+  demote_req_t demote;
+
+  imc_migrate_scan u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_mark_valid   (mark_valid),
+      .i_mark_hpn     (mark_hpn),
+      .i_epoch_cycles (epoch_cycles),
+      .i_epoch_cmd    (epoch_cmd),
+      .i_bits_unknown (bits_unknown),
+      .i_pause        (pause),
+      .i_tenant_en    (tenant_en),
+      .i_part_base    (part_base),
+      .i_part_limit   (part_limit),
+      .i_demote_tokens(demote_tokens),
+      .o_tokens_left  (tokens_left),
+      .o_epoch_started(epoch_started),
+      .o_epoch_skipped(epoch_skipped),
+      .o_scan_busy    (scan_busy),
+      .o_idle         (idle),
+      .o_lookup_valid (lookup_valid),
+      .i_lookup_ready (lookup_ready),
+      .o_lookup       (lookup),
+      .i_entry_valid  (entry_valid),
+      .i_entry        (entry),
+      .o_demote_valid (demote_valid),
+      .i_demote_ready (demote_ready),
+      .o_demote       (demote)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Pages: a fixed type per page and seed, and pages whose lookup fails
+  int salt = 0;
+  int err_pct = 0;
+
+  function automatic int page_hash(input logic [HPN_W-1:0] hpn, input int key);
+    int h;
+    h = int'(hpn) * 32'h9E37_79B1 ^ (salt + key) * 32'h85EB_CA6B;
+    h = h ^ (h >>> 15);
+    h = h * 32'h2C1B_3C6D;
+    h = h ^ (h >>> 12);
+    return (h & 32'h7FFF_FFFF) % 100;
+  endfunction
+
+  function automatic page_type_e page_type(input logic [HPN_W-1:0] hpn);
+    int h;
+    h = page_hash(hpn, 1);
+    if (h < 55) return PAGE_HOT;
+    if (h < 80) return PAGE_COLD;
+    return PAGE_ZERO;
+  endfunction
+
+  function automatic bit page_err(input logic [HPN_W-1:0] hpn);
+    return page_hash(hpn, 7) < err_pct;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Marks: a list of regions marked one per cycle, or one region marked in every busy cycle
+  int mark_pct = 0;
+  logic [HPN_W-1:0] mark_queue[$];
+  logic [HPN_W-1:0] mark_pick = '0;
+  logic mark_pick_valid = 1'b0;
+  logic mark_busy_only = 1'b0;
+  logic [HPN_W-1:0] mark_busy_hpn = '0;
+
+  assign mark_valid = mark_busy_only ? (scan_busy && rst_n) : mark_pick_valid;
+  assign mark_hpn   = mark_busy_only ? mark_busy_hpn : mark_pick;
+
+  // Random page of an enabled partition
+  function automatic logic [HPN_W-1:0] random_page(output bit ok);
+    int t;
+    ok = 1'b0;
+    for (int tries = 0; tries < 8; tries++) begin
+      t = $urandom % NUM_TENANTS;
+      if (tenant_en[t] && part_limit[t] > part_base[t]) begin
+        ok = 1'b1;
+        return part_base[t] + HPN_W'($urandom % (part_limit[t] - part_base[t]));
+      end
+    end
+    return '0;
+  endfunction
+
+  always @(negedge clk) begin
+    bit ok;
+    mark_pick_valid <= 1'b0;
+    if (mark_queue.size() > 0) begin
+      mark_pick       <= mark_queue.pop_front();
+      mark_pick_valid <= 1'b1;
+    end else if (rst_n && mark_pct > 0 && chance(mark_pct)) begin
+      mark_pick       <= random_page(ok);
+      mark_pick_valid <= ok;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Translation cache: answers after a random latency, out of order
+  int lookup_ready_pct = 100;
+  int demote_ready_pct = 100;
+  int slow_pct = 20;
+
+  typedef struct {
+    longint due;
+    job_lookup_t req;
+  } answer_t;
+
+  answer_t answers[$];
+
+  always @(negedge clk) begin
+    lookup_ready <= chance(lookup_ready_pct);
+    demote_ready <= chance(demote_ready_pct);
+  end
+
+  always @(negedge clk) begin
+    int pick;
+    entry_valid <= 1'b0;
+    pick = -1;
+    for (int i = 0; i < answers.size(); i++) begin
+      if (answers[i].due <= cycle && pick < 0) begin
+        pick = i;
+      end
+    end
+    if (rst_n && pick >= 0) begin
+      entry_valid       <= 1'b1;
+      entry             <= '0;
+      entry.job         <= answers[pick].req.job;
+      entry.err         <= page_err(answers[pick].req.hpn);
+      entry.hit         <= 1'b0;
+      entry.entry.ptype <= page_type(answers[pick].req.hpn);
+      entry.entry.owner <= answers[pick].req.tenant;
+      answers.delete(pick);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Model of the access bits. A mark made while no scan runs is seen by the next scan of its
+  // word. A mark made while a scan runs may be seen by that scan or by the next one, but by one
+  // of them: if the scan looked the region up, it saw the bit clear, so the next scan must see it
+  // set. A mark in the last busy cycle comes after every read of the scan.
+  bit looked_up[int];
+  bit set_next[REGIONS];
+  bit maybe_now[REGIONS];
+  bit maybe_prev[REGIONS];
+  longint last_mark[REGIONS];
+  int marked_in_scan[$];
+  bit unknown_model = 1'b0;
+
+  typedef enum int {
+    REGION_CLEAR,
+    REGION_MAYBE,
+    REGION_SET
+  } region_state_e;
+
+  function automatic region_state_e region_state(input int region);
+    if (set_next[region]) return REGION_SET;
+    if (maybe_prev[region] || maybe_now[region]) return REGION_MAYBE;
+    return REGION_CLEAR;
+  endfunction
+
+  task automatic clear_model();
+    for (int r = 0; r < REGIONS; r++) begin
+      set_next[r] = 1'b0;
+      maybe_now[r] = 1'b0;
+      maybe_prev[r] = 1'b0;
+      last_mark[r] = -10;
+    end
+    marked_in_scan.delete();
+  endtask
+
+  // The scan being checked
+  bit in_scan = 1'b0;
+  bit scan_only_clear;
+  longint scan_start;
+  logic [NUM_TENANTS-1:0] scan_en;
+  logic [NUM_TENANTS-1:0][HPN_W-1:0] scan_base;
+  logic [NUM_TENANTS-1:0][HPN_W-1:0] scan_limit;
+  logic [NUM_TENANTS-1:0][15:0] scan_tokens;
+  demote_req_t scan_demotes[$];
+  int scan_lookups;
+  int scans_done = 0;
+  int scans_checked_exact = 0;
+  int total_demotes = 0;
+  int total_lookups = 0;
+  int total_started = 0;
+  int total_skipped = 0;
+
+  function automatic int tenant_of(input logic [HPN_W-1:0] hpn);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (scan_en[t] && scan_limit[t] > scan_base[t] && hpn >= scan_base[t] &&
+          hpn < scan_limit[t]) begin
+        return t;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit word_visited(input int word);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (scan_en[t] && scan_limit[t] > scan_base[t] && word >= int'(scan_base[t] >> 12) &&
+          word <= int'((scan_limit[t] - 1) >> 12)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Checks one finished scan and moves the model on
+  task automatic finish_scan(input longint end_cycle);
+    int words[$];
+    scans_done++;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      demote_req_t got[$];
+      logic [HPN_W-1:0] expected[$];
+      bit has_maybe;
+      int used;
+      foreach (scan_demotes[i]) begin
+        if (scan_demotes[i].tenant == TENANT_W'(t)) got.push_back(scan_demotes[i]);
+      end
+      used = scan_tokens[t] - tokens_left[t];
+      if (used != got.size()) begin
+        fail($sformatf("tenant %0d: %0d tokens taken, %0d demotions", t, used, got.size()));
+      end
+      if (got.size() > scan_tokens[t]) begin
+        fail($sformatf("tenant %0d: %0d demotions for %0d tokens", t, got.size(),
+                       scan_tokens[t]));
+      end
+      for (int i = 1; i < got.size(); i++) begin
+        if (got[i].hpn <= got[i-1].hpn) fail($sformatf("tenant %0d: demotions out of order", t));
+      end
+      if (scan_only_clear) begin
+        if (got.size() != 0) fail("demotion in a scan that only clears");
+        continue;
+      end
+      if (!scan_en[t] || scan_limit[t] <= scan_base[t]) continue;
+
+      // Pages that must be queued and pages that may be
+      has_maybe = 1'b0;
+      begin
+        int next_got;
+        int queued;
+        next_got = 0;
+        queued   = 0;
+        for (longint hpn = scan_base[t]; hpn < scan_limit[t]; hpn++) begin
+          region_state_e state;
+          bit eligible;
+          state = region_state(int'(hpn >> 6));
+          eligible = (page_type(HPN_W'(hpn)) == PAGE_HOT) && !page_err(HPN_W'(hpn)) &&
+              (state != REGION_SET);
+          if (next_got < got.size() && got[next_got].hpn == HPN_W'(hpn)) begin
+            if (!eligible) fail($sformatf("tenant %0d: page %h queued but not eligible", t, hpn));
+            next_got++;
+            queued++;
+          end else if (eligible && state == REGION_CLEAR && queued < scan_tokens[t]) begin
+            fail($sformatf("tenant %0d: page %h in a clear region not queued (%0d of %0d tokens)",
+                           t, hpn, queued, scan_tokens[t]));
+            queued = scan_tokens[t];
+          end
+          if (eligible && state == REGION_MAYBE) has_maybe = 1'b1;
+        end
+        if (next_got != got.size()) begin
+          fail($sformatf("tenant %0d: demotion of a page outside the partition", t));
+        end
+      end
+      if (!has_maybe) scans_checked_exact++;
+    end
+
+    // Regions of every word the scan visited are now cleared
+    for (int word = 0; word < 4096; word++) begin
+      if (word_visited(word)) words.push_back(word);
+    end
+    foreach (words[i]) begin
+      for (int r = words[i] * 64; r < words[i] * 64 + 64; r++) begin
+        set_next[r] = (last_mark[r] == end_cycle - 1) || (maybe_now[r] && looked_up.exists(r));
+        maybe_prev[r] = maybe_now[r] && !set_next[r];
+        maybe_now[r] = 1'b0;
+      end
+    end
+    foreach (marked_in_scan[i]) begin
+      if (maybe_now[marked_in_scan[i]]) begin
+        set_next[marked_in_scan[i]] = 1'b1;
+        maybe_now[marked_in_scan[i]] = 1'b0;
+      end
+    end
+    marked_in_scan.delete();
+    scan_demotes.delete();
+    looked_up.delete();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Monitor
+  bit busy_prev = 1'b0;
+  bit pause_prev = 1'b0;
+  bit cmd_prev = 1'b0;
+  bit unknown_prev = 1'b0;
+  logic [NUM_TENANTS-1:0][15:0] tokens_prev = '0;
+  logic [NUM_TENANTS-1:0][15:0] demote_tokens_prev = '0;
+  logic lookup_valid_prev = 1'b0;
+  longint timer_last_event = -1;
+  longint unpaused_since = 0;
+  logic [31:0] epoch_cycles_prev = '0;
+  longint pause_start = 0;
+
+  bit rst_prev = 1'b1;
+
+  always @(posedge clk) begin
+    rst_prev <= rst_n;
+    if (!rst_n) begin
+      if (!rst_prev && (lookup_valid || demote_valid || epoch_started || epoch_skipped)) begin
+        fail("output valid during reset");
+      end
+      in_scan = 1'b0;
+      busy_prev = 1'b0;
+      timer_last_event = -1;
+      lookup_valid_prev = 1'b0;
+      tokens_prev = '0;
+      scan_demotes.delete();
+      looked_up.delete();
+    end else begin
+      // Marks
+      if (mark_valid) begin
+        int region;
+        region = int'(mark_hpn >> 6);
+        last_mark[region] = cycle;
+        if (scan_busy) begin
+          if (!maybe_now[region]) marked_in_scan.push_back(region);
+          maybe_now[region] = 1'b1;
+        end else begin
+          set_next[region] = 1'b1;
+        end
+      end
+
+      // Epoch events of the previous cycle
+      if (epoch_started && epoch_skipped) fail("epoch started and skipped together");
+      if (epoch_started || epoch_skipped) begin
+        if (epoch_started && (busy_prev || pause_prev)) fail("epoch started while busy or paused");
+        if (epoch_skipped && !(busy_prev || pause_prev)) fail("epoch skipped while free");
+        if (!cmd_prev) begin
+          if (epoch_cycles_prev == 0) fail("timer epoch with the timer off");
+          if (timer_last_event >= 0 && unpaused_since != epoch_cycles_prev) begin
+            fail($sformatf("timer period %0d unpaused cycles, expected %0d", unpaused_since,
+                           epoch_cycles_prev));
+          end
+          timer_last_event = cycle;
+          unpaused_since   = 0;
+        end
+      end else if (cmd_prev) begin
+        fail("epoch command without a start or a skip");
+      end
+      // A command in the cycle the timer expires is one epoch for both
+      if ((epoch_started || epoch_skipped) && cmd_prev && timer_last_event >= 0 &&
+          unpaused_since == epoch_cycles_prev) begin
+        timer_last_event = cycle;
+        unpaused_since   = 0;
+      end
+      if (epoch_started) total_started++;
+      if (epoch_skipped) total_skipped++;
+      if (!pause) unpaused_since++;
+      if (epoch_cycles != epoch_cycles_prev) timer_last_event = -1;
+
+      // Tokens: refilled at a start, otherwise taken one at a time
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (epoch_started) begin
+          if (tokens_left[t] != demote_tokens_prev[t]) begin
+            fail($sformatf("tenant %0d: %0d tokens after a start, expected %0d", t,
+                           tokens_left[t], demote_tokens_prev[t]));
+          end
+        end else if (tokens_left[t] != tokens_prev[t] && tokens_left[t] != tokens_prev[t] - 1) begin
+          fail($sformatf("tenant %0d: tokens went from %0d to %0d", t, tokens_prev[t],
+                         tokens_left[t]));
+        end
+      end
+
+      // Scan begins
+      if (epoch_started) begin
+        if (!scan_busy) fail("scan not busy after its start");
+        in_scan = 1'b1;
+        scan_only_clear = unknown_model || unknown_prev;
+        unknown_model = 1'b0;
+        scan_start = cycle;
+        scan_en = tenant_en;
+        scan_base = part_base;
+        scan_limit = part_limit;
+        scan_tokens = demote_tokens_prev;
+        scan_lookups = 0;
+      end else if (unknown_prev) begin
+        unknown_model = 1'b1;
+      end
+
+      // Lookups
+      if (lookup_valid && !lookup_valid_prev && pause_prev) fail("lookup raised while paused");
+      if (lookup_valid && lookup_ready) begin
+        int t;
+        total_lookups++;
+        scan_lookups++;
+        t = tenant_of(lookup.hpn);
+        if (!in_scan) fail("lookup outside a scan");
+        if (scan_only_clear) fail("lookup in a scan that only clears");
+        if (lookup.job != LOOKUP_ID_SCAN || !lookup.noalloc) fail("lookup id or noalloc wrong");
+        if (t < 0 || lookup.tenant != TENANT_W'(t)) begin
+          fail($sformatf("lookup of page %h for tenant %0d", lookup.hpn, lookup.tenant));
+        end
+        looked_up[int'(lookup.hpn >> 6)] = 1'b1;
+        if (region_state(int'(lookup.hpn >> 6)) == REGION_SET) begin
+          fail($sformatf("lookup of page %h in a region marked before the scan", lookup.hpn));
+        end
+        answers.push_back('{due: cycle + (chance(slow_pct) ? 60 + $urandom % 30 :
+                                                             1 + $urandom % 6), req: lookup});
+      end
+
+      // Demotions
+      if (demote_valid && demote_ready) begin
+        total_demotes++;
+        if (!in_scan) fail("demotion outside a scan");
+        else scan_demotes.push_back(demote);
+      end
+
+      // Scan ends
+      if (busy_prev && !scan_busy && in_scan) begin
+        in_scan = 1'b0;
+        finish_scan(cycle);
+      end
+      if (scan_busy && in_scan && cycle - scan_start > SCAN_LIMIT) begin
+        fail("scan did not end");
+        in_scan = 1'b0;
+      end
+      if (!scan_busy && lookup_valid) fail("lookup while no scan is busy");
+
+      // Pause: idle within the answer latency
+      if (pause && !pause_prev) pause_start = cycle;
+      if (pause && !idle && cycle - pause_start > 200) fail("not idle while paused");
+
+      busy_prev = scan_busy;
+      pause_prev = pause;
+      cmd_prev = epoch_cmd;
+      unknown_prev = bits_unknown;
+      tokens_prev = tokens_left;
+      demote_tokens_prev = demote_tokens;
+      lookup_valid_prev = lookup_valid;
+      epoch_cycles_prev = epoch_cycles;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Stimulus helpers
+  task automatic tick(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    answers.delete();
+    tick(4);
+    clear_model();
+    unknown_model = 1'b0;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic start_test(input string name);
+    test_name  = name;
+    test_start = cycle;
+    $display("[%0d] test %s", cycle, name);
+  endtask
+
+  task automatic epoch();
+    epoch_cmd <= 1'b1;
+    tick();
+    epoch_cmd <= 1'b0;
+  endtask
+
+  task automatic wait_scan_done();
+    longint begin_cycle;
+    begin_cycle = cycle;
+    tick(2);
+    while (scan_busy) begin
+      tick();
+      if (cycle - begin_cycle > SCAN_LIMIT) begin
+        fail("scan did not end");
+        return;
+      end
+    end
+    tick(2);
+  endtask
+
+  task automatic run_scan();
+    epoch();
+    wait_scan_done();
+  endtask
+
+  task automatic forget_bits();
+    bits_unknown <= 1'b1;
+    tick();
+    bits_unknown <= 1'b0;
+    run_scan();
+  endtask
+
+  // Mark every region of a page list once, between scans
+  task automatic mark_pages(input logic [HPN_W-1:0] pages[$]);
+    foreach (pages[i]) mark_queue.push_back(pages[i]);
+    while (mark_queue.size() > 0) tick();
+    tick(2);
+  endtask
+
+  task automatic set_partition(input int t, input logic [HPN_W-1:0] base,
+                               input logic [HPN_W-1:0] limit, input int tokens);
+    part_base[t]     <= base;
+    part_limit[t]    <= limit;
+    demote_tokens[t] <= 16'(tokens);
+    tenant_en[t]     <= 1'b1;
+  endtask
+
+  // Partitions with edges inside regions, two tenants sharing a region, and one at the top
+  task automatic default_partitions(input int tokens);
+    set_partition(0, 24'h000100, 24'h000400, tokens);
+    set_partition(1, 24'h001F90, 24'h002048, tokens);
+    set_partition(2, 24'h002048, 24'h002120, tokens);
+    set_partition(3, 24'hFFFE80, 24'hFFFFFF, tokens);
+    tick(2);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Tests
+  task automatic test_basic();
+    logic [HPN_W-1:0] pages[$];
+    start_test("basic");
+    default_partitions(400);
+    forget_bits();
+    for (int i = 0; i < 12; i++) pages.push_back(24'h000100 + 24'(64 * i));
+    pages.push_back(24'h001FC0);
+    pages.push_back(24'h002050);
+    pages.push_back(24'hFFFFC0);
+    mark_pages(pages);
+    run_scan();
+    run_scan();
+  endtask
+
+  task automatic test_only_clear();
+    logic [HPN_W-1:0] pages[$];
+    start_test("only_clear");
+    default_partitions(50);
+    pages.push_back(24'h000200);
+    mark_pages(pages);
+    forget_bits();
+    run_scan();
+  endtask
+
+  task automatic test_tokens();
+    start_test("tokens");
+    default_partitions(0);
+    demote_tokens[0] <= 16'd3;
+    demote_tokens[1] <= 16'd1;
+    demote_tokens[2] <= 16'd0;
+    demote_tokens[3] <= 16'd5;
+    tick(2);
+    run_scan();
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (tokens_left[t] != 0) fail($sformatf("tenant %0d has %0d tokens left", t, tokens_left[t]));
+    end
+    demote_tokens[2] <= 16'd2;
+    tick(2);
+    run_scan();
+  endtask
+
+  // Finding 12: one region marked in every cycle of a scan, then the regions of its word
+  task automatic test_marks_every_cycle();
+    logic [HPN_W-1:0] pages[$];
+    start_test("marks_every_cycle");
+    default_partitions(1000);
+    for (int i = 0; i < 12; i++) pages.push_back(24'h000100 + 24'(64 * i));
+    mark_pages(pages);
+    lookup_ready_pct = 60;
+    mark_busy_hpn  <= 24'h000140;
+    mark_busy_only <= 1'b1;
+    tick();
+    run_scan();
+    mark_busy_only <= 1'b0;
+    tick();
+    if (!set_next[24'h000140 >> 6]) fail("model lost the region marked in every cycle");
+    run_scan();
+    run_scan();
+    lookup_ready_pct = 100;
+  endtask
+
+  // One mark at each offset from the epoch start, on a scan of one word: the mark counts in
+  // that scan or in the next, never in neither
+  task automatic test_mark_offsets();
+    logic [HPN_W-1:0] pages[$];
+    start_test("mark_offsets");
+    tenant_en <= '0;
+    set_partition(0, 24'h000100, 24'h000200, 1000);
+    tick(2);
+    run_scan();
+    for (int offset = 0; offset < 12; offset++) begin
+      epoch_cmd <= 1'b1;
+      if (offset == 0) mark_queue.push_back(24'h000140);
+      tick();
+      epoch_cmd <= 1'b0;
+      if (offset > 0) begin
+        tick(offset - 1);
+        mark_queue.push_back(24'h000140);
+      end
+      wait_scan_done();
+      run_scan();
+    end
+  endtask
+
+  task automatic test_skip();
+    start_test("skip");
+    default_partitions(20);
+    slow_pct = 100;
+    epoch();
+    tick(20);
+    epoch();
+    tick(20);
+    epoch_cycles <= 32'd150;
+    tick(900);
+    epoch_cycles <= 32'd0;
+    wait_scan_done();
+    slow_pct = 20;
+    if (total_skipped == 0) fail("no epoch skipped");
+  endtask
+
+  task automatic test_timer();
+    start_test("timer");
+    default_partitions(8);
+    epoch_cycles <= 32'd2500;
+    tick(6000);
+    pause <= 1'b1;
+    tick(700);
+    epoch();
+    tick(300);
+    pause <= 1'b0;
+    tick(6000);
+    epoch_cycles <= 32'd0;
+    wait_scan_done();
+  endtask
+
+  task automatic test_pause();
+    start_test("pause");
+    default_partitions(200);
+    slow_pct = 50;
+    epoch();
+    tick(150);
+    pause <= 1'b1;
+    tick(400);
+    epoch();
+    if (!idle) fail("scanner not idle after 400 paused cycles");
+    tick(50);
+    pause <= 1'b0;
+    wait_scan_done();
+    pause <= 1'b1;
+    tick(2);
+    epoch();
+    tick(4);
+    pause <= 1'b0;
+    tick(2);
+    slow_pct = 20;
+  endtask
+
+  task automatic test_errors();
+    start_test("errors");
+    default_partitions(100);
+    err_pct = 30;
+    run_scan();
+    err_pct = 0;
+  endtask
+
+  task automatic test_backpressure();
+    start_test("backpressure");
+    default_partitions(30);
+    lookup_ready_pct = 15;
+    demote_ready_pct = 10;
+    slow_pct = 40;
+    run_scan();
+    lookup_ready_pct = 100;
+    demote_ready_pct = 100;
+    slow_pct = 20;
+  endtask
+
+  task automatic test_random();
+    start_test("random");
+    for (int round = 0; round < 6; round++) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        logic [HPN_W-1:0] base;
+        base = HPN_W'((t * 1000 + $urandom % 990) * 4096 + (chance(50) ? 3900 : 0) +
+                      $urandom % 64);
+        set_partition(t, base, base + HPN_W'(64 + $urandom % 400), $urandom % 40);
+        tenant_en[t] <= chance(85);
+      end
+      lookup_ready_pct = 30 + $urandom % 71;
+      demote_ready_pct = 30 + $urandom % 71;
+      err_pct = $urandom % 10;
+      tick(2);
+      if (round == 0) forget_bits();
+      mark_pct = 20;
+      tick(200);
+      epoch_cycles <= 32'(1500 + $urandom % 3000);
+      tick(4000 + $urandom % 4000);
+      epoch();
+      tick(2000);
+      epoch_cycles <= '0;
+      mark_pct = 0;
+      wait_scan_done();
+    end
+    err_pct = 0;
+    lookup_ready_pct = 100;
+    demote_ready_pct = 100;
+  endtask
+
+  // Reset in mid-scan, then a mark in the first cycle after it
+  task automatic test_reset();
+    logic [HPN_W-1:0] pages[$];
+    start_test("reset");
+    default_partitions(500);
+    slow_pct = 50;
+    epoch();
+    tick(300);
+    if (!scan_busy) fail("scan not running at the reset");
+    rst_n <= 1'b0;
+    answers.delete();
+    tick(3);
+    clear_model();
+    unknown_model = 1'b0;
+    mark_queue.push_back(24'h000180);
+    rst_n <= 1'b1;
+    tick(3);
+    if (!set_next[24'h000180 >> 6]) fail("model missed the first mark");
+    run_scan();
+    slow_pct = 20;
+  endtask
+
+  initial begin
+    salt = $urandom;
+    tick(3);
+    rst_n <= 1'b1;
+    tick(2);
+
+    test_basic();
+    test_only_clear();
+    test_tokens();
+    test_marks_every_cycle();
+    test_mark_offsets();
+    test_skip();
+    test_timer();
+    test_pause();
+    test_errors();
+    test_backpressure();
+    test_reset();
+    test_random();
+
+    tick(20);
+    if (scans_done < 20) fail($sformatf("only %0d scans checked", scans_done));
+    $display("tb_scan: %0d scans (%0d tenant checks exact), %0d started, %0d skipped, %0d lookups, %0d demotions",
+             scans_done, scans_checked_exact, total_started, total_skipped, total_lookups,
+             total_demotes);
+    if (errors == 0) $display("tb_scan PASSED");
+    else $display("tb_scan FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
