@@ -116,6 +116,16 @@ module imc_top
   logic alloc_flush_done;
   logic job_pause;
 
+  // Epochs and the scanner
+  logic [31:0] epoch_cycles;
+  logic epoch_cmd;
+  logic bits_unknown;
+  logic epoch_started;
+  logic epoch_skipped;
+  logic scan_busy;
+  logic [NUM_TENANTS-1:0][15:0] demote_tokens;
+  logic [NUM_TENANTS-1:0][15:0] tokens_left;
+
   // Status
   logic                                  ingress_idle;
   logic                                  xlat_idle;
@@ -654,6 +664,8 @@ module imc_top
     .o_data_base          (data_base),
     .o_data_limit         (data_limit),
     .o_bg_share           (bg_share),
+    .o_epoch_cycles       (epoch_cycles),
+    .o_demote_tokens      (demote_tokens),
     .o_xlat_init_start    (xlat_init_start),
     .i_xlat_init_done     (xlat_init_done),
     .o_alloc_init_start   (alloc_init_start),
@@ -669,6 +681,12 @@ module imc_top
     .i_migrate_idle       (migrate_idle),
     .i_alloc_idle         (alloc_idle),
     .i_block_idle         (ingress_idle && xlat_idle && hot_idle && memport_idle && migrate_idle && alloc_idle),
+    .o_epoch_cmd          (epoch_cmd),
+    .o_bits_unknown       (bits_unknown),
+    .i_epoch_started      (epoch_started),
+    .i_epoch_skipped      (epoch_skipped),
+    .i_scan_busy          (scan_busy),
+    .i_tokens_left        (tokens_left),
     .i_meta_err           (xlat_meta_err | alloc_meta_err),
     .i_mig_err            (mig_err),
     .i_free_bytes         (free_bytes),
@@ -678,6 +696,16 @@ module imc_top
     .i_usage_over         (usage_over),
     .i_cnt_inc            (cnt_inc)
   );
+
+  // The epoch scanner sits in imc_migrate, whose ports for it are not in this build yet, so the
+  // scanner's status reads as idle and its configuration goes nowhere
+  assign epoch_started = 1'b0;
+  assign epoch_skipped = 1'b0;
+  assign scan_busy     = 1'b0;
+  assign tokens_left   = '0;
+
+  logic unused_scan_config;
+  assign unused_scan_config = ^{epoch_cycles, epoch_cmd, bits_unknown, demote_tokens};
 
   // Assertions
   a_hot_rbuf_accepted: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,8 @@ module imc_regs
     output logic [DRAM_ADDR_W-1:12] o_data_base,
     output logic [DRAM_ADDR_W:12] o_data_limit,
     output logic [BG_SHARE_W-1:0] o_bg_share,
+    output logic [31:0] o_epoch_cycles,
+    output logic [NUM_TENANTS-1:0][imc_regs_pkg::TOKEN_W-1:0] o_demote_tokens,
 
     // Commands and their sequencing
     output logic o_xlat_init_start,
@@ -51,6 +53,14 @@ module imc_regs
     input  logic i_migrate_idle,
     input  logic i_alloc_idle,
     input  logic i_block_idle,
+
+    // Epochs and the scanner
+    output logic                                              o_epoch_cmd,
+    output logic                                              o_bits_unknown,
+    input  logic                                              i_epoch_started,
+    input  logic                                              i_epoch_skipped,
+    input  logic                                              i_scan_busy,
+    input  logic [NUM_TENANTS-1:0][imc_regs_pkg::TOKEN_W-1:0] i_tokens_left,
 
     // Events
     input logic                                i_meta_err,
@@ -94,6 +104,10 @@ module imc_regs
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] quota_r;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage_wmark_r;
   logic [DRAM_ADDR_W:0] free_wmark_r;
+  logic [31:0] epoch_cycles_r;
+  logic [NUM_TENANTS-1:0][TOKEN_W-1:0] demote_tokens_r;
+  logic [31:0] epoch_count_r;
+  logic [31:0] epoch_skipped_r;
   logic low_space_r;
   logic [NUM_TENANTS-1:0] usage_over_r;
   logic [USAGE_W-33:0] wide_high_r;
@@ -230,6 +244,7 @@ module imc_regs
     status[STATUS_MIG_ERR] = mig_err_r;
     status[STATUS_RESTORE_ERR] = restore_err;
     status[STATUS_IDLE] = i_block_idle;
+    status[STATUS_SCAN_BUSY] = i_scan_busy;
   end
 
   always_comb begin
@@ -265,6 +280,9 @@ module imc_regs
           REG_DATA_BASE: read_value = APB_DATA_W'(data_base_r);
           REG_DATA_LIMIT: read_value = APB_DATA_W'(data_limit_r);
           REG_BG_SHARE: read_value = APB_DATA_W'(bg_share_r);
+          REG_EPOCH_CYCLES: read_value = epoch_cycles_r;
+          REG_EPOCH_COUNT: read_value = epoch_count_r;
+          REG_EPOCH_SKIPPED: read_value = epoch_skipped_r;
           REG_FREE_WMARK_LO: read_value = free_wmark_r[31:0];
           REG_FREE_WMARK_HI: read_value = APB_DATA_W'(free_wmark_r[DRAM_ADDR_W:32]);
           REG_WMARK_STATUS: read_value = wmark_status;
@@ -286,6 +304,8 @@ module imc_regs
           TREG_CHUNK_BYTES_HI: read_value = APB_DATA_W'(wide_high_r);
           TREG_USAGE_WMARK_LO: read_value = usage_wmark_r[tenant][31:0];
           TREG_USAGE_WMARK_HI: read_value = APB_DATA_W'(usage_wmark_r[tenant][USAGE_W-1:32]);
+          TREG_DEMOTE_TOKENS: read_value = APB_DATA_W'(demote_tokens_r[tenant]);
+          TREG_TOKENS_LEFT: read_value = APB_DATA_W'(i_tokens_left[tenant]);
           default: read_value = '0;
         endcase
       end
@@ -359,6 +379,8 @@ module imc_regs
       quota_r <= '0;
       usage_wmark_r <= '0;
       free_wmark_r <= '0;
+      epoch_cycles_r <= '0;
+      demote_tokens_r <= {NUM_TENANTS{DEMOTE_TOKENS_RESET}};
     end else if (write_access) begin
       if (area == AREA_GLOBAL) begin
         case (i_paddr)
@@ -376,6 +398,7 @@ module imc_regs
             bg_share_r <= (wdata[BG_SHARE_W-1:0] < BG_SHARE_MIN) ?
                 BG_SHARE_MIN : wdata[BG_SHARE_W-1:0];
           end
+          REG_EPOCH_CYCLES: epoch_cycles_r <= wdata;
           REG_FREE_WMARK_LO: free_wmark_r[31:0] <= wdata;
           REG_FREE_WMARK_HI: free_wmark_r[DRAM_ADDR_W:32] <= wdata[DRAM_ADDR_W-32:0];
           default: ;
@@ -395,11 +418,29 @@ module imc_regs
           TREG_QUOTA_HI: quota_r[tenant][USAGE_W-1:32] <= wdata[USAGE_W-33:0];
           TREG_USAGE_WMARK_LO: usage_wmark_r[tenant][31:0] <= wdata;
           TREG_USAGE_WMARK_HI: usage_wmark_r[tenant][USAGE_W-1:32] <= wdata[USAGE_W-33:0];
+          TREG_DEMOTE_TOKENS: demote_tokens_r[tenant] <= wdata[TOKEN_W-1:0];
           default: ;
         endcase
       end
     end
   end
+
+  // Epochs. The command takes no time of its own, so it is passed on whatever else runs, and
+  // the scanner skips it while the jobs are paused.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_epoch_cmd <= 1'b0;
+      epoch_count_r <= '0;
+      epoch_skipped_r <= '0;
+    end else begin
+      o_epoch_cmd <= ctrl_write && i_pwdata[CTRL_EPOCH];
+      epoch_count_r <= epoch_count_r + 32'(i_epoch_started);
+      epoch_skipped_r <= epoch_skipped_r + 32'(i_epoch_skipped);
+    end
+  end
+
+  // The bits marked before an INIT or RESTORE say nothing about the pages after it
+  assign o_bits_unknown = o_alloc_init_start || o_alloc_restore_start;
 
   // Sticky errors and interrupt
   logic [NUM_IRQS-1:0] irq_set;
@@ -453,6 +494,8 @@ module imc_regs
   assign o_data_base = data_base_r;
   assign o_data_limit = data_limit_r;
   assign o_bg_share = bg_share_r;
+  assign o_epoch_cycles = epoch_cycles_r;
+  assign o_demote_tokens = demote_tokens_r;
 
   always_comb begin
     for (int index = 0; index < NUM_TENANTS; index++) begin

@@ -17,10 +17,13 @@ package imc_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DATA_BASE = 16'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_DATA_LIMIT = 16'h030;
   localparam logic [APB_ADDR_W-1:0] REG_BG_SHARE = 16'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_RESERVED_FIRST = 16'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_EPOCH_CYCLES = 16'h038;
   localparam logic [APB_ADDR_W-1:0] REG_FREE_WMARK_LO = 16'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_FREE_WMARK_HI = 16'h040;
   localparam logic [APB_ADDR_W-1:0] REG_WMARK_STATUS = 16'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_EPOCH_COUNT = 16'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_EPOCH_SKIPPED = 16'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_RESERVED_FIRST = 16'h050;
   localparam logic [APB_ADDR_W-1:0] REG_RESERVED_LAST = 16'h05C;
 
   // Per-tenant registers at TENANT_BASE + TENANT_STRIDE * tenant
@@ -39,6 +42,8 @@ package imc_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] TREG_CHUNK_BYTES_HI = 16'h28;
   localparam logic [APB_ADDR_W-1:0] TREG_USAGE_WMARK_LO = 16'h2C;
   localparam logic [APB_ADDR_W-1:0] TREG_USAGE_WMARK_HI = 16'h30;
+  localparam logic [APB_ADDR_W-1:0] TREG_DEMOTE_TOKENS = 16'h34;
+  localparam logic [APB_ADDR_W-1:0] TREG_TOKENS_LEFT = 16'h38;
 
   // Counters at COUNTER_BASE + COUNTER_STRIDE * tenant + 8 * counter
   localparam logic [APB_ADDR_W-1:0] COUNTER_BASE = 16'h1000;
@@ -64,6 +69,7 @@ package imc_regs_pkg;
   localparam int STATUS_MIG_ERR = 6;
   localparam int STATUS_RESTORE_ERR = 7;
   localparam int STATUS_IDLE = 8;
+  localparam int STATUS_SCAN_BUSY = 9;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int IRQ_META_ERR = 0;
@@ -83,6 +89,7 @@ package imc_regs_pkg;
   localparam int PAGE_W = DRAM_ADDR_W - 12;
   localparam int LIMIT_W = PAGE_W + 1;
   localparam int TRK_CAP_W = 6;
+  localparam int TOKEN_W = 16;
   localparam logic [PAGE_W-1:0] MAP_BASE_RESET = 23'h0;
   localparam logic [PAGE_W-1:0] REC_BASE_RESET = 23'h20000;
   localparam logic [PAGE_W-1:0] CTRL_BASE_RESET = 23'h28000;
@@ -93,6 +100,7 @@ package imc_regs_pkg;
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 4'd1;
   localparam logic [TRK_CAP_W-1:0] TRK_CAP_RESET = 6'd8;
   localparam logic [TRK_CAP_W-1:0] TRK_CAP_MAX = 6'd32;
+  localparam logic [TOKEN_W-1:0] DEMOTE_TOKENS_RESET = 16'd16;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

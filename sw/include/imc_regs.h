@@ -15,10 +15,13 @@
 #define IMC_REG_DATA_BASE       0x02Cu
 #define IMC_REG_DATA_LIMIT      0x030u
 #define IMC_REG_BG_SHARE        0x034u
-#define IMC_REG_RESERVED_FIRST  0x038u
+#define IMC_REG_EPOCH_CYCLES    0x038u
 #define IMC_REG_FREE_WMARK_LO   0x03Cu
 #define IMC_REG_FREE_WMARK_HI   0x040u
 #define IMC_REG_WMARK_STATUS    0x044u
+#define IMC_REG_EPOCH_COUNT     0x048u
+#define IMC_REG_EPOCH_SKIPPED   0x04Cu
+#define IMC_REG_RESERVED_FIRST  0x050u
 #define IMC_REG_RESERVED_LAST   0x05Cu
 
 #define IMC_ID_VALUE            0x494D4301u
@@ -40,6 +43,7 @@
 #define IMC_STATUS_MIG_ERR      6
 #define IMC_STATUS_RESTORE_ERR  7
 #define IMC_STATUS_IDLE         8
+#define IMC_STATUS_SCAN_BUSY    9
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define IMC_IRQ_META_ERR        0
@@ -65,6 +69,7 @@
 #define IMC_WEIGHT_RESET        1u
 #define IMC_TRK_CAP_RESET       8u
 #define IMC_TRK_CAP_MAX         32u
+#define IMC_DEMOTE_TOKENS_RESET 16u
 
 /* Per-tenant registers */
 #define IMC_TENANT_BASE         0x100u
@@ -82,6 +87,8 @@
 #define IMC_TREG_CHUNK_BYTES_HI 0x28u
 #define IMC_TREG_USAGE_WMARK_LO 0x2Cu
 #define IMC_TREG_USAGE_WMARK_HI 0x30u
+#define IMC_TREG_DEMOTE_TOKENS  0x34u
+#define IMC_TREG_TOKENS_LEFT    0x38u
 #define IMC_TENANT_REG(tenant, reg) \
   (IMC_TENANT_BASE + IMC_TENANT_STRIDE * (tenant) + (reg))
 

@@ -7,9 +7,9 @@ import sys
 HEADER_PREFIXES = ("REG_", "TENANT_", "TREG_", "COUNTER_", "CTRL_", "STATUS_", "IRQ_", "WMARK_")
 HEADER_NAMES = ("ID_VALUE", "MAP_BASE_RESET", "REC_BASE_RESET", "CTRL_BASE_RESET",
                 "DATA_BASE_RESET", "DATA_LIMIT_RESET", "BG_SHARE_RESET", "BG_SHARE_MIN",
-                "WEIGHT_RESET", "TRK_CAP_RESET", "TRK_CAP_MAX")
+                "WEIGHT_RESET", "TRK_CAP_RESET", "TRK_CAP_MAX", "DEMOTE_TOKENS_RESET")
 # RTL constants that only the RTL uses
-RTL_ONLY = ("PAGE_W", "LIMIT_W", "TRK_CAP_W", "NUM_IRQS")
+RTL_ONLY = ("PAGE_W", "LIMIT_W", "TRK_CAP_W", "TOKEN_W", "NUM_IRQS")
 
 
 def sv_number(text):

@@ -57,6 +57,14 @@ module tb_regs;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage_wmark;
   logic [DRAM_ADDR_W:0] free_wmark;
   logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc;
+  logic [31:0] epoch_cycles;
+  logic [NUM_TENANTS-1:0][15:0] demote_tokens;
+  logic epoch_cmd;
+  logic bits_unknown;
+  logic epoch_started = 1'b0;
+  logic epoch_skipped = 1'b0;
+  logic scan_busy = 1'b0;
+  logic [NUM_TENANTS-1:0][15:0] tokens_left = '0;
 
   imc_regs dut (
       .i_clk                (clk),
@@ -85,6 +93,8 @@ module tb_regs;
       .o_data_base          (data_base),
       .o_data_limit         (data_limit),
       .o_bg_share           (bg_share),
+      .o_epoch_cycles       (epoch_cycles),
+      .o_demote_tokens      (demote_tokens),
       .o_xlat_init_start    (xlat_init_start),
       .i_xlat_init_done     (xlat_init_done),
       .o_alloc_init_start   (alloc_init_start),
@@ -100,6 +110,12 @@ module tb_regs;
       .i_migrate_idle       (migrate_idle),
       .i_alloc_idle         (alloc_idle),
       .i_block_idle         (block_idle),
+      .o_epoch_cmd          (epoch_cmd),
+      .o_bits_unknown       (bits_unknown),
+      .i_epoch_started      (epoch_started),
+      .i_epoch_skipped      (epoch_skipped),
+      .i_scan_busy          (scan_busy),
+      .i_tokens_left        (tokens_left),
       .i_meta_err           (meta_err),
       .i_mig_err            (mig_err),
       .i_free_bytes         (free_bytes),
@@ -275,7 +291,8 @@ module tb_regs;
                                               bit ready, bit paused, bit meta, bit mig,
                                               bit restore_error);
     return {
-      23'd0,
+      22'd0,
+      scan_busy,
       block_idle,
       restore_error,
       mig,
@@ -306,11 +323,13 @@ module tb_regs;
     expect_read(16'h02C, 32'h0002_8001, "DATA_BASE");
     expect_read(16'h030, 32'h0080_0000, "DATA_LIMIT");
     expect_read(16'h034, 32'd1024, "BG_SHARE");
-    expect_read(16'h038, 32'h0, "reserved");
+    expect_read(16'h038, 32'h0, "EPOCH_CYCLES");
     expect_read(16'h03C, 32'h0, "FREE_WMARK_LO");
     expect_read(16'h040, 32'h0, "FREE_WMARK_HI");
     expect_read(16'h044, 32'h0, "WMARK_STATUS");
-    for (int addr = 16'h048; addr <= 16'h05C; addr += 4) expect_read(16'(addr), 32'h0, "reserved");
+    expect_read(16'h048, 32'h0, "EPOCH_COUNT");
+    expect_read(16'h04C, 32'h0, "EPOCH_SKIPPED");
+    for (int addr = 16'h050; addr <= 16'h05C; addr += 4) expect_read(16'(addr), 32'h0, "reserved");
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       expect_read(treg(tenant, 16'h00), 32'h0, "PART_BASE");
       expect_read(treg(tenant, 16'h04), 32'h0, "PART_LIMIT");
@@ -323,20 +342,23 @@ module tb_regs;
       expect_read(treg(tenant, 16'h28), 32'h0, "CHUNK_BYTES_HI");
       expect_read(treg(tenant, 16'h2C), 32'h0, "USAGE_WMARK_LO");
       expect_read(treg(tenant, 16'h30), 32'h0, "USAGE_WMARK_HI");
-      for (int offset = 16'h34; offset <= 16'h3C; offset += 4)
-      expect_read(treg(tenant, offset), 32'h0, "tenant reserved");
+      expect_read(treg(tenant, 16'h34), 32'd16, "DEMOTE_TOKENS");
+      expect_read(treg(tenant, 16'h38), 32'h0, "TOKENS_LEFT");
+      expect_read(treg(tenant, 16'h3C), 32'h0, "tenant reserved");
       for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
         expect_read(creg(tenant, counter), 32'h0, "counter low");
         expect_read(creg(tenant, counter) + 4, 32'h0, "counter high");
       end
     end
-    if (tenant_en != '0 || irq || job_pause) fail("outputs not at their reset values");
+    if (tenant_en != '0 || irq || job_pause || epoch_cmd || bits_unknown || epoch_cycles != '0)
+      fail("outputs not at their reset values");
     if (bg_share != 13'd1024 || data_limit != 24'h80_0000 || rec_base != 23'h2_0000 ||
         ctrl_base != 23'h2_8000 || data_base != 23'h2_8001 || map_base != '0)
       fail("layout outputs not at their reset values");
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       if (weight[tenant] != 4'd1 || shared_trk_cap[tenant] != 6'd8 || way_mask[tenant] != '0 ||
-          quota[tenant] != '0 || part_base[tenant] != '0 || part_limit[tenant] != '0)
+          quota[tenant] != '0 || part_base[tenant] != '0 || part_limit[tenant] != '0 ||
+          demote_tokens[tenant] != 16'd16)
         fail($sformatf("tenant %0d outputs not at their reset values", tenant));
     end
     $display("reset values: checked");
@@ -387,8 +409,8 @@ module tb_regs;
     expect_read(16'h000, 32'h494D_4301, "ID after write");
     wr(16'h008, 32'hFFFF_FFFF);
     expect_read(16'h008, status_word(0, 0, 0, 0, 0, 0, 0, 0), "STATUS after write");
-    wr(16'h048, 32'hFFFF_FFFF);
-    expect_read(16'h048, 32'h0, "reserved after write");
+    wr(16'h050, 32'hFFFF_FFFF);
+    expect_read(16'h050, 32'h0, "reserved after write");
     wr(16'h044, 32'hFFFF_FFFF);
     expect_read(16'h044, 32'h0, "WMARK_STATUS after write");
 
@@ -408,7 +430,9 @@ module tb_regs;
       wr(treg(tenant, 16'h14), quota_low);
       wr(treg(tenant, 16'h18), 32'hFFFF_FFF0 | 32'(tenant));
       wr(treg(tenant, 16'h1C), 32'hFFFF_FFFF);
-      wr(treg(tenant, 16'h34), 32'hFFFF_FFFF);
+      wr(treg(tenant, 16'h34), 32'hABC0_0000 | 32'(tenant * 1111));
+      wr(treg(tenant, 16'h38), 32'hFFFF_FFFF);
+      wr(treg(tenant, 16'h3C), 32'hFFFF_FFFF);
       wr(treg(tenant, 16'h24), 32'hFFFF_FFFF);
       expect_read(treg(tenant, 16'h00), base & 32'hFF_FFFF, "PART_BASE");
       expect_read(treg(tenant, 16'h04), limit & 32'hFF_FFFF, "PART_LIMIT");
@@ -418,7 +442,11 @@ module tb_regs;
                   "SHARED_TRK_CAP");
       expect_read(treg(tenant, 16'h14), quota_low, "QUOTA_LO");
       expect_read(treg(tenant, 16'h18), 32'(tenant), "QUOTA_HI");
-      expect_read(treg(tenant, 16'h34), 32'h0, "tenant reserved");
+      expect_read(treg(tenant, 16'h34), 32'(tenant * 1111), "DEMOTE_TOKENS");
+      expect_read(treg(tenant, 16'h38), 32'h0, "TOKENS_LEFT after write");
+      expect_read(treg(tenant, 16'h3C), 32'h0, "tenant reserved");
+      if (demote_tokens[tenant] != 16'(tenant * 1111))
+        fail($sformatf("tenant %0d demote tokens output", tenant));
       expect_read(treg(tenant, 16'h24), 32'h0, "CHUNK_BYTES_LO after write");
       if (part_base[tenant] != base[23:0] || part_limit[tenant] != limit[23:0] ||
           weight[tenant] != 4'(tenant + 9) || way_mask[tenant] != 8'(32'hA5 ^ 32'(tenant)) ||
@@ -737,6 +765,95 @@ module tb_regs;
     $display("watermarks: checked");
   endtask
 
+  // Epoch timer register, the command pulse, the scanner's status and the epoch counters
+  int epoch_cmds = 0;
+  int bits_unknown_pulses = 0;
+  bit epoch_cmd_prev = 1'b0;
+
+  always @(posedge clk) begin
+    epoch_cmd_prev <= epoch_cmd;
+    if (rst_n && epoch_cmd) begin
+      epoch_cmds++;
+      if (epoch_cmd_prev) fail("epoch command longer than one cycle");
+    end
+    if (rst_n && bits_unknown) bits_unknown_pulses++;
+    if (rst_n && bits_unknown != (alloc_init_start || alloc_restore_start))
+      fail("bits-unknown pulse does not follow the INIT and RESTORE starts");
+  end
+
+  task automatic test_epochs();
+    logic [31:0] value;
+    int started;
+    int skipped;
+    int inits;
+
+    // EPOCH_CYCLES and the token registers drive their outputs
+    value = $urandom();
+    wr(16'h038, value);
+    expect_read(16'h038, value, "EPOCH_CYCLES");
+    if (epoch_cycles != value) fail("o_epoch_cycles");
+    wr(16'h038, 32'h0);
+    @(negedge clk);
+    if (epoch_cycles != '0) fail("o_epoch_cycles after 0");
+
+    // CTRL.EPOCH pulses the command the cycle after the access phase, alone or with INIT
+    epoch_cmds = 0;
+    wr(16'h004, 32'h8);
+    wait_cycles(2);
+    if (epoch_cmds != 1) fail($sformatf("%0d epoch commands after one write", epoch_cmds));
+    wr(16'h004, 32'h0);
+    wr(16'h004, 32'h10);
+    wait_cycles(2);
+    if (epoch_cmds != 1) fail("epoch command without its bit");
+    inits = bits_unknown_pulses;
+    init_xlat_delay  = 40;
+    init_alloc_delay = 40;
+    wr(16'h004, 32'h9);
+    wr(16'h004, 32'h8);
+    wr(16'h004, 32'h4);
+    wait_status_clear(0, 60);
+    if (epoch_cmds != 3) fail($sformatf("%0d epoch commands, expected 3 with INIT running",
+                                        epoch_cmds));
+    if (bits_unknown_pulses != inits + 1) fail("INIT did not mark the access bits unknown");
+    restore_fails = 1'b0;
+    restore_delay = 7;
+    wr(16'h004, 32'h4);
+    wait_status_clear(2, 30);
+    if (bits_unknown_pulses != inits + 2)
+      fail($sformatf("RESTORE did not mark the access bits unknown (%0d, %0d, %0d)",
+                     bits_unknown_pulses, inits, restore_starts));
+
+    // Scanner status and tokens left
+    scan_busy <= 1'b1;
+    @(posedge clk);
+    expect_read(16'h008, status_word(0, 0, 0, 1, 0, 1, 1, 0), "STATUS with SCAN_BUSY");
+    scan_busy <= 1'b0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) tokens_left[tenant] <= 16'($urandom);
+    @(posedge clk);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++)
+      expect_read(treg(tenant, 16'h38), 32'(tokens_left[tenant]), "TOKENS_LEFT");
+
+    // Epoch counters count every pulse, also back to back
+    started = 0;
+    skipped = 0;
+    for (int i = 0; i < 300; i++) begin
+      @(negedge clk);
+      epoch_started = ($urandom % 3) == 0;
+      epoch_skipped = !epoch_started && ($urandom % 4) == 0;
+      if (i > 280) epoch_started = 1'b1;
+      started += int'(epoch_started);
+      skipped += int'(epoch_skipped);
+    end
+    @(negedge clk);
+    epoch_started = 1'b0;
+    epoch_skipped = 1'b0;
+    expect_read(16'h048, 32'(started), "EPOCH_COUNT");
+    expect_read(16'h04C, 32'(skipped), "EPOCH_SKIPPED");
+    wr(16'h048, 32'h0);
+    expect_read(16'h048, 32'(started), "EPOCH_COUNT after write");
+    $display("epochs: checked");
+  endtask
+
   task automatic test_reset_mid_command();
     init_xlat_delay  = 30;
     init_alloc_delay = 30;
@@ -748,6 +865,8 @@ module tb_regs;
     // access in the first cycle after reset
     expect_read(16'h008, status_word(0, 0, 0, 0, 0, 0, 0, 0), "STATUS right after reset");
     expect_read(16'h034, 32'd1024, "BG_SHARE right after reset");
+    expect_read(16'h048, 32'h0, "EPOCH_COUNT right after reset");
+    expect_read(treg(1, 16'h34), 32'd16, "DEMOTE_TOKENS right after reset");
     wait_cycles(40);
     expect_read(16'h008, status_word(0, 0, 0, 0, 0, 0, 0, 0),
                 "late done pulses after reset are ignored");
@@ -783,6 +902,7 @@ module tb_regs;
     test_commands();
     test_interrupts();
     test_watermarks();
+    test_epochs();
     test_reset_mid_command();
 
     if (errors != 0) $fatal(1, "FAIL: tb_regs, %0d errors", errors);
