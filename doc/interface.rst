@@ -319,7 +319,8 @@ block:
 The zero bits of the COLD entry are those of the page's all-zero lines. The demotion gives up
 (DEMO_ABANDONED) and leaves the page HOT if the chunks of the four blocks together are not
 smaller than the hot chunk, or if any request on the page was accepted before the demotion's
-commit and has not completed. Otherwise it allocates the block chunks, writes them, commits the
+commit and has not completed. A request accepted in the cycle of the commit may find either
+outcome. Otherwise it allocates the block chunks, writes them, commits the
 COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
 never needs quota, because it always frees more than it takes, and it never allocates before its
 size check has passed.
@@ -342,13 +343,24 @@ demotion for each HOT page while the tenant has a token left. Each queued demoti
 token. A tenant whose tokens run out gets no more demotions in this epoch. Tokens left over are
 not carried into the next epoch.
 
-A mark that arrives while the scanner clears the same region is kept, so the region counts as
-accessed in the next epoch. The access bits are not reset, so the first epoch after INIT or
-RESTORE only clears them and queues nothing.
+The bits are read and cleared in words of 64 regions (HPN bits 23:12). A word is cleared whole,
+so a region that shares a word with a visited region is cleared too, even when no enabled
+partition covers it. A mark that arrives while the scanner clears the same region is kept, so the
+region counts as accessed in the next epoch. Reset clears the access bits. Marks made before an
+INIT or RESTORE say nothing about the pages after it, so the first epoch that starts after INIT or
+RESTORE has started only clears the bits and queues nothing. The scanner reads TENANT_EN and the
+partitions as it goes, so software changes them only while no scan runs (STATUS.SCAN_BUSY clear).
+
+The epoch timer counts the cycles in which the jobs are not paused, and it restarts from 0 when
+it expires and while EPOCH_CYCLES is 0. A new nonzero value takes effect without restarting the
+count, so a value below the count already reached makes the timer expire at once. A CTRL.EPOCH
+write in the cycle in which the timer expires starts one epoch, not two. A scan is busy from the
+start of its epoch until it has handed its last demotion to the migration jobs.
 
 An epoch that starts while the previous scan is still running, or while the jobs are paused, is
 skipped and counted in EPOCH_SKIPPED, and the tokens are not refilled. EPOCH_COUNT counts the
-epochs whose scan started. Scanner lookups and demotions are background traffic charged to the
+epochs whose scan started. While the jobs are paused the scanner stops before its next lookup. A
+lookup already sent is answered and may still queue its demotion. Scanner lookups and demotions are background traffic charged to the
 tenant that owns the partition.
 
 Errors on migration jobs
