@@ -138,7 +138,10 @@ or granted hold keeps every request on its page from going ACTIVE, and is grante
 on the page is ACTIVE, at the earliest one cycle after its request. Waiting and parked requests do
 not hold it off, so a write whose W data never comes cannot block a job (finding 1). Two holds on
 one page are granted one at a time, oldest first. ``o_hold_waiting`` is high while a request on the
-held page is waiting or parked.
+held page is waiting or parked, or is still in its port queue. A request is in the queue from the
+cycle after its handshake until it takes its tracker, and in the table from the cycle after that,
+so ``o_hold_waiting`` in a cycle covers every request on the page whose handshake came earlier and
+that has not finished. A demotion reads it before its commit and gives up if it is high.
 
 Parks and completions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -234,6 +237,8 @@ side_by_side           Writes to disjoint lines of a page and reads of one line 
 back_to_back_jobs      Model case 3 as two holds on one page back to back
 hold_order             Two holds pending on one page: the older one alone is granted first,
                        only after the ACTIVE write on the page finished
+queued_waiting         A read on a held page that waits in its port queue for read buffer
+                       lines raises ``o_hold_waiting`` from the cycle after its handshake
 repeated_parking       Model case 4 on a cold page
 withheld_wdata         Finding 1: a hold granted while a write withholds its data
 errors                 SLVERR causes on their own port only, the error counters, a disabled
@@ -294,5 +299,3 @@ Known weaknesses
 * A ring hands back one line per cycle, so a burst of 64 lines takes 64 cycles to free.
 * The path named under Timing still fails with wire loads at unit level.
 * Port 1 of a buffer can wait as long as port 0 keeps using the same tenant.
-* A request still in its port queue is not seen by ``o_hold_waiting``, so a demotion can commit
-  while such a request waits. The request then finds the page cold and parks.

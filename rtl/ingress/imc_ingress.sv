@@ -71,7 +71,7 @@ module imc_ingress
     output logic o_hold_req_ready,
     input hold_req_t i_hold_req,
     output logic [NUM_JOBS-1:0] o_hold_granted,  // level, from grant until release
-    output logic [NUM_JOBS-1:0] o_hold_waiting,  // a request on the held page is waiting or parked
+    output logic [NUM_JOBS-1:0] o_hold_waiting,  // a request on the held page is queued, waiting or parked
     input logic [NUM_JOBS-1:0] i_hold_release,  // pulse
 
     // Write buffer read, imc_hot (port 0) and imc_migrate (port 1); data returns in order
@@ -151,6 +151,8 @@ module imc_ingress
   logic [NUM_TRACKERS-1:0] page_held;
   logic s2_clear;
   logic s2_held;
+  logic [NUM_TENANTS-1:0][PORT_QUEUE_DEPTH-1:0] queued;
+  logic [NUM_TENANTS-1:0][PORT_QUEUE_DEPTH-1:0][HPN_W-1:0] queued_hpn;
 
   // Per-port data paths
   logic [NUM_TENANTS-1:0] wdone;
@@ -196,6 +198,8 @@ module imc_ingress
       .i_tenant_en (i_tenant_en),
       .i_part_base (i_part_base),
       .i_part_limit(i_part_limit),
+      .o_queued    (queued),
+      .o_queued_hpn(queued_hpn),
       .o_req_valid (req_valid),
       .o_req_write (req_write),
       .i_req_pop   (req_pop),
@@ -294,6 +298,8 @@ module imc_ingress
       .i_active        (active),
       .i_waiting       (waiting),
       .i_finish        (finish),
+      .i_queued        (queued),
+      .i_queued_hpn    (queued_hpn),
       .o_row_clear     (row_clear),
       .o_page_held     (page_held),
       .o_s2_clear      (s2_clear),

@@ -27,6 +27,10 @@ module imc_ingress_front
     input logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_base,
     input logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_limit,
 
+    // Served requests in each queue, for the holds
+    output logic [NUM_TENANTS-1:0][PORT_QUEUE_DEPTH-1:0]            o_queued,
+    output logic [NUM_TENANTS-1:0][PORT_QUEUE_DEPTH-1:0][HPN_W-1:0] o_queued_hpn,
+
     // Oldest request of each port
     output logic      [NUM_TENANTS-1:0] o_req_valid,
     output logic      [NUM_TENANTS-1:0] o_req_write,
@@ -34,7 +38,7 @@ module imc_ingress_front
     output req_info_t [NUM_TENANTS-1:0] o_req
 );
 
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = PORT_QUEUE_DEPTH;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int SLOT_W = $clog2(QUEUE_DEPTH);
 
@@ -117,6 +121,11 @@ module imc_ingress_front
 
     always_ff @(posedge i_clk) begin
       entry_r <= entry_nxt;
+    end
+
+    for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
+      assign o_queued[port][slot] = (count_r > COUNT_W'(slot)) && (entry_r[slot].err == ERR_NONE);
+      assign o_queued_hpn[port][slot] = entry_r[slot].hpn;
     end
 
     assign o_req_valid[port] = (count_r != '0);

@@ -18,6 +18,10 @@ module imc_ingress_lock
     input logic      [NUM_TRACKERS-1:0] i_waiting,
     input logic      [NUM_TRACKERS-1:0] i_finish,
 
+    // Served requests still in the port queues
+    input logic [NUM_TENANTS-1:0][PORT_QUEUE_DEPTH-1:0]            i_queued,
+    input logic [NUM_TENANTS-1:0][PORT_QUEUE_DEPTH-1:0][HPN_W-1:0] i_queued_hpn,
+
     output logic [NUM_TRACKERS-1:0] o_row_clear,
     output logic [NUM_TRACKERS-1:0] o_page_held,
     output logic                    o_s2_clear,
@@ -58,6 +62,7 @@ module imc_ingress_lock
   logic hold0_older_r;
   logic [NUM_JOBS-1:0][NUM_TRACKERS-1:0] on_page;
   logic [NUM_JOBS-1:0] active_on_page;
+  logic [NUM_JOBS-1:0] queued_on_page;
   logic [NUM_JOBS-1:0] grant;
   logic hold_take;
 
@@ -124,14 +129,23 @@ module imc_ingress_lock
     end
   end
 
-  // Holds
+  // Holds. A request still in its port queue has had its handshake, so it counts as waiting too.
   always_comb begin
     for (int j = 0; j < NUM_JOBS; j++) begin
       for (int k = 0; k < NUM_TRACKERS; k++) begin
         on_page[j][k] = hold_valid_r[j] && (i_info[k].hpn == hold_hpn_r[j]);
       end
+      queued_on_page[j] = 1'b0;
+      for (int port = 0; port < NUM_TENANTS; port++) begin
+        for (int slot = 0; slot < PORT_QUEUE_DEPTH; slot++) begin
+          if (hold_valid_r[j] && i_queued[port][slot] &&
+              (i_queued_hpn[port][slot] == hold_hpn_r[j])) begin
+            queued_on_page[j] = 1'b1;
+          end
+        end
+      end
       active_on_page[j] = (on_page[j] & i_active) != '0;
-      o_hold_waiting[j] = (on_page[j] & i_waiting) != '0;
+      o_hold_waiting[j] = ((on_page[j] & i_waiting) != '0) || queued_on_page[j];
     end
     o_page_held = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin

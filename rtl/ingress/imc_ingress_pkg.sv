@@ -5,6 +5,7 @@ package imc_ingress_pkg;
   // Every value of a tracker tag, so tables indexed by a tag are read inside their range
   localparam int TRK_SLOTS = 2 ** TRK_W;
 
+  localparam int PORT_QUEUE_DEPTH = 4;
   localparam int LINES_W = BUF_W + 1;
   localparam int CNT_TRK_W = TRK_W;
   localparam int WFIFO_DEPTH = RSVD_TRACKERS + SHARED_TRACKERS;

@@ -1405,6 +1405,42 @@ module tb_ingress;
     drain(2000);
   endtask
 
+  // A read on a held page that waits in its port queue, behind a read that holds every line of
+  // the read buffer, counts as waiting from the cycle after its handshake
+  task automatic test_queued_waiting();
+    longint hpn = page_addr(0, 1, 0) >> 12;
+    longint start;
+    reset_dut("queued_waiting");
+    manual_holds  = 1;
+    hot_delay_min = 300;
+    hot_delay_max = 300;
+    repeat (2) @(posedge clk);
+    hold_request(1, hpn);
+    start = cycle;
+    while (!hold_granted[1] && cycle - start < 50) @(posedge clk);
+    if (!hold_granted[1]) fail("hold on an idle page not granted");
+    send(0, 0, 1, page_addr(0, 0, 0), 63, 6, BURST_INCR, cycle, 0, 0);
+    send(0, 0, 2, page_addr(0, 1, 4), 0, 6, BURST_INCR, cycle + 20, 0, 0);
+    start = cycle;
+    while (!(s_arvalid[0] && s_arready[0] && (s_araddr[0] >> 12) == hpn) && cycle - start < 200)
+      @(posedge clk);
+    @(posedge clk);
+    #1;
+    for (int i = 0; i < 100; i++) begin
+      if (!hold_waiting[1]) begin
+        fail($sformatf("hold_waiting low %0d cycles after the handshake of a read on the page",
+                       i + 1));
+        break;
+      end
+      @(posedge clk);
+      #1;
+    end
+    hold_release[1] <= 1'b1;
+    @(posedge clk);
+    hold_release[1] <= 1'b0;
+    drain(3000);
+  endtask
+
   // Model case 4: a cold page with reads and writes to one line back to back
   task automatic test_repeated_parking();
     longint t0;
@@ -1589,6 +1625,7 @@ module tb_ingress;
         "side_by_side": test_side_by_side();
         "back_to_back_jobs": test_back_to_back_jobs();
         "hold_order": test_hold_order();
+        "queued_waiting": test_queued_waiting();
         "repeated_parking": test_repeated_parking();
         "withheld_wdata": test_withheld_wdata();
         "errors": test_errors();
@@ -1609,6 +1646,7 @@ module tb_ingress;
     test_side_by_side();
     test_back_to_back_jobs();
     test_hold_order();
+    test_queued_waiting();
     test_repeated_parking();
     test_withheld_wdata();
     test_errors();

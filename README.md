@@ -89,7 +89,6 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
-| A request still in a port's queue is not seen as waiting by a job's hold | Only matters for demotion, which is not built yet |
 | A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
