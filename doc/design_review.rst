@@ -97,8 +97,11 @@ test does not exist yet says so.
      - Marking access bits needed a read and a write per mark, halving the ingress rate, and a mark
        between the scanner's read and clear was lost.
      - M
-     - 1R1W register files with bit write masks, and a mark meeting the clear is folded into it.
-     - Not built yet (access bits come with the scanner).
+     - 1R1W register files with bit write masks, one masked write per mark. The scanner's read
+       clears its word through a stale flag instead of a write, and a mark that meets the read
+       writes the whole word with only its own bit set.
+     - ``tb_scan`` tests ``marks_every_cycle`` and ``mark_offsets`` (unit). Not run at the top
+       level yet.
    * - 13
      - One tenant's half-empty frames cannot coalesce after it frees chunks, and its quota only
        counts chunk bytes, so it can occupy far more frames than its quota. Other tenants then

@@ -160,6 +160,145 @@ the job answers its parks with SLVERR and ``replay`` = 0 if it ever happens. Par
 expected in this release either (they come with cold pages), so the read buffer port is tied off
 and an assertion checks that every park is a write or names a COLD page.
 
+Epoch scanner
+-------------
+
+The epoch scanner (``imc_migrate_scan``, with the access bits in ``imc_migrate_access``) finds
+the pages to demote. The ingress marks the 256 KB region of every request that passes the
+partition check. At each epoch the scanner walks the access bits of the enabled partitions, and
+for every region whose bit stayed clear it looks up each page and queues the HOT ones for
+demotion, within each tenant's tokens. The rules it follows are those of the interface
+specification (Access bits and epochs).
+
+=================== ===== ====================================================================
+Port                Dir   Use
+=================== ===== ====================================================================
+i_mark_valid,       in    One mark per accepted request in its partition, up to one per cycle,
+i_mark_hpn                never stalled
+i_epoch_cycles      in    EPOCH_CYCLES
+i_epoch_cmd         in    CTRL.EPOCH, one cycle
+i_bits_unknown      in    One cycle at the start of INIT or RESTORE: the next scan only clears
+i_pause             in    The jobs' pause: no epoch starts and the scan stops before its next
+                          lookup
+i_tenant_en,        in    Enabled tenants and their partitions, read as the scan goes
+i_part_base,
+i_part_limit
+i_demote_tokens     in    DEMOTE_TOKENS, loaded at each started epoch
+o_tokens_left       out   TOKENS_LEFT
+o_epoch_started,    out   One cycle per epoch event, the cycle after it
+o_epoch_skipped
+o_scan_busy         out   STATUS.SCAN_BUSY
+o_idle              out   No lookup pending or in flight and, unless paused, no scan running
+o_lookup            out   Lookups with ``job`` = ``LOOKUP_ID_SCAN`` and ``noalloc`` = 1
+i_entry             in    Their answers, one per lookup
+o_demote            out   Demotions, tenant and HPN, held until taken
+=================== ===== ====================================================================
+
+Access bits
+~~~~~~~~~~~
+
+The 64 GiB host space holds 262,144 regions. Their bits sit in words of 64, one word per 4,096
+pages (HPN bits 23:12), in a 4,096 x 64 ``imc_ram_1r1w``. The wrapper builds it from 32 register
+files of 128 x 64, because 262,144 bits over the 8,192 bits of one macro is 32, and the 64-bit
+word is also the unit the scan reads. The 64 x 64 macro would take 64 instances and the 32 x 46
+one 179, for the same bits and more area and wiring.
+
+A mark is registered for timing and then written as one masked write of its bit, so marking
+keeps up with one request per cycle with no read. The scan must also clear what it reads, and a
+write of its own would compete with the marks for the macro's single write port: with a mark in
+every cycle the scan would never get it. So the read clears its word by setting the word's stale
+flag (4,096 flops) and never writes the RAM. A word whose flag is set reads as zero. The next
+mark to a stale word writes the whole word, its own bit set and every other bit cleared, and
+clears the flag. A mark in the same cycle as the read of its word is written the same way and
+clears the flag, so the read sees the bits from before the mark and the mark counts in the next
+epoch. Reset sets every flag, so all bits read as clear after reset whatever the RAM holds.
+
+Pipeline
+~~~~~~~~
+
+=========== ===========================================================================================
+Stage       What happens
+=========== ===========================================================================================
+Timer       A 32-bit counter of the unpaused cycles against EPOCH_CYCLES minus 1, registered. An
+            expiry or the command starts an epoch, unless a scan is busy or the jobs are paused,
+            in which case it is skipped.
+Walk        The next word at or above the walk pointer that overlaps an enabled partition, worked
+            out from the partitions' first and last words into a register. One read per cycle
+            while fewer than four words wait.
+Words       The words read wait in a four-entry FIFO. At its head each word is masked per tenant
+            with the regions of its partition, and only tenants with tokens left keep theirs.
+            The clear regions go to the region stage, or the word is dropped at once.
+Regions     A 64-bit mask per tenant, taken lowest region first. A region is started only while
+            its tenant still has tokens and the jobs are not paused.
+Pages       Pages 0 to 63 of the region, one per cycle. A page in an enabled partition whose
+            tenant has a token is loaded into the lookup register, and the others are skipped.
+Lookup      One lookup in flight. A HOT answer without ``err`` takes a token and fills the demote
+            register. An answer with ``err`` or of another type queues nothing.
+=========== ===========================================================================================
+
+The answers carry the lookup's id but no HPN, and the scanner has one id, so only one lookup is
+in flight and the next one is loaded once the answer is in and the demote register is free. A
+word without a clear region therefore takes one cycle, and a page looked up takes the round trip
+of its lookup plus about two cycles. Pages of tenants without tokens are not looked up, so once
+every tenant is out of tokens the rest of the scan only clears, at one word per cycle.
+
+The scan ends when the walk has passed the last word, the FIFO and the region and page stages
+are empty, and no lookup or demotion is left. That is the end of ``o_scan_busy``.
+
+Verification of the scanner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_scan`` (``make test-scan``, seeds 1 to 4 in the simulator and in Verilator, and seed 5 in
+the simulator from a random start state of the unit) drives marks, epochs, pause and the
+configuration, and models the translation cache with random latencies (a fifth of the answers
+after 60 to 90 cycles), errors on chosen pages and random ready on both ports. Page types come
+from a hash of the HPN. Its model of the access bits knows, for each region, whether a mark made
+before a scan must be seen by it, and treats a mark made during a scan as seen by that scan or the
+next one. A mark in a region that the scan looked up must be seen by the next scan, and so must a
+mark in the last busy cycle. At the end of each scan it checks every demotion against the model
+(page HOT and without error, in its tenant's partition, region not marked, ascending order, no more
+than the tokens, and every page of a clear region queued while tokens were left), and that
+TOKENS_LEFT fell by the demotions queued. Every cycle it checks the epoch events against the busy
+and pause inputs, the timer period in unpaused cycles, the token refill, and that no lookup is
+raised while paused or outside a scan.
+
+================== ===========================================================================
+Test               What it checks
+================== ===========================================================================
+basic              Partitions with edges inside regions, two tenants sharing a region, one
+                   spanning two words and one at the top of host space, marks between scans
+only_clear         The first scan after ``i_bits_unknown`` makes no lookup and clears the bits
+tokens             Tokens of 3, 1, 0 and 5 run out, TOKENS_LEFT reaches 0
+marks_every_cycle  Design review finding 12: one region marked in every cycle of a scan is
+                   not demoted by the next scan, the regions of its word are, and the scan
+                   after that demotes it
+mark_offsets       One mark at each of 12 offsets from the epoch start on a one-word scan
+skip               Epoch commands and a 150-cycle timer during a long scan are skipped and the
+                   tokens are not refilled
+timer              A 2,500-cycle timer with a pause in between and a command while paused
+pause              Pause in mid-scan: idle, no lookup raised, a command skipped, then the scan
+                   goes on; a command while paused and no scan busy is skipped
+errors             30 % of the answers with ``err``
+backpressure       Lookup ready 15 %, demote ready 10 %, slow answers
+reset              Reset in mid-scan, then a mark in the first cycle after it, which the next
+                   scan must see
+random             Six rounds of random partitions, tokens, marks in every phase, timer and
+                   commands
+================== ===========================================================================
+
+As a one-off check that no make target repeats, these deliberate test bugs were each applied to
+a copy of the unit in the build folder, and the testbench caught every one: the fold of a mark
+into the read left out, the stale flag left set by a folded mark, a refill on a skipped epoch, the
+first scan after ``i_bits_unknown`` not clearing only, errors ignored, tokens ignored, an epoch
+started while paused, the pause ignored by the page stage, the stale flags reset to 0, the last
+page of a region skipped, the partition limit taken as inclusive, the region mask of a word that
+is not the partition's last, and the walk restarting at the partition's first word. Two faults
+were not caught and cannot be seen at the ports: a region started while paused (the page stage
+holds anyway) and words read while paused (a mark during a scan may count in either scan).
+
+The scanner is not yet instantiated by ``imc_migrate``, so it has run at unit level only, and
+neither synthesis nor coverage has been run on it.
+
 Verification
 ------------
 

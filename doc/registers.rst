@@ -183,7 +183,15 @@ EPOCH
   Starts an epoch at once, as if the epoch timer had expired (see the interface specification,
   Access bits and epochs). It does not restart the timer. It takes no time of its own, so it can
   be written while another command runs, and it is then skipped and counted like any epoch that
-  starts while the jobs are paused.
+  starts while the jobs are paused. The epoch starts in the cycle after the CTRL write, so a
+  scan that is busy then skips it.
+
+SCAN_BUSY is set from the start of an epoch until its scan has handed its last demotion to the
+migration jobs. EPOCH_COUNT and EPOCH_SKIPPED step once per epoch, in the cycle after it starts
+or is skipped, and wrap. TOKENS_LEFT is loaded from DEMOTE_TOKENS at each started epoch and falls
+by one for each demotion the scanner queues. The scanner reads EPOCH_CYCLES, DEMOTE_TOKENS,
+TENANT_EN and the partitions directly, and the interface specification (Access bits and epochs)
+gives the rules of the timer and the scan.
 
 TENANT_EN takes effect only while READY is set. So after reset, and from the start of an INIT or
 RESTORE until it succeeds, every tenant port is disabled whatever TENANT_EN holds.
@@ -211,6 +219,9 @@ writes and reads back FREE_WMARK and every USAGE_WMARK, checks that their output
 carry between the low-word and high-word reads of USAGE and CHUNK_BYTES is not seen, that
 WMARK_STATUS follows the conditions, and that LOW_SPACE and USAGE_WMARK are set as a condition
 starts, stay clear after W1C while it holds, and are set again by a new start or by a second
-tenant.
+tenant. It writes and reads back EPOCH_CYCLES and DEMOTE_TOKENS and checks their outputs, checks
+that CTRL.EPOCH gives one command pulse alone, with INIT and while INIT runs, that INIT and
+RESTORE mark the access bits unknown, that SCAN_BUSY and TOKENS_LEFT show their inputs, and that
+EPOCH_COUNT and EPOCH_SKIPPED count 300 cycles of random and back-to-back pulses.
 ``check_header.py`` (run by ``make test-regs``) compares every offset, bit, reset value and
 counter index in the C header with the RTL register package and ``counter_e``.

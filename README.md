@@ -29,6 +29,7 @@ ASAP7 as the reference flow.
                                 | DRAM (AXI4)
  APB <--> imc_regs: registers, commands, counters, interrupt
  imc_cold: four-lane LZ4 codec, built and tested alone, not yet in imc_top
+ imc_migrate_scan: access bits and epoch scanner, built and tested alone, not yet in imc_migrate
 ```
 
 ## What works
@@ -55,9 +56,14 @@ ASAP7 as the reference flow.
   counters, the interrupt, and the C header `sw/include/imc_regs.h`.
 - The cold codec (imc_cold) as a unit: four compressor and four decompressor lanes writing and
   reading the LZ4 block format.
+- The epoch scanner (imc_migrate_scan) as a unit: access bits of every 256 KB region in 32
+  register-file macros, marked at one request per cycle, the epoch timer and command, skipped
+  epochs, token budgets, and no-allocate lookups that queue demotions of HOT pages. Its registers
+  (EPOCH_CYCLES, EPOCH_COUNT, EPOCH_SKIPPED, SCAN_BUSY, DEMOTE_TOKENS, TOKENS_LEFT) are in imc_regs.
 
-Not built yet: cold pages in the top level (promotion, demotion, the epoch scanner, access bits
-and token budgets), the page release command, formal proofs, coverage figures and place and route.
+Not built yet: cold pages in the top level (promotion and demotion, and the epoch scanner inside
+the migration engine), the page release command, formal proofs, coverage figures and place and
+route.
 
 ## Measured results
 
@@ -89,6 +95,8 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
+| The epoch scanner keeps one lookup in flight, so a page it looks up costs a lookup's round trip | Answers carry no page number and the scanner has one lookup id (doc/migrate.rst, Epoch scanner) |
+| A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
