@@ -5,8 +5,7 @@ The plan was reviewed before any design work by reviewers who had no part in it,
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
-findings 13 to 16. Row 17 was found later, while the demotion path was built, and is kept here
-because it changes the hold. Each row names the test or run that would fail without its fix. A row whose
+findings 13 to 16. Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
 .. list-table::
@@ -135,7 +134,7 @@ test does not exist yet says so.
      - An APB command releases a page range: a job under the hold commits the all-zero entry and
        frees the chunks, without a quota check.
      - Not built yet. The rule is in the specification and the case in the test plan.
-   * - 17
+   * - 19
      - A read on a page under demotion waits in its port queue for read buffer lines. The hold
        sees no waiting request, the demotion commits, and the read then parks and promotes the
        page it has just made cold, although it was accepted before the commit.

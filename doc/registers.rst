@@ -219,9 +219,11 @@ writes and reads back FREE_WMARK and every USAGE_WMARK, checks that their output
 carry between the low-word and high-word reads of USAGE and CHUNK_BYTES is not seen, that
 WMARK_STATUS follows the conditions, and that LOW_SPACE and USAGE_WMARK are set as a condition
 starts, stay clear after W1C while it holds, and are set again by a new start or by a second
-tenant. It writes and reads back EPOCH_CYCLES and DEMOTE_TOKENS and checks their outputs, checks
-that CTRL.EPOCH gives one command pulse alone, with INIT and while INIT runs, that INIT and
-RESTORE mark the access bits unknown, that SCAN_BUSY and TOKENS_LEFT show their inputs, and that
-EPOCH_COUNT and EPOCH_SKIPPED count 300 cycles of random and back-to-back pulses.
+tenant.
 ``check_header.py`` (run by ``make test-regs``) compares every offset, bit, reset value and
 counter index in the C header with the RTL register package and ``counter_e``.
+
+For the epochs ``tb_regs`` writes and reads back EPOCH_CYCLES and DEMOTE_TOKENS and checks their
+outputs. It checks that CTRL.EPOCH gives one command pulse alone, with INIT and while INIT runs,
+that INIT and RESTORE mark the access bits unknown, that SCAN_BUSY and TOKENS_LEFT show their
+inputs, and that EPOCH_COUNT and EPOCH_SKIPPED count 300 cycles of random and back-to-back pulses.

@@ -31,6 +31,14 @@ module tb_regs;
   logic [DRAM_ADDR_W-1:12] data_base;
   logic [DRAM_ADDR_W:12] data_limit;
   logic [BG_SHARE_W-1:0] bg_share;
+  logic [31:0] epoch_cycles;
+  logic [NUM_TENANTS-1:0][15:0] demote_tokens;
+  logic epoch_cmd;
+  logic bits_unknown;
+  logic epoch_started = 1'b0;
+  logic epoch_skipped = 1'b0;
+  logic scan_busy = 1'b0;
+  logic [NUM_TENANTS-1:0][15:0] tokens_left = '0;
 
   logic xlat_init_start;
   logic xlat_init_done;
@@ -57,14 +65,6 @@ module tb_regs;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage_wmark;
   logic [DRAM_ADDR_W:0] free_wmark;
   logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc;
-  logic [31:0] epoch_cycles;
-  logic [NUM_TENANTS-1:0][15:0] demote_tokens;
-  logic epoch_cmd;
-  logic bits_unknown;
-  logic epoch_started = 1'b0;
-  logic epoch_skipped = 1'b0;
-  logic scan_busy = 1'b0;
-  logic [NUM_TENANTS-1:0][15:0] tokens_left = '0;
 
   imc_regs dut (
       .i_clk                (clk),
