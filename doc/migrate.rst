@@ -203,15 +203,21 @@ files of 128 x 64, because 262,144 bits over the 8,192 bits of one macro is 32, 
 word is also the unit the scan reads. The 64 x 64 macro would take 64 instances and the 32 x 46
 one 179, for the same bits and more area and wiring.
 
-A mark is registered for timing and then written as one masked write of its bit, so marking
-keeps up with one request per cycle with no read. The scan must also clear what it reads, and a
+A mark is registered, its word's stale flag is looked up in the next cycle, and the write follows
+in the cycle after, as one masked write of its bit. Marking therefore keeps up with one request
+per cycle with no read of the RAM. The flag lookup is registered because the 4,096-to-1 flag
+select and the fan-out of the write mask to the 32 macros did not fit one cycle together (-688.4 ps
+at the slow corner in the run before the cut). The scan must also clear what it reads, and a
 write of its own would compete with the marks for the macro's single write port: with a mark in
 every cycle the scan would never get it. So the read clears its word by setting the word's stale
 flag (4,096 flops) and never writes the RAM. A word whose flag is set reads as zero. The next
 mark to a stale word writes the whole word, its own bit set and every other bit cleared, and
-clears the flag. A mark in the same cycle as the read of its word is written the same way and
+clears the flag. A write in the same cycle as the read of its word is written the same way and
 clears the flag, so the read sees the bits from before the mark and the mark counts in the next
-epoch. Reset sets every flag, so all bits read as clear after reset whatever the RAM holds.
+epoch. The flag looked up for a mark is corrected for the two events between the lookup and the
+write: a read of the word in the lookup cycle makes it stale, and a write ahead of it to the same
+word makes it fresh, which wins. A mark that reaches the scanner in the cycle of the epoch start is
+written in the cycle of the first read at the earliest, so it counts in the next scan. Reset sets every flag, so all bits read as clear after reset whatever the RAM holds.
 
 Pipeline
 ~~~~~~~~
@@ -222,9 +228,9 @@ Stage       What happens
 Timer       A 32-bit counter of the unpaused cycles against EPOCH_CYCLES minus 1, registered. An
             expiry or the command starts an epoch, unless a scan is busy or the jobs are paused,
             in which case it is skipped.
-Walk        The next word at or above the walk pointer that overlaps an enabled partition, worked
-            out from the partitions' first and last words into a register. One read per cycle
-            while fewer than four words wait.
+Walk        A word pointer that steps by one while it lies in an enabled partition's words, each
+            word going to a read register, and jumps to the next partition's first word in a
+            cycle of its own. One read per cycle while fewer than four words wait.
 Words       The words read wait in a four-entry FIFO. At its head each word is masked per tenant
             with the regions of its partition, and only tenants with tokens left keep theirs.
             The clear regions go to the region stage, or the word is dropped at once.
@@ -253,8 +259,8 @@ the simulator from a random start state of the unit) drives marks, epochs, pause
 configuration, and models the translation cache with random latencies (a fifth of the answers
 after 60 to 90 cycles), errors on chosen pages and random ready on both ports. Page types come
 from a hash of the HPN. Its model of the access bits knows, for each region, whether a mark made
-before a scan must be seen by it, and treats a mark made during a scan as seen by that scan or the
-next one. A mark in a region that the scan looked up must be seen by the next scan, and so must a
+before a scan must be seen by it, and treats a mark made during a scan, or in the four cycles
+before its start, as seen by that scan or the next one. A mark in a region that the scan looked up must be seen by the next scan, and so must a
 mark in the last busy cycle. At the end of each scan it checks every demotion against the model
 (page HOT and without error, in its tenant's partition, region not marked, ascending order, no more
 than the tokens, and every page of a clear region queued while tokens were left), and that
@@ -296,8 +302,24 @@ is not the partition's last, and the walk restarting at the partition's first wo
 were not caught and cannot be seen at the ports: a region started while paused (the page stage
 holds anyway) and words read while paused (a mark during a scan may count in either scan).
 
-The scanner is not yet instantiated by ``imc_migrate``, so it has run at unit level only, and
-neither synthesis nor coverage has been run on it.
+Synthesis of the scanner
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_TOP=imc_migrate_scan SYNTH_TOP_LIST=rtl/imc_migrate.f`` builds the scanner
+alone at the ASAP7 slow corner with the block's constraints. The last run gave:
+
+=============================== ==========================================
+Figure                          Value
+=============================== ==========================================
+Cells                           25,378
+Registers                       5,242 (4,096 of them stale flags)
+Macros                          32 register files of 128 x 64
+Worst setup slack, 3,125 ps     +455.4 ps with wire loads, +787.9 ps without
+=============================== ==========================================
+
+The worst paths run from the read word register into the stale flag select and the write mask.
+The scanner is not yet instantiated by ``imc_migrate``, so it has run at unit level only, and no
+coverage has been measured on it.
 
 Verification
 ------------

@@ -197,6 +197,17 @@ module tb_scan;
   // of them: if the scan looked the region up, it saw the bit clear, so the next scan must see it
   // set. A mark in the last busy cycle comes after every read of the scan.
   bit looked_up[int];
+
+  // Marks of the last cycles before a scan starts may reach the bits after its first read
+  localparam int MARK_SLACK = 4;
+
+  typedef struct {
+    longint cycle;
+    int region;
+    bit was_set;
+  } recent_mark_t;
+
+  recent_mark_t recent_marks[$];
   bit set_next[REGIONS];
   bit maybe_now[REGIONS];
   bit maybe_prev[REGIONS];
@@ -374,6 +385,7 @@ module tb_scan;
       tokens_prev = '0;
       scan_demotes.delete();
       looked_up.delete();
+      recent_marks.delete();
     end else begin
       // Marks
       if (mark_valid) begin
@@ -384,8 +396,12 @@ module tb_scan;
           if (!maybe_now[region]) marked_in_scan.push_back(region);
           maybe_now[region] = 1'b1;
         end else begin
+          recent_marks.push_back('{cycle: cycle, region: region, was_set: set_next[region]});
           set_next[region] = 1'b1;
         end
+      end
+      while (recent_marks.size() > 0 && recent_marks[0].cycle < cycle - MARK_SLACK - 2) begin
+        void'(recent_marks.pop_front());
       end
 
       // Epoch events of the previous cycle
@@ -429,8 +445,22 @@ module tb_scan;
         end
       end
 
-      // Scan begins
+      // Scan begins. Marks just before its start may count in it or in the next scan.
       if (epoch_started) begin
+        bit seen[int];
+        foreach (recent_marks[i]) begin
+          int region;
+          region = recent_marks[i].region;
+          if (recent_marks[i].cycle >= cycle - 1 - MARK_SLACK && !seen.exists(region)) begin
+            seen[region] = 1'b1;
+            if (!recent_marks[i].was_set) begin
+              set_next[region] = 1'b0;
+              if (!maybe_now[region]) marked_in_scan.push_back(region);
+              maybe_now[region] = 1'b1;
+            end
+          end
+        end
+        recent_marks.delete();
         if (!scan_busy) fail("scan not busy after its start");
         in_scan = 1'b1;
         scan_only_clear = unknown_model || unknown_prev;
@@ -556,7 +586,7 @@ module tb_scan;
   task automatic mark_pages(input logic [HPN_W-1:0] pages[$]);
     foreach (pages[i]) mark_queue.push_back(pages[i]);
     while (mark_queue.size() > 0) tick();
-    tick(2);
+    tick(MARK_SLACK + 4);
   endtask
 
   task automatic set_partition(input int t, input logic [HPN_W-1:0] base,
@@ -640,7 +670,8 @@ module tb_scan;
   endtask
 
   // One mark at each offset from the epoch start, on a scan of one word: the mark counts in
-  // that scan or in the next, never in neither
+  // that scan or in the next, never in neither. Another region of the word is marked first, so
+  // the word is not stale when the mark is written, and must be clear in the next scan.
   task automatic test_mark_offsets();
     logic [HPN_W-1:0] pages[$];
     start_test("mark_offsets");
@@ -648,7 +679,9 @@ module tb_scan;
     set_partition(0, 24'h000100, 24'h000200, 1000);
     tick(2);
     run_scan();
+    pages.push_back(24'h000100);
     for (int offset = 0; offset < 12; offset++) begin
+      mark_pages(pages);
       epoch_cmd <= 1'b1;
       if (offset == 0) mark_queue.push_back(24'h000140);
       tick();
@@ -781,7 +814,7 @@ module tb_scan;
     unknown_model = 1'b0;
     mark_queue.push_back(24'h000180);
     rst_n <= 1'b1;
-    tick(3);
+    tick(MARK_SLACK + 4);
     if (!set_next[24'h000180 >> 6]) fail("model missed the first mark");
     run_scan();
     slow_pct = 20;
