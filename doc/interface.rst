@@ -345,8 +345,11 @@ not carried into the next epoch.
 
 The bits are read and cleared in words of 64 regions (HPN bits 23:12). A word is cleared whole,
 so a region that shares a word with a visited region is cleared too, even when no enabled
-partition covers it. A mark that arrives while the scanner clears the same region is kept, so the
-region counts as accessed in the next epoch. Reset clears the access bits. Marks made before an
+partition covers it. A request sets its bit a few cycles after it takes its tracker. A request
+that takes its tracker while a scan runs, or in the 8 cycles before an epoch starts, counts as an
+access in that epoch's scan or in the next one, and always in one of them. So a mark that arrives
+while the scanner clears the same region is kept, and the region counts as accessed in the next
+epoch. Reset clears the access bits. Marks made before an
 INIT or RESTORE say nothing about the pages after it, so the first epoch that starts after INIT or
 RESTORE has started only clears the bits and queues nothing. The scanner reads TENANT_EN and the
 partitions as it goes, so software changes them only while no scan runs (STATUS.SCAN_BUSY clear).
