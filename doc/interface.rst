@@ -319,8 +319,7 @@ block:
 The zero bits of the COLD entry are those of the page's all-zero lines. The demotion gives up
 (DEMO_ABANDONED) and leaves the page HOT if the chunks of the four blocks together are not
 smaller than the hot chunk, or if any request on the page was accepted before the demotion's
-commit and has not completed. A request accepted in the cycle of the commit may find either
-outcome. Otherwise it allocates the block chunks, writes them, commits the
+commit and has not completed. Otherwise it allocates the block chunks, writes them, commits the
 COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
 never needs quota, because it always frees more than it takes, and it never allocates before its
 size check has passed.
