@@ -43,3 +43,28 @@ test-scan-verilator:
 	    tail -20 $$log; echo "test-scan: Verilator seed $$seed FAILED"; exit 1; fi; \
 	  echo "test-scan: Verilator seed $$seed passed"; \
 	done
+
+# Line and branch coverage of the scanner from the Verilator runs (not part of test)
+SCAN_COV := $(SCAN_BUILD)/coverage
+
+.PHONY: coverage-scan
+
+coverage-scan:
+	@rm -rf $(SCAN_COV) && mkdir -p $(SCAN_COV)
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line -j 2 \
+	  --top-module tb_scan -f $(SCAN_FILES) -Mdir $(SCAN_COV)/obj -o tb_scan \
+	  > $(SCAN_COV)/build.log 2>&1 || { tail -20 $(SCAN_COV)/build.log; exit 1; }
+	@for seed in $(SCAN_SEEDS); do \
+	  $(SCAN_COV)/obj/tb_scan +verilator+seed+$$seed \
+	    +verilator+coverage+file+$(SCAN_COV)/seed$$seed.dat > $(SCAN_COV)/seed$$seed.log 2>&1; \
+	  grep -q '^tb_scan PASSED' $(SCAN_COV)/seed$$seed.log || \
+	    { tail -20 $(SCAN_COV)/seed$$seed.log; echo "coverage-scan: seed $$seed FAILED"; exit 1; }; \
+	done
+	@verilator_coverage --write-info $(SCAN_COV)/scan.info $(SCAN_COV)/seed*.dat
+	@awk -F'[:,]' '/^SF:/ { file = $$2 } \
+	  /^DA:/ && file ~ /rtl\/migrate\/imc_migrate_(scan|access)/ { lines[file]++; if ($$3 > 0) hit[file]++ } \
+	  /^BRDA:/ && file ~ /rtl\/migrate\/imc_migrate_(scan|access)/ { branches[file]++; if ($$5 != "-" && $$5 > 0) taken[file]++ } \
+	  END { for (f in lines) { printf "%-36s lines %4d/%-4d branches %4d/%d\n", f, hit[f], lines[f], \
+	    taken[f], branches[f]; all += lines[f]; allhit += hit[f]; br += branches[f]; brhit += taken[f] } \
+	    printf "%-36s lines %4d/%-4d branches %4d/%d\n", "scanner", allhit, all, brhit, br }' \
+	  $(SCAN_COV)/scan.info

@@ -387,6 +387,12 @@ module tb_scan;
       looked_up.delete();
       recent_marks.delete();
     end else begin
+      // Scan ends, before the marks of this cycle, which come after it
+      if (busy_prev && !scan_busy && in_scan) begin
+        in_scan = 1'b0;
+        finish_scan(cycle);
+      end
+
       // Marks
       if (mark_valid) begin
         int region;
@@ -503,11 +509,6 @@ module tb_scan;
         else scan_demotes.push_back(demote);
       end
 
-      // Scan ends
-      if (busy_prev && !scan_busy && in_scan) begin
-        in_scan = 1'b0;
-        finish_scan(cycle);
-      end
       if (scan_busy && in_scan && cycle - scan_start > SCAN_LIMIT) begin
         fail("scan did not end");
         in_scan = 1'b0;
