@@ -235,16 +235,35 @@ writes of the buddies inside it and its record write all have their B first.
 Errors
 ------
 
-An error response on a read or a B pulses ``o_meta_err``. An allocation that
-sees one answers ``ok = 0``. If the failed read was the header of the list
-head, nothing has changed yet. In every other case the chunk has left its
-list and is lost until the next init, and ``o_free_bytes`` still counts it.
+An error response on a read or a B pulses ``o_meta_err``. Whatever the error,
+every chunk stays either on a list or with its owner, and the free bytes, the
+chunk bytes and the charges stay exact for the chunks as they then lie.
 
-A free whose record read fails pushes the chunk unmerged and leaves the record
-unwritten, so the chunk's free bit is missing. A failed read of a buddy's
-header stops the merging there. The buddy stays on its list, and the chunk is
-pushed at the size it has reached, with a consistent record. Software is
-expected to reinitialize after any metadata error.
+An allocation does its reads before it changes anything. It reads the frame
+record of the chunk it is about to take and, when the next node is not cached
+and the list holds more than one chunk, the header of the list head. If
+either read fails, the allocation answers ``ok = 0`` and leaves the lists, the
+frontier, the free bytes, the chunk bytes and the charges as they were, and it
+has sent no write. A carve from the frontier reads nothing.
+
+A free that cannot read its frame record pushes the chunk unmerged onto the
+list of its own class and leaves the record unwritten. The record then lacks
+the chunk's free bit, so the chunk does not merge with its buddy until it has
+been allocated and freed again. A free that cannot read a buddy's header stops
+merging at that level. The buddy stays on its list, the chunk is pushed at the
+size it has reached, and the record is written with both their bits set. Take
+the free example above: if the header read of the 128 B chunk at 0x080 fails,
+0x000 has already been unlinked, so a 128 B chunk at 0x000 is pushed and the
+record holds bits 31 and 32. In both cases the free counts in full. The free
+bytes grow and the chunk bytes shrink by the freed chunk, and the charge drops
+only if a whole frame went to the shared list.
+
+An error on a B changes no outcome. The write is not sent again, and the
+allocator carries on as if it had landed, so an allocation that waits for that
+B still answers ``ok = 1``. The on-chip state stays exact either way, but the
+header or record in DRAM is only right if the write did land. A stale link
+there could be followed by a later pop or merge, so software should take
+META_ERR as the cue to flush what it needs and reinitialize.
 
 DRAM formats
 ------------
@@ -573,8 +592,8 @@ down.
 Limitations
 -----------
 
-* A metadata error loses the chunk of the failed allocation until the next
-  init, and ``o_free_bytes`` keeps counting it.
+* A write answered with an error is not repeated, so if it did not land, the
+  DRAM copy of its header or record is stale (see `Errors`_).
 * A stream of frees can hold allocations back, because frees are taken first.
 * The own-chunk rule covers one chunk only. A job of several chunks always
   reserves whole frames, even when free chunks of its tenant would hold them.

@@ -345,6 +345,16 @@ Errors, space and quota
   counts the SLVERR by cause. A write that completes with SLVERR this way may have changed none,
   some or all of its lines that it wrote before it parked; lines from the overflowing line on keep
   their old data.
+* An error response on the allocator's own traffic (free-list headers and frame records) sets
+  STATUS.META_ERR and its interrupt. An allocation whose read fails is answered like one that
+  finds no space, so its job fails and counts ERR_SPACE. An error on an allocator write changes
+  no outcome.
+* A failed job gives back exactly what it took. Once its frees are done, and with no other
+  allocation or free in between, CHUNK_BYTES and USAGE of its tenant read as before the job, and
+  so do the free bytes (the control block field that the next FLUSH writes) and LOW_SPACE. The
+  one exception is an error response on a read of the allocator during those frees: the freed
+  chunk is then kept unmerged on its tenant's lists, CHUNK_BYTES and the free bytes are still
+  restored, and USAGE can stay up to 4 KB per freed chunk above its old value.
 
 Reset
 ~~~~~

@@ -140,8 +140,11 @@ k   Name                   Counts
 19  QUOTA_REFUSALS         Rewrites refused for quota
 === ====================== ===================================================================
 
-Each counter steps by one in every cycle in which its event input is asserted, and all 80 can
-step in the same cycle.
+Every counter counts every event, and all 80 can step in the same cycle. ERR_MEMORY has two
+sources, the hot unit for host requests and the migration engine for the parked writes of a
+failed job. It counts one for every request answered SLVERR for a memory error, also when both
+units report one for the same tenant in the same cycle. The counter bank takes up to two events
+per counter and cycle, so later counters with two sources are wired the same way.
 
 Commands
 --------
