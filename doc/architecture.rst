@@ -600,11 +600,3 @@ Not built in this release
   ``imc_migrate`` ignores the access marks and the hold-waiting flags from ``imc_ingress``, and
   there are no token budgets. The counters of cold reads, promotions and demotions stay at zero.
 * The page release command, with which software at its quota would free a page range under a hold.
-
-Open issues
------------
-
-These were found by reading the RTL and the unit documents. No test has shown them yet.
-
-* ERR_MEMORY is stepped by the OR of the hot unit's and the migration engine's pulses, so two
-  SLVERRs of one tenant in the same cycle count once.

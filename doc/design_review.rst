@@ -5,8 +5,9 @@ The plan was reviewed before any design work by reviewers who had no part in it,
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
-findings 13 to 16. Each row names the test or run that would fail without its fix. A row whose
-test does not exist yet says so.
+findings 13 to 16, and findings 17 and 18 came from reading the landed RTL and tests. Each row
+names the test or run that would fail without its fix. A row whose test does not exist yet says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -131,3 +132,12 @@ test does not exist yet says so.
      - An APB command releases a page range: a job under the hold commits the all-zero entry and
        frees the chunks, without a quota check.
      - Not built yet. The rule is in the specification and the case in the test plan.
+   * - 17
+     - The hot unit answers a host read SLVERR for a memory error while a failed job answers a
+       parked write of the same tenant SLVERR in the same cycle. ERR_MEMORY took the OR of the
+       two pulses and counted one.
+     - M
+     - The counter bank takes two events per counter and cycle, and ERR_MEMORY gets the job's
+       pulse on its second input.
+     - ``test_counter_two_events`` in ``tb_regs`` (unit). The top-level test with errors on two
+       paths at once: not in this tree yet.

@@ -194,8 +194,9 @@ Verification
 register after reset, writes and reads back every writable field including the clamped ones,
 checks that read-only and reserved words ignore writes and that unmapped and unaligned addresses
 give PSLVERR, and checks that the configuration outputs follow the registers. It counts random
-increments on all 80 counters, and reads one counter while it carries from the low into the high
-word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
+increments on both event inputs of all 80 counters, two events in one cycle on each counter, two
+on ERR_MEMORY as its low word wraps, and reads one counter while it carries from the low into the
+high word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
 while another runs are ignored. It checks every interrupt source, W1C, the enables and the
 sticky bits, and a reset in the middle of INIT with an access in the first cycle after it. It

@@ -240,6 +240,7 @@ module imc_top
   logic [NUM_TENANTS-1:0] cnt_job_err_space;
   logic [NUM_TENANTS-1:0] cnt_quota_refusal;
   logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc;
+  logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc_second;
 
   // Host ingress
   imc_ingress u_ingress (
@@ -620,9 +621,17 @@ module imc_top
       cnt_inc[tenant][CNT_ERR_PARTITION]  = cnt_err_partition[tenant];
       cnt_inc[tenant][CNT_ERR_DISABLED]   = cnt_err_disabled[tenant];
       cnt_inc[tenant][CNT_ERR_BURST]      = cnt_err_burst[tenant];
-      cnt_inc[tenant][CNT_ERR_MEMORY]     = cnt_hot_err_memory[tenant] | cnt_job_err_memory[tenant];
+      cnt_inc[tenant][CNT_ERR_MEMORY]     = cnt_hot_err_memory[tenant];
       cnt_inc[tenant][CNT_ERR_SPACE]      = cnt_job_err_space[tenant];
       cnt_inc[tenant][CNT_QUOTA_REFUSALS] = cnt_quota_refusal[tenant];
+    end
+  end
+
+  // Second sources of counters that two units report into
+  always_comb begin
+    cnt_inc_second = '0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      cnt_inc_second[tenant][CNT_ERR_MEMORY] = cnt_job_err_memory[tenant];
     end
   end
 
@@ -676,7 +685,8 @@ module imc_top
     .i_chunk_bytes        (chunk_bytes),
     .i_low_space          (low_space),
     .i_usage_over         (usage_over),
-    .i_cnt_inc            (cnt_inc)
+    .i_cnt_inc            (cnt_inc),
+    .i_cnt_inc_second     (cnt_inc_second)
   );
 
   // Assertions

@@ -61,8 +61,10 @@ module imc_regs
     input logic                                i_low_space,
     input logic [NUM_TENANTS-1:0]              i_usage_over,
 
-    // Counter increments, one bit per tenant and counter (counter_e)
-    input logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] i_cnt_inc
+    // Counter increments, one bit per tenant and counter (counter_e), and a second event of
+    // the same counter from another unit in the same cycle
+    input logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] i_cnt_inc,
+    input logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] i_cnt_inc_second
 );
 
   import imc_regs_pkg::*;
@@ -153,6 +155,7 @@ module imc_regs
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_inc       (i_cnt_inc),
+      .i_inc_second(i_cnt_inc_second),
       .i_tenant    (tenant),
       .i_counter   (counter_idx),
       .o_low       (counter_low),

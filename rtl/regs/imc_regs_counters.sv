@@ -1,7 +1,8 @@
-// Per-tenant event counters, 64 bits each. Every counter can step in the same cycle,
-// so the bank is kept in flops rather than a RAM. The low half steps at once and its
-// carry reaches the high half a cycle later. A read returns the pending carry beside the
-// high half, and the reader adds it back in so the two halves always agree.
+// Per-tenant event counters, 64 bits each. Every counter can step in the same cycle, by
+// one event from each of its two inputs, so the bank is kept in flops rather than a RAM.
+// The low half steps at once and its carry reaches the high half a cycle later. A read
+// returns the pending carry beside the high half, and the reader adds it back in so the
+// two halves always agree.
 module imc_regs_counters
   import imc_pkg::*;
 (
@@ -9,6 +10,7 @@ module imc_regs_counters
     input logic i_rst_n,
 
     input logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] i_inc,
+    input logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] i_inc_second,
 
     input  logic [            TENANT_W-1:0] i_tenant,
     input  logic [$clog2(NUM_COUNTERS)-1:0] i_counter,
@@ -31,10 +33,9 @@ module imc_regs_counters
     end else begin
       for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
         for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
-          if (i_inc[tenant][counter]) begin
-            low_r[tenant][counter] <= low_r[tenant][counter] + 1'b1;
-          end
-          carry_r[tenant][counter] <= i_inc[tenant][counter] && (low_r[tenant][counter] == '1);
+          {carry_r[tenant][counter], low_r[tenant][counter]} <=
+              {1'b0, low_r[tenant][counter]} + (HALF_W + 1)'(i_inc[tenant][counter]) +
+              (HALF_W + 1)'(i_inc_second[tenant][counter]);
           if (carry_r[tenant][counter]) begin
             high_r[tenant][counter] <= high_r[tenant][counter] + 1'b1;
           end
@@ -67,6 +68,6 @@ module imc_regs_counters
 
   // Assertions
   a_carry_after_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r[0][0] |-> low_r[0][0] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r[0][0] |-> low_r[0][0] <= 1);
 
 endmodule

@@ -57,6 +57,7 @@ module tb_regs;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage_wmark;
   logic [DRAM_ADDR_W:0] free_wmark;
   logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc;
+  logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc_second;
 
   imc_regs dut (
       .i_clk                (clk),
@@ -107,7 +108,8 @@ module tb_regs;
       .i_chunk_bytes        (chunk_bytes),
       .i_low_space          (low_space),
       .i_usage_over         (usage_over),
-      .i_cnt_inc            (cnt_inc)
+      .i_cnt_inc            (cnt_inc),
+      .i_cnt_inc_second     (cnt_inc_second)
   );
 
   int errors = 0;
@@ -474,15 +476,19 @@ module tb_regs;
       for (int counter = 0; counter < NUM_COUNTERS; counter++) expected[tenant][counter] = 0;
     for (int step = 0; step < 200; step++) begin
       logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] pattern;
+      logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] second;
       for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
         pattern[tenant] = NUM_COUNTERS'({$urandom(), $urandom()});
+        second[tenant]  = NUM_COUNTERS'({$urandom(), $urandom()});
         for (int counter = 0; counter < NUM_COUNTERS; counter++)
-        expected[tenant][counter] += int'(pattern[tenant][counter]);
+        expected[tenant][counter] += int'(pattern[tenant][counter]) + int'(second[tenant][counter]);
       end
       cnt_inc <= pattern;
+      cnt_inc_second <= second;
       @(posedge clk);
     end
     cnt_inc <= '0;
+    cnt_inc_second <= '0;
     @(posedge clk);
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
@@ -515,6 +521,49 @@ module tb_regs;
     if (value[63:32] != 32'h8 || value < 64'h8_0000_0000)
       fail($sformatf("counter did not carry into the high word: 0x%016h", value));
     $display("counters: checked, carry read 0x%016h", value);
+  endtask
+
+  // Two units report an event of one counter in the same cycle, on every counter of every
+  // tenant, and on ERR_MEMORY across a carry into the high word
+  task automatic test_counter_two_events();
+    logic [63:0] earlier;
+    logic [63:0] value;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+        read_counter(tenant, counter, earlier);
+        @(negedge clk);
+        cnt_inc[tenant][counter] = 1'b1;
+        cnt_inc_second[tenant][counter] = 1'b1;
+        @(negedge clk);
+        cnt_inc = '0;
+        cnt_inc_second = '0;
+        read_counter(tenant, counter, value);
+        if (value != earlier + 64'd2)
+          fail($sformatf(
+               "two events of counter %0d of tenant %0d in one cycle: %0d after %0d",
+               counter,
+               tenant,
+               value,
+               earlier
+               ));
+      end
+    end
+
+    for (int low = 0; low < 3; low++) begin
+      @(negedge clk);
+      dut.u_counters.low_r[1][CNT_ERR_MEMORY] = 32'hFFFF_FFFD + 32'(low);
+      dut.u_counters.high_r[1][CNT_ERR_MEMORY] = 32'h0000_0003;
+      cnt_inc[1][CNT_ERR_MEMORY] = 1'b1;
+      cnt_inc_second[1][CNT_ERR_MEMORY] = 1'b1;
+      @(negedge clk);
+      cnt_inc = '0;
+      cnt_inc_second = '0;
+      read_counter(1, CNT_ERR_MEMORY, value);
+      if (value != 64'h3_FFFF_FFFF + 64'(low))
+        fail($sformatf("ERR_MEMORY after two events from 0x3%08h reads 0x%016h",
+                       32'hFFFF_FFFD + 32'(low), value));
+    end
+    $display("counters: two events in one cycle checked");
   endtask
 
   task automatic run_command(logic [31:0] ctrl_bits);
@@ -773,6 +822,7 @@ module tb_regs;
     low_space = 1'b0;
     usage_over = '0;
     cnt_inc = '0;
+    cnt_inc_second = '0;
     wait_cycles(4);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -780,6 +830,7 @@ module tb_regs;
     test_reset_values();
     test_read_write();
     test_counters();
+    test_counter_two_events();
     test_commands();
     test_interrupts();
     test_watermarks();

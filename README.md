@@ -86,7 +86,6 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Mixed background reads and writes are admitted at most every other cycle | Cost of the limiter's timing fix |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | A field update of a tenant whose three miss registers are busy holds the hot unit's update port for all tenants | Found by the translation cache's designer; not measured |
-| ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A request still in a port's queue is not seen as waiting by a job's hold | Only matters for demotion, which is not built yet |
