@@ -45,13 +45,14 @@ free chunk is a 2 KB one at frame offset 0x800 returns the chunk at 0x800 and
 pushes 1 KB at 0xC00, 512 B at 0xA00, 256 B at 0x900 and 128 B at 0x880 onto
 tenant 2's lists.
 
-Popping the head of a list needs its next node. It comes from the on-chip
-cache if present, or else from the head's header in DRAM. A list with one
-chunk needs neither. The new head then gets ``prev = 0``. Pushing writes the
-pushed chunk's full header and sets ``prev`` of the old head. Finally the
-frame record is updated once for the whole operation. Its bits are read,
-changed and written back, except when the frame has just been carved, in
-which case the record is written whole.
+An allocation reads everything it needs before it writes anything. It first
+reads the frame record of the chunk it takes, unless the frame has just been
+carved. Popping the head of a list then needs its next node, which comes from
+the on-chip cache if present, or else from the head's header in DRAM. A list
+with one chunk needs neither. The new head then gets ``prev = 0``. Pushing
+writes the pushed chunk's full header and sets ``prev`` of the old head.
+Finally the record is written back once for the whole operation, or written
+whole for a carved frame.
 
 The response is held until no write that the allocator issued into the chunk
 or onto the beat of its frame record is still waiting for its B (see
@@ -399,7 +400,10 @@ Structure
 
 Compares against the table are registered before they are used, and the FSM
 registers every command it sends, so no path goes from a table compare or a
-list multiplexer straight to the memory port. The record address is computed
+list multiplexer straight to the memory port. The list select is decoded into
+a one-hot register a cycle before any push, pop or unlink, and the restore
+load is a register of its own, so the update of the 25 heads and counts
+starts from flops. The record address is computed
 in two registered steps, which is why the record update starts with a short
 wait. A merge step picks the buddy's bit out of the registered record and
 issues the header read in the same cycle. The reservation rounds the request
@@ -493,7 +497,9 @@ reservation model applies the rule above to that state. Its DRAM model answers
 reads within eight cycles and lands each write 40 to 400 cycles after it is
 accepted, in any order, with random backpressure on all three request
 channels. The DRAM model flags a read or a write to a beat that still has a
-write in flight.
+write in flight, so no split, merge or pop touches a beat with a write
+outstanding. It can answer any one numbered access with an error, and a
+write whose B it fails still lands.
 
 The testbench checks:
 
@@ -501,6 +507,8 @@ The testbench checks:
   space;
 * that no 64 B unit has two owners, and that every chunk lies inside the data
   area and is aligned to its size;
+* after every injected error, that each 64 B unit of each carved frame lies in
+  exactly one chunk, either owned or on a list;
 * that no chunk is handed out while a write into it or onto its record beat
   is in flight, and that the control block is written only when no other write
   is;
@@ -548,10 +556,18 @@ The testbench checks:
      - Another job's reservation ends while a check is in flight, one and two
        cycles after the request is taken, and the check sees it
    * - ``test_meta_error``
-     - An error on a B and on a record read during an allocation, on the
-       header read of a restored list, which must leave the list unchanged,
-       on the record read of a free, and on a buddy's header read, after
-       which the lists, the records and the charges must still agree
+     - An error on a B during an allocation, which still succeeds, on a
+       read during an allocation, which fails and changes nothing, on the
+       header read of a restored list, on the record read of a free, and on
+       a buddy's header read, after which the lists, the records and the
+       charges must still agree
+   * - ``test_error_injection``
+     - An error on each DRAM access in turn of an allocation (4 accesses), a
+       split (6), a free (4) and a free that unlinks two buddies from the
+       middle of their lists and pushes in front of another chunk (10). Each
+       case checks the answer, the free bytes, chunk bytes and charges, the
+       ownership of every 64 B unit and the DRAM image after a flush, then
+       runs 40 random operations and checks them all again
    * - ``test_coalesce``
      - Four rounds in which every tenant fills one frame with a random mix of
        classes and every chunk is freed in random order. Each frame must

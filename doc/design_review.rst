@@ -141,3 +141,14 @@ so.
        pulse on its second input.
      - ``test_counter_two_events`` in ``tb_regs`` (unit). The top-level test with errors on two
        paths at once: not in this tree yet.
+   * - 18
+     - An allocation popped its chunk and pushed the split halves before it read the frame
+       record. An error on that read, or a B error of any earlier write arriving meanwhile,
+       answered ``ok = 0`` with the chunk on no list and with no owner until the next INIT, and
+       the free bytes still counted it.
+     - M
+     - An allocation does its reads before it changes anything, so a read error leaves every list
+       as it was. A B error no longer changes the outcome of any operation. A free whose record
+       or buddy read fails pushes the chunk at the size it has reached.
+     - ``test_error_injection`` in ``tb_alloc`` (unit). The top-level test of free bytes and usage
+       after a failed job: not in this tree yet.

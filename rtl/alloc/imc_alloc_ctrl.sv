@@ -1,9 +1,10 @@
 // Control FSM of the buddy allocator, one operation at a time. An allocation pops its own list,
 // or splits the smallest larger chunk of its tenant, a shared 4 KB chunk or a new frame, and
-// pushes the unused halves onto the tenant's lists. A free reads the frame record first and merges
-// the chunk with each free buddy it finds there, unlinking the buddy from the middle of its list.
-// Each operation ends with one record write, and an allocation answers only once no write into
-// the chunk or record is in flight.
+// pushes the unused halves onto the tenant's lists. It does both of its reads (record and list
+// head) before it changes anything, so a read error leaves every list as it was. A free reads the
+// frame record first and merges the chunk with each free buddy it finds there, unlinking the
+// buddy from the middle of its list. Each operation ends with one record write, and an allocation
+// answers only once no write into the chunk or record is in flight.
 module imc_alloc_ctrl
   import imc_pkg::*;
 #(
@@ -117,6 +118,7 @@ module imc_alloc_ctrl
     S_PLAN,
     S_FREE,
     S_POP,
+    S_POP_FETCH,
     S_POP_READ,
     S_POP_PREV,
     S_POP_UPDATE,
@@ -137,6 +139,7 @@ module imc_alloc_ctrl
     S_FLUSH_END,
     S_RESTORE_READ,
     S_RESTORE_WAIT,
+    S_RESTORE_NEXT,
     S_MERGE,
     S_UNLINK_READ,
     S_UNLINK_PREV,
@@ -163,6 +166,7 @@ module imc_alloc_ctrl
   logic         [CHUNK_PTR_W-1:0] ptr_r;
   logic         [    CLASS_W-1:0] split_class_r;
   logic                           carve_r;
+  logic                           pop_read_r;
   logic                           err_r;
   logic         [CHUNK_PTR_W-1:0] next_ptr_r;
   logic         [      NODES-1:0] set_mask_r;
@@ -241,8 +245,6 @@ module imc_alloc_ctrl
   assign o_check_mask = class_mask(class_r);
   assign o_check_record = record_beat_r;
   assign o_list_beat = beat_index_r;
-  assign o_list_load    = (state_r == S_RESTORE_WAIT) && i_cmd_done && !i_cmd_err &&
-                          (beat_index_r != 3'd0);
   assign o_idle = running_r && (state_r == S_IDLE) && !command_pending && i_table_empty;
 
   // Source of an allocation
@@ -319,6 +321,7 @@ module imc_alloc_ctrl
       o_list_push       <= 1'b0;
       o_list_pop        <= 1'b0;
       o_list_unlink     <= 1'b0;
+      o_list_load       <= 1'b0;
       o_usage_clear     <= 1'b0;
       o_usage_update    <= 1'b0;
       o_usage_load      <= 1'b0;
@@ -334,6 +337,7 @@ module imc_alloc_ctrl
       o_list_push       <= 1'b0;
       o_list_pop        <= 1'b0;
       o_list_unlink     <= 1'b0;
+      o_list_load       <= 1'b0;
       o_usage_clear     <= 1'b0;
       o_usage_update    <= 1'b0;
       o_usage_load      <= 1'b0;
@@ -348,10 +352,6 @@ module imc_alloc_ctrl
       end
       if (i_flush_start) begin
         flush_pending_r <= 1'b1;
-      end
-
-      if (i_b_err) begin
-        err_r <= 1'b1;
       end
 
       if (o_cmd_valid && i_cmd_ready) begin
@@ -417,7 +417,7 @@ module imc_alloc_ctrl
             carve_r    <= 1'b1;
             ptr_r      <= {i_data_base + frontier_r, 6'd0};
             frontier_r <= frontier_r + 1'b1;
-            state_r    <= (class_r == CHUNK_4KB) ? S_RECORD_PREP : S_SPLIT;
+            state_r    <= S_RECORD_PREP;
           end else begin
             // No space
             err_r   <= 1'b1;
@@ -425,20 +425,29 @@ module imc_alloc_ctrl
           end
         end
 
+        // The head is taken once its record and, unless known, its next node have been read
         S_POP: begin
-          ptr_r <= i_list_head;
+          ptr_r      <= i_list_head;
+          pop_read_r <= 1'b0;
           if (i_list_count == COUNT_W'(1)) begin
             next_ptr_r <= '0;
-            state_r    <= S_POP_UPDATE;
           end else if (i_list_next_valid) begin
             next_ptr_r <= i_list_next;
-            state_r    <= S_POP_PREV;
           end else begin
+            pop_read_r <= 1'b1;
+          end
+          state_r <= S_RECORD_PREP;
+        end
+
+        S_POP_FETCH: begin
+          if (pop_read_r) begin
             o_cmd_valid  <= 1'b1;
             o_cmd_write  <= 1'b0;
-            o_cmd_beat   <= i_list_head;
+            o_cmd_beat   <= ptr_r;
             o_cmd_tenant <= tenant_r;
             state_r      <= S_POP_READ;
+          end else begin
+            state_r <= S_POP_PREV;
           end
         end
 
@@ -474,7 +483,7 @@ module imc_alloc_ctrl
           o_list_pop      <= 1'b1;
           o_list_pop_next <= next_ptr_r;
           clear_mask_r    <= node_bit(ptr_r[5:0], split_class_r);
-          state_r         <= (split_class_r > class_r) ? S_SPLIT : S_RECORD_PREP;
+          state_r         <= (split_class_r > class_r) ? S_SPLIT : S_RECORD_WRITE;
         end
 
         // Split off the upper half
@@ -618,12 +627,11 @@ module imc_alloc_ctrl
           o_list_push     <= 1'b1;
           o_list_push_ptr <= push_ptr_r;
           if (op_r == OP_FREE) begin
-            record_r <= record_r | {1'b0, set_mask_r};
-            state_r  <= record_ok_r ? S_RECORD_WRITE : S_RECORD_DONE;
-          end else if (op_r == OP_ALLOC && split_class_r > class_r) begin
+            state_r <= record_ok_r ? S_RECORD_WRITE : S_RECORD_DONE;
+          end else if (split_class_r > class_r) begin
             state_r <= S_SPLIT;
           end else begin
-            state_r <= S_RECORD_PREP;
+            state_r <= S_RECORD_WRITE;
           end
         end
 
@@ -633,9 +641,9 @@ module imc_alloc_ctrl
           if (prep_count_r == 2'd2) begin
             prep_count_r <= '0;
             if (carve_r) begin
-              record_r    <= {1'b1, set_mask_r};
+              record_r    <= {1'b1, {NODES{1'b0}}};
               record_ok_r <= 1'b1;
-              state_r     <= S_RECORD_WRITE;
+              state_r     <= (class_r == CHUNK_4KB) ? S_RECORD_WRITE : S_SPLIT;
             end else begin
               o_cmd_valid  <= 1'b1;
               o_cmd_write  <= 1'b0;
@@ -653,12 +661,12 @@ module imc_alloc_ctrl
               // Without the record no buddy is known, so the chunk goes back unmerged
               state_r <= S_MERGE;
             end else if (i_cmd_err) begin
+              // Nothing has changed yet, so the allocation fails cleanly
               err_r   <= 1'b1;
-              state_r <= S_RECORD_DONE;
+              state_r <= S_CHECK;
             end else begin
-              record_r <= (i_cmd_rdata[RECORD_W*record_slot_r+:RECORD_W] &
-                           ~{1'b0, clear_mask_r}) | {1'b0, set_mask_r};
-              state_r <= (op_r == OP_FREE) ? S_MERGE : S_RECORD_WRITE;
+              record_r <= i_cmd_rdata[RECORD_W*record_slot_r+:RECORD_W];
+              state_r  <= (op_r == OP_FREE) ? S_MERGE : S_POP_FETCH;
             end
           end
         end
@@ -667,7 +675,8 @@ module imc_alloc_ctrl
           o_cmd_valid  <= 1'b1;
           o_cmd_write  <= 1'b1;
           o_cmd_beat   <= record_beat_r;
-          o_cmd_data   <= DATA_W'(record_r) << (RECORD_W * record_slot_r);
+          o_cmd_data   <= DATA_W'((record_r & ~{1'b0, clear_mask_r}) | {1'b0, set_mask_r}) <<
+              (RECORD_W * record_slot_r);
           o_cmd_strb   <= STRB_W'(16'hFFFF) << (16 * record_slot_r);
           o_cmd_tenant <= tenant_r;
           resume_r     <= S_RECORD_DONE;
@@ -788,6 +797,8 @@ module imc_alloc_ctrl
                 for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
                   o_usage_load_value[tenant] <= i_cmd_rdata[128+64*tenant+:USAGE_W];
                 end
+              end else begin
+                o_list_load <= 1'b1;
               end
               // Chunk bytes and charges are loaded together so the pair always agrees
               if (beat_index_r == 3'(LAST_CTRL_BEAT)) begin
@@ -797,14 +808,19 @@ module imc_alloc_ctrl
                   o_charge_load_value[tenant] <= i_cmd_rdata[64+64*tenant+:USAGE_W];
                 end
               end
-              beat_index_r <= beat_index_r + 1'b1;
-              if (beat_index_r == 3'(LAST_CTRL_BEAT)) begin
-                o_restore_done <= 1'b1;
-                state_r        <= S_IDLE;
-              end else begin
-                state_r <= S_RESTORE_READ;
-              end
+              state_r <= S_RESTORE_NEXT;
             end
+          end
+        end
+
+        // The lists load this beat in this cycle, from the read data that is still held
+        S_RESTORE_NEXT: begin
+          beat_index_r <= beat_index_r + 1'b1;
+          if (beat_index_r == 3'(LAST_CTRL_BEAT)) begin
+            o_restore_done <= 1'b1;
+            state_r        <= S_IDLE;
+          end else begin
+            state_r <= S_RESTORE_READ;
           end
         end
 

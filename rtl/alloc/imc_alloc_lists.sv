@@ -43,6 +43,7 @@ module imc_alloc_lists
   logic [NUM_LISTS-1:0][ NEXT_DEPTH-1:0][CHUNK_PTR_W-1:0] next_r;
   logic [NUM_LISTS-1:0][ NEXT_DEPTH-1:0]                  next_valid_r;
   logic [NUM_LISTS-1:0][    COUNT_W-1:0]                  count_r;
+  logic [NUM_LISTS-1:0]                                   sel_hot_r;
 
   // Selected list, as an AND-OR multiplexer
   always_comb begin
@@ -67,6 +68,14 @@ module imc_alloc_lists
   end
 
   assign o_shared_count = count_r[NUM_LISTS-1];
+
+  // The select is decoded a cycle ahead, so a push or pop updates its list straight from a flop.
+  // The controller settles the select at least one cycle before each update.
+  always_ff @(posedge i_clk) begin
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      sel_hot_r[list] <= (i_sel == LIST_W'(list));
+    end
+  end
 
   // Save image
   always_comb begin
@@ -96,7 +105,7 @@ module imc_alloc_lists
       end
     end else begin
       for (int list = 0; list < NUM_LISTS; list++) begin
-        if (i_sel == LIST_W'(list) && i_push) begin
+        if (sel_hot_r[list] && i_push) begin
           head_r[list]          <= i_push_ptr;
           next_r[list][0]       <= (count_r[list] != '0) ? head_r[list] : '0;
           next_valid_r[list][0] <= 1'b1;
@@ -105,7 +114,7 @@ module imc_alloc_lists
             next_valid_r[list][depth] <= next_valid_r[list][depth-1];
           end
           count_r[list] <= count_r[list] + 1'b1;
-        end else if (i_sel == LIST_W'(list) && i_pop) begin
+        end else if (sel_hot_r[list] && i_pop) begin
           head_r[list] <= i_pop_next;
           for (int depth = 0; depth < NEXT_DEPTH - 1; depth++) begin
             next_r[list][depth]       <= next_r[list][depth+1];
@@ -113,7 +122,7 @@ module imc_alloc_lists
           end
           next_valid_r[list][NEXT_DEPTH-1] <= 1'b0;
           count_r[list]                    <= count_r[list] - 1'b1;
-        end else if (i_sel == LIST_W'(list) && i_unlink) begin
+        end else if (sel_hot_r[list] && i_unlink) begin
           // A chunk taken from the middle may sit in the cache, so drop the cache
           next_valid_r[list] <= '0;
           count_r[list]      <= count_r[list] - 1'b1;
@@ -126,6 +135,9 @@ module imc_alloc_lists
   a_sel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_push || i_pop || i_unlink) |-> int'(i_sel) < NUM_LISTS);
+  a_select_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_push || i_pop || i_unlink) |-> $stable(i_sel));
   a_push_or_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_push, i_pop, i_unlink}));
   a_unlink_middle :

@@ -30,11 +30,13 @@ module alloc_dram_model
     logic [STRB_W-1:0]      strb;
     logic [MEM_CTX_W-1:0]   ctx;
     longint                 due;
+    bit                     fail;
   } pending_write_t;
 
   typedef struct {
     mem_req_t req;
     longint   due;
+    bit       fail;
   } pending_read_t;
 
   logic           [DATA_W-1:0] mem            [logic [CHUNK_PTR_W-1:0]];
@@ -50,6 +52,13 @@ module alloc_dram_model
   int                          busy_percent;
   bit                          fail_next_read;
   bit                          fail_next_b;
+  // Error on the access numbered fail_access_at, counting reads as they are taken and writes
+  // as their address and data pair up, from 1 after access_count is cleared
+  int                          access_count;
+  int                          fail_access_at;
+  bit                          failed_read;
+  bit                          failed_write;
+  logic      [CHUNK_PTR_W-1:0] failed_beat;
 
   initial begin
     errors         = 0;
@@ -58,6 +67,11 @@ module alloc_dram_model
     busy_percent   = 30;
     fail_next_read = 0;
     fail_next_b    = 0;
+    access_count   = 0;
+    fail_access_at = 0;
+    failed_read    = 0;
+    failed_write   = 0;
+    failed_beat    = '0;
   end
 
   // Contents, never-written beats read as fixed random bytes
@@ -148,6 +162,12 @@ module alloc_dram_model
         end
         read.req = i_rd;
         read.due = cycle + 1 + $urandom_range(READ_DELAY_MAX);
+        access_count++;
+        read.fail = (access_count == fail_access_at);
+        if (read.fail) begin
+          failed_read = 1;
+          failed_beat = i_rd.addr[DRAM_ADDR_W-1:6];
+        end
         reads.push_back(read);
       end
       if (reads.size() != 0 && reads[0].due <= cycle) begin
@@ -158,7 +178,7 @@ module alloc_dram_model
         o_rdata.beat  <= '0;
         o_rdata.last  <= 1'b1;
         o_rdata.data  <= peek(read.req.addr[DRAM_ADDR_W-1:6]);
-        o_rdata.resp  <= fail_next_read ? RESP_SLVERR : RESP_OKAY;
+        o_rdata.resp  <= (fail_next_read || read.fail) ? RESP_SLVERR : RESP_OKAY;
         fail_next_read = 0;
       end
 
@@ -193,6 +213,12 @@ module alloc_dram_model
         write.strb = payload.strb;
         write.ctx  = request.ctx;
         write.due  = cycle + $urandom_range(WRITE_DELAY_MAX, WRITE_DELAY_MIN);
+        access_count++;
+        write.fail = (access_count == fail_access_at);
+        if (write.fail) begin
+          failed_write = 1;
+          failed_beat = write.beat;
+        end
         writes.push_back(write);
       end
 
@@ -209,7 +235,7 @@ module alloc_dram_model
           mem[writes[index].beat] = data;
           o_b_valid <= 1'b1;
           o_b.ctx   <= writes[index].ctx;
-          o_b.resp  <= fail_next_b ? RESP_SLVERR : RESP_OKAY;
+          o_b.resp  <= (fail_next_b || writes[index].fail) ? RESP_SLVERR : RESP_OKAY;
           fail_next_b = 0;
           writes.delete(index);
           break;

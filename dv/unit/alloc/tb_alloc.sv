@@ -74,6 +74,8 @@ module tb_alloc;
   longint model_resv_bytes[NUM_JOBS];
   // Buddies the model expects to be unlinked, by header beat, with their size in beats
   int merged_buddy[logic [CHUNK_PTR_W-1:0]];
+  // Free chunks whose record bit was never written, because their free could not read the record
+  bit unmarked[logic [CHUNK_PTR_W-1:0]];
 
   typedef struct {
     logic [CHUNK_PTR_W-1:0] ptr;
@@ -213,6 +215,7 @@ module tb_alloc;
     frame_tenant.delete();
     owned.delete();
     merged_buddy.delete();
+    unmarked.delete();
     for (int job = 0; job < NUM_JOBS; job++) begin
       model_resv_live[job]  = 1'b0;
       model_resv_bytes[job] = 0;
@@ -304,6 +307,7 @@ module tb_alloc;
     end
     if (source >= 0) begin
       ptr = model_list[source].pop_front();
+      unmarked.delete(ptr);
     end else if (model_frontier < frames_total()) begin
       ptr = CHUNK_PTR_W'(int'(DATA_BASE) + model_frontier) << 6;
       model_frontier++;
@@ -329,8 +333,11 @@ module tb_alloc;
     return 1'b1;
   endfunction
 
-  // A free merges with its buddy while the buddy is on the tenant's list of the same class
-  function automatic void model_free(input chunk_t chunk, input bit merge = 1'b1);
+  // A free merges with its buddy while the buddy is on the tenant's list of the same class and
+  // marked in its record. Without merge the record was not read, so the chunk stays unmarked, and
+  // a failed header read of the buddy at stop_at ends the merge there.
+  function automatic void model_free(input chunk_t chunk, input bit merge = 1'b1,
+                                     input logic [CHUNK_PTR_W-1:0] stop_at = '0);
     logic [CHUNK_PTR_W-1:0] ptr;
     logic [CHUNK_PTR_W-1:0] buddy;
     int cclass;
@@ -340,6 +347,7 @@ module tb_alloc;
     cclass = chunk.cclass;
     while (merge && cclass < 6) begin
       buddy = ptr ^ (CHUNK_PTR_W'(1) << cclass);
+      if (buddy == stop_at || unmarked.exists(buddy)) break;
       list = list_of(chunk.tenant, cclass);
       position = -1;
       for (int index = 0; index < model_list[list].size(); index++) begin
@@ -358,6 +366,7 @@ module tb_alloc;
       frame_tenant.delete(int'(ptr >> 6));
     end
     model_list[list_of(chunk.tenant, cclass)].push_front(ptr);
+    if (!merge) unmarked[ptr] = 1'b1;
     model_usage[chunk.tenant] -= 64 << chunk.cclass;
     model_free_bytes += 64 << chunk.cclass;
   endfunction
@@ -478,11 +487,17 @@ module tb_alloc;
 
   task automatic do_alloc(input int tenant, input int cclass, output bit ok,
                           output logic [CHUNK_PTR_W-1:0] ptr);
+    alloc_rsp_t rsp;
+    raw_alloc(tenant, cclass, rsp);
+    check_alloc(tenant, cclass, rsp, ok, ptr);
+  endtask
+
+  // A response against the model, and the chunk taken over by its owner
+  task automatic check_alloc(input int tenant, input int cclass, input alloc_rsp_t rsp,
+                             output bit ok, output logic [CHUNK_PTR_W-1:0] ptr);
     logic [CHUNK_PTR_W-1:0] expected_ptr;
     bit expected_ok;
-    alloc_rsp_t rsp;
     chunk_t chunk;
-    raw_alloc(tenant, cclass, rsp);
     if (rsp.job != alloc_req.job) begin
       fail($sformatf("response job %0d, request job %0d", rsp.job, alloc_req.job));
     end
@@ -511,7 +526,17 @@ module tb_alloc;
     end
   endtask
 
-  task automatic do_free(input int index, input bit merge = 1'b1);
+  task automatic do_free(input int index, input bit merge = 1'b1,
+                         input logic [CHUNK_PTR_W-1:0] stop_at = '0);
+    chunk_t chunk;
+    chunk = owned[index];
+    issue_free(index);
+    model_free(chunk, merge, stop_at);
+    frees_done++;
+  endtask
+
+  // The free on the port, with the chunk taken from its owner
+  task automatic issue_free(input int index);
     chunk_t chunk;
     chunk = owned[index];
     owned.delete(index);
@@ -527,8 +552,6 @@ module tb_alloc;
     while (!free_ready) @(posedge clk);
     #0.1;
     free_valid = 1'b0;
-    model_free(chunk, merge);
-    frees_done++;
   endtask
 
   task automatic wait_idle();
@@ -684,7 +707,7 @@ module tb_alloc;
         frame = int'(ptr >> 6) - int'(DATA_BASE);
         node  = (1 << (6 - cclass)) - 1 + int'(ptr[5:0] >> cclass);
         if (!expected_bits.exists(frame)) expected_bits[frame] = '0;
-        expected_bits[frame][node] = 1'b1;
+        if (!unmarked.exists(ptr)) expected_bits[frame][node] = 1'b1;
         prev = ptr;
         ptr = header[CHUNK_PTR_W-1:0];
       end
@@ -996,18 +1019,18 @@ module tb_alloc;
     logic [CHUNK_PTR_W-1:0] ptr;
     alloc_rsp_t rsp;
     int errors_before;
+    // A write error changes no outcome
     do_init();
     do_alloc(0, 1, ok, ptr);
     wait_idle();
     errors_before = meta_errs_seen;
     u_dram.fail_next_b = 1'b1;
-    raw_alloc(0, 1, rsp);
-    if (rsp.ok) fail("alloc answered ok after a write error");
-    wait_idle();
+    do_alloc(0, 1, ok, ptr);
+    if (!ok) fail("alloc answered ok = 0 for a write error");
+    check_counters("write error");
     if (meta_errs_seen == errors_before) fail("write error not reported");
 
-    // The model and the DUT part ways here, so start over
-    do_init();
+    // A read error fails the allocation and leaves everything as it was
     do_alloc(3, 0, ok, ptr);
     do_alloc(3, 0, ok, ptr);
     wait_idle();
@@ -1015,8 +1038,10 @@ module tb_alloc;
     u_dram.fail_next_read = 1'b1;
     raw_alloc(3, 0, rsp);
     if (rsp.ok) fail("alloc answered ok after a read error");
-    wait_idle();
+    check_counters("read error");
     if (meta_errs_seen == errors_before) fail("read error not reported");
+    do_alloc(3, 0, ok, ptr);
+    check_counters("after a read error");
 
     // A failed header read of a restored list leaves the list as it was
     do_init();
@@ -1054,7 +1079,7 @@ module tb_alloc;
     wait_idle();
     errors_before = meta_errs_seen;
     fork
-      do_free(owned.size() - 1, 1'b0);
+      do_free(owned.size() - 1, 1'b1, owned[owned.size()-1].ptr ^ CHUNK_PTR_W'(1));
       begin
         @(posedge clk iff (mem_rdata_valid && rst_n));
         u_dram.fail_next_read = 1'b1;
@@ -1065,6 +1090,187 @@ module tb_alloc;
     do_flush();
     check_image("buddy read error");
     do_init();
+  endtask
+
+  // Every 64 B unit of every carved frame lies in exactly one chunk, owned or on a list
+  function automatic void check_ownership(input string where);
+    int units_in[logic [CHUNK_PTR_W-1:0]];
+    logic [CHUNK_PTR_W-1:0] unit;
+    foreach (owned[index]) begin
+      for (int offset = 0; offset < (1 << owned[index].cclass); offset++) begin
+        unit = owned[index].ptr + CHUNK_PTR_W'(offset);
+        units_in[unit] = units_in.exists(unit) ? units_in[unit] + 1 : 1;
+      end
+    end
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      foreach (model_list[list][position]) begin
+        for (int offset = 0; offset < (1 << ((list == SHARED_LIST) ? 6 : list % 6)); offset++) begin
+          unit = model_list[list][position] + CHUNK_PTR_W'(offset);
+          units_in[unit] = units_in.exists(unit) ? units_in[unit] + 1 : 1;
+        end
+      end
+    end
+    for (int frame = 0; frame < model_frontier; frame++) begin
+      for (int offset = 0; offset < 64; offset++) begin
+        unit = (CHUNK_PTR_W'(DATA_BASE) + CHUNK_PTR_W'(frame)) * 64 + CHUNK_PTR_W'(offset);
+        if (!units_in.exists(unit) || units_in[unit] != 1) begin
+          fail($sformatf(
+               "%s: 64 B unit %h lies in %0d chunks", where, unit, units_in.exists(unit) ? units_in[unit] : 0));
+          return;
+        end
+      end
+    end
+    if (units_in.num() != model_frontier * 64) begin
+      fail($sformatf("%s: %0d units in chunks, %0d carved", where, units_in.num(), model_frontier * 64));
+    end
+  endfunction
+
+  typedef enum int {
+    ERROR_ALLOC,
+    ERROR_SPLIT,
+    ERROR_FREE,
+    ERROR_MERGE
+  } error_op_e;
+
+  function automatic int owned_index(input int tenant, input logic [CHUNK_PTR_W-1:0] ptr);
+    foreach (owned[index]) begin
+      if (owned[index].tenant == tenant && owned[index].ptr == ptr) return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic free_at(input int tenant, input logic [CHUNK_PTR_W-1:0] ptr);
+    int index;
+    index = owned_index(tenant, ptr);
+    if (index < 0) fail($sformatf("error set-up: tenant %0d owns no chunk at %h", tenant, ptr));
+    else do_free(index);
+  endtask
+
+  // The state each operation under test starts from, in one frame carved by the set-up
+  task automatic error_setup(input error_op_e op, output logic [CHUNK_PTR_W-1:0] frame);
+    bit ok;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    int merge_order[$];
+    do_init();
+    case (op)
+      // Tenant 1 holds 64 B units 0 to 15 but 0, 2, 4, 6 and 8, which are on its list in the
+      // order 8, 6, 4, 2, 0 with no cached next node
+      ERROR_ALLOC, ERROR_FREE: begin
+        for (int unit = 0; unit < 16; unit++) begin
+          do_alloc(1, 0, ok, ptr);
+          if (unit == 0) frame = ptr;
+        end
+        for (int unit = 0; unit < 16; unit += 2) free_at(1, frame + CHUNK_PTR_W'(unit));
+        repeat (3) do_alloc(1, 0, ok, ptr);
+      end
+      // Tenant 2 fills a frame with 256 B chunks and its 256 B list ends as 32, 24, 16, 8, 0 (in
+      // 64 B units) with no cached next node, and nothing smaller is free
+      ERROR_SPLIT: begin
+        for (int chunk = 0; chunk < 16; chunk++) begin
+          do_alloc(2, 2, ok, ptr);
+          if (chunk == 0) frame = ptr;
+        end
+        for (int chunk = 0; chunk < 16; chunk += 2) free_at(2, frame + CHUNK_PTR_W'(4 * chunk));
+        repeat (3) do_alloc(2, 2, ok, ptr);
+      end
+      // Tenant 3 has 64 B units 8, 0, 4 on one list, 128 B chunks 10, 2, 6 on the next, and
+      // 256 B chunk 12 on the third, so freeing unit 1 unlinks 0 and 2 from the middle of their
+      // lists and pushes 256 B at 0 in front of 12
+      ERROR_MERGE: begin
+        for (int unit = 0; unit < 16; unit++) begin
+          do_alloc(3, 0, ok, ptr);
+          if (unit == 0) frame = ptr;
+        end
+        merge_order = '{6, 7, 2, 3, 10, 11, 12, 13, 14, 15, 4, 0, 8};
+        foreach (merge_order[index]) free_at(3, frame + CHUNK_PTR_W'(merge_order[index]));
+      end
+      default: ;
+    endcase
+    wait_idle();
+  endtask
+
+  // An error on each DRAM access of an allocation, a split, a free and a merge in turn. After
+  // each, free bytes, chunk bytes, charges, the ownership of every unit and the DRAM image must
+  // match the model, and the allocator must go on serving random traffic.
+  task automatic test_error_injection();
+    bit ok;
+    bit failed;
+    logic [CHUNK_PTR_W-1:0] frame;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    logic [CHUNK_PTR_W-1:0] target;
+    alloc_rsp_t rsp;
+    chunk_t chunk;
+    int index;
+    int errors_before;
+    int tenant;
+    int accesses;
+    string where;
+    string names[4] = '{"allocation", "split", "free", "merge"};
+    int expected_accesses[4] = '{4, 6, 4, 10};
+    for (int op = ERROR_ALLOC; op <= ERROR_MERGE; op++) begin
+      for (int access = 1; access <= 16; access++) begin
+        where = $sformatf("error on access %0d of a %s", access, names[op]);
+        error_setup(error_op_e'(op), frame);
+        errors_before = meta_errs_seen;
+        u_dram.failed_read = 1'b0;
+        u_dram.failed_write = 1'b0;
+        u_dram.access_count = 0;
+        u_dram.fail_access_at = access;
+        if (op == ERROR_ALLOC || op == ERROR_SPLIT) begin
+          tenant = (op == ERROR_ALLOC) ? 1 : 2;
+          raw_alloc(tenant, 0, rsp);
+          wait_idle();
+          accesses = u_dram.access_count;
+          if (u_dram.failed_read) begin
+            if (rsp.ok) fail($sformatf("%s: answered ok", where));
+          end else begin
+            check_alloc(tenant, 0, rsp, ok, ptr);
+          end
+        end else begin
+          tenant = (op == ERROR_FREE) ? 1 : 3;
+          target = frame + CHUNK_PTR_W'((op == ERROR_FREE) ? 15 : 1);
+          index = owned_index(tenant, target);
+          chunk = owned[index];
+          issue_free(index);
+          wait_idle();
+          accesses = u_dram.access_count;
+          if (u_dram.failed_read && u_dram.failed_beat == record_beat(target)) begin
+            model_free(chunk, 1'b0);
+          end else if (u_dram.failed_read) begin
+            model_free(chunk, 1'b1, u_dram.failed_beat);
+          end else begin
+            model_free(chunk);
+          end
+          // The model took the free after its header reads, so it waits for none of them
+          merged_buddy.delete();
+          frees_done++;
+        end
+        u_dram.fail_access_at = 0;
+        check_counters(where);
+        if ((u_dram.failed_read || u_dram.failed_write) && meta_errs_seen == errors_before) begin
+          fail($sformatf("%s: no metadata error reported", where));
+        end
+        check_ownership(where);
+        do_flush();
+        check_image(where);
+        random_ops(40, 45);
+        check_counters({where, ", then random traffic"});
+        check_ownership({where, ", then random traffic"});
+        if (!(u_dram.failed_read || u_dram.failed_write)) begin
+          if (accesses != expected_accesses[op]) begin
+            fail($sformatf(
+                 "a %s made %0d DRAM accesses, not %0d",
+                 names[op],
+                 accesses,
+                 expected_accesses[op]
+                 ));
+          end
+          $display("tb_alloc: error injected on each of the %0d accesses of the %s", access - 1,
+                   names[op]);
+          break;
+        end
+      end
+    end
   endtask
 
   // Reset with an allocation in flight, then an allocation in the first cycle after reset
@@ -1491,6 +1697,8 @@ module tb_alloc;
     test_quota_frame_charge();
     $display("tb_alloc: cycle %0d, test_meta_error", cycle);
     test_meta_error();
+    $display("tb_alloc: cycle %0d, test_error_injection", cycle);
+    test_error_injection();
     $display("tb_alloc: cycle %0d, test_coalesce", cycle);
     test_coalesce(4);
     $display("tb_alloc: cycle %0d, test_fragmentation", cycle);

@@ -48,7 +48,8 @@ ASAP7 as the reference flow.
   and a clean abort on an error response.
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting
   and coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks
-  and the low-space interrupt, flush to the control block and RESTORE.
+  and the low-space interrupt, flush to the control block and RESTORE. A metadata error leaves
+  every chunk on a list or with its owner, with free bytes and charges exact.
 - The memory port: 64 read and 32 write slots with class reservations, one deficit round robin
   over tenants for every class, and the background limiter counted at R and W.
 - APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME), 64-bit per-tenant
@@ -86,7 +87,9 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Mixed background reads and writes are admitted at most every other cycle | Cost of the limiter's timing fix |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | A field update of a tenant whose three miss registers are busy holds the hot unit's update port for all tenants | Found by the translation cache's designer; not measured |
-| After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
+| An allocator write answered with an error is not sent again, so if it did not land, a later pop or merge can follow a stale header or record | Found by reasoning; the allocator's DRAM model lands every write whose B it fails, so no test shows it |
+| After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
+| A job whose allocation fails on a metadata read error counts ERR_SPACE, not ERR_MEMORY | The allocator's answer carries only `ok` |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A request still in a port's queue is not seen as waiting by a job's hold | Only matters for demotion, which is not built yet |
 | A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
