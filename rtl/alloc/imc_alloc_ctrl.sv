@@ -172,6 +172,7 @@ module imc_alloc_ctrl
   logic         [      NODES-1:0] set_mask_r;
   logic         [      NODES-1:0] clear_mask_r;
   logic         [   RECORD_W-1:0] record_r;
+  logic         [   RECORD_W-1:0] record_new;
   logic         [            1:0] prep_count_r;
   logic         [            2:0] beat_index_r;
   logic                           charge_frame_r;
@@ -273,6 +274,9 @@ module imc_alloc_ctrl
       end
     end
   end
+
+  // Record as written back, with the bits the operation took and gave
+  assign record_new = (record_r & ~{1'b0, clear_mask_r}) | {1'b0, set_mask_r};
 
   // Record address, two cycles behind ptr_r
   always_ff @(posedge i_clk) begin
@@ -675,8 +679,7 @@ module imc_alloc_ctrl
           o_cmd_valid  <= 1'b1;
           o_cmd_write  <= 1'b1;
           o_cmd_beat   <= record_beat_r;
-          o_cmd_data   <= DATA_W'((record_r & ~{1'b0, clear_mask_r}) | {1'b0, set_mask_r}) <<
-              (RECORD_W * record_slot_r);
+          o_cmd_data   <= DATA_W'(record_new) << (RECORD_W * record_slot_r);
           o_cmd_strb   <= STRB_W'(16'hFFFF) << (16 * record_slot_r);
           o_cmd_tenant <= tenant_r;
           resume_r     <= S_RECORD_DONE;
