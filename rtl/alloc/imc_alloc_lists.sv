@@ -44,6 +44,8 @@ module imc_alloc_lists
   logic [NUM_LISTS-1:0][ NEXT_DEPTH-1:0]                  next_valid_r;
   logic [NUM_LISTS-1:0][    COUNT_W-1:0]                  count_r;
   logic [NUM_LISTS-1:0]                                   sel_hot_r;
+  logic [  COUNT_W-1:0]                                   count_up_r;
+  logic [  COUNT_W-1:0]                                   count_down_r;
 
   // Selected list, as an AND-OR multiplexer
   always_comb begin
@@ -69,12 +71,15 @@ module imc_alloc_lists
 
   assign o_shared_count = count_r[NUM_LISTS-1];
 
-  // The select is decoded a cycle ahead, so a push or pop updates its list straight from a flop.
-  // The controller settles the select at least one cycle before each update.
+  // The select is decoded, and the selected count stepped both ways, a cycle ahead, so a push
+  // or pop updates its list straight from flops. The controller settles the select at least one
+  // cycle before each update and never updates lists in two cycles in a row.
   always_ff @(posedge i_clk) begin
     for (int list = 0; list < NUM_LISTS; list++) begin
       sel_hot_r[list] <= (i_sel == LIST_W'(list));
     end
+    count_up_r   <= o_count + 1'b1;
+    count_down_r <= o_count - 1'b1;
   end
 
   // Save image
@@ -113,7 +118,7 @@ module imc_alloc_lists
             next_r[list][depth]       <= next_r[list][depth-1];
             next_valid_r[list][depth] <= next_valid_r[list][depth-1];
           end
-          count_r[list] <= count_r[list] + 1'b1;
+          count_r[list] <= count_up_r;
         end else if (sel_hot_r[list] && i_pop) begin
           head_r[list] <= i_pop_next;
           for (int depth = 0; depth < NEXT_DEPTH - 1; depth++) begin
@@ -121,11 +126,11 @@ module imc_alloc_lists
             next_valid_r[list][depth] <= next_valid_r[list][depth+1];
           end
           next_valid_r[list][NEXT_DEPTH-1] <= 1'b0;
-          count_r[list]                    <= count_r[list] - 1'b1;
+          count_r[list]                    <= count_down_r;
         end else if (sel_hot_r[list] && i_unlink) begin
           // A chunk taken from the middle may sit in the cache, so drop the cache
           next_valid_r[list] <= '0;
-          count_r[list]      <= count_r[list] - 1'b1;
+          count_r[list]      <= count_down_r;
         end
       end
     end
@@ -138,6 +143,9 @@ module imc_alloc_lists
   a_select_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_push || i_pop || i_unlink) |-> $stable(i_sel));
+  a_updates_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_push || i_pop || i_unlink || i_clear || i_load) |=> !(i_push || i_pop || i_unlink));
   a_push_or_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_push, i_pop, i_unlink}));
   a_unlink_middle :
