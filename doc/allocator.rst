@@ -262,9 +262,9 @@ only if a whole frame went to the shared list.
 An error on a B changes no outcome. The write is not sent again, and the
 allocator carries on as if it had landed, so an allocation that waits for that
 B still answers ``ok = 1``. The on-chip state stays exact either way, but the
-header or record in DRAM is only right if the write did land. A stale link
-there could be followed by a later pop or merge, so software should take
-META_ERR as the cue to flush what it needs and reinitialize.
+header or record in DRAM is only right if the write did land. A later pop or
+merge could follow a stale link there, so after META_ERR software should
+reinitialize at its next opportunity.
 
 DRAM formats
 ------------
