@@ -124,15 +124,15 @@ None of these runs gave a warning.
 Top              Cells    Registers Macros Worst     Failing  Without wires  Layout   Measured by
                                            slack                             estimate
 ================ ======== ========= ====== ========= ======== ============== ======== ======================================
-imc_alloc        28,929   6,850     0      +30.9 ps  0        +378.5 ps, 0   +1 ps    ``make synth-unit UNIT=alloc``
+imc_alloc        30,028   6,941     0      +213.3 ps 0        +469.7 ps, 0   +8 ps    ``make synth-unit UNIT=alloc``
 imc_memport      20,848   5,221     0      +39.7 ps  0        +226.1 ps, 0   +33 ps   ``make synth-unit UNIT=memport``
-imc_regs         28,954   6,067     0      +451.2 ps 0        +553.0 ps, 0   +187 ps  ``make synth-unit UNIT=regs``
+imc_regs         29,150   6,067     0      +554.9 ps 0        +854.3 ps, 0   +525 ps  ``make synth-unit UNIT=regs``
 imc_hot          117,948  30,789    8      +30.9 ps  0        +416.8 ps, 0   +52 ps   ``make synth-unit UNIT=hot``
 imc_xlat         132,915  34,005    4      +4.4 ps   0        +318.6 ps, 0   +38 ps   ``make synth-unit UNIT=xlat``
 imc_cold         222,111  48,612    56     +119.8 ps 0        +694.7 ps, 0   +3 ps    ``make synth-unit UNIT=cold``
 imc_ingress      199,196  28,317    68     -120.5 ps 46       +442.9 ps, 0   +36 ps   ``make synth-unit UNIT=ingress``
 imc_migrate      77,271   21,511    16     +15.7 ps  0        +401.0 ps, 0   +36 ps   ``make synth-unit UNIT=migrate``
-imc_top          580,406  128,115   96     -76.9 ps  21       +472.3 ps, 0   +18 ps   ``make synth``
+imc_top          573,608  128,206   96     -112.3 ps 142      +406.4 ps, 0   +42 ps   ``make synth``
 ================ ======== ========= ====== ========= ======== ============== ======== ======================================
 
 The macros are ``fakeregfile_64x64`` in ``imc_hot``, ``imc_ingress`` and ``imc_migrate``,
@@ -148,7 +148,7 @@ netlist, with ``[*]`` for a group of bits. No path fails without wire loads, so 
 for the clock by its logic alone. Every row below fails on the fan-out wire loads of an unbuffered
 netlist. They are to be checked again after placement.
 
-Six paths of earlier runs were cut in the RTL, and the runs in the table above were made after
+Seven paths of earlier runs were cut in the RTL, and the runs in the table above were made after
 the cuts. ``imc_regs``, ``imc_hot``, ``imc_migrate`` and ``imc_cold`` now have no failing path.
 
 ========================================= ========= ========= ==========================================
@@ -170,11 +170,19 @@ Path                                      Before    After     Cut
 Dispatch of the ingress trackers          -89.1 ps  +315.1 ps Both possible next offers are read from
 (``u_ingress.u_trackers.disp_r``)                             the table ahead, and the ready of
                                                               ``imc_xlat`` only picks one of them
+``imc_alloc`` list counts                 -16 ps    +1,406 ps The list select is decoded into a
+(``u_alloc.u_lists.count_r``)                                 one-hot register and the selected count
+                                                              is stepped both ways a cycle ahead, so
+                                                              every list update starts from flops
 ========================================= ========= ========= ==========================================
 
 The figures are the worst slack with wire loads at those endpoints, before and after. The first
-four are from ``make synth-unit`` of their unit, and the last two from ``make synth``, where they
-failed (the unit runs met them). The decoder cut moved the same stage in ``imc_migrate`` from
+four are from ``make synth-unit`` of their unit, and the last three from ``make synth``, where they
+failed (the unit runs met them). The allocator cut took two steps. Registering the select and the
+restore load alone left the increment of the count itself failing at -59.2 ps in ``make synth``.
+In ``make synth-unit UNIT=alloc`` the cut moved the unit's worst slack from +30.9 ps to +213.3 ps,
+both on the quota input ``i_quota`` into the reservation, and the count endpoints from +88.3 ps to
++957.6 ps. The decoder cut moved the same stage in ``imc_migrate`` from
 -10 ps to +103.9 ps, and the dispatch cut moved its endpoints from +633 ps to +1,061.9 ps without
 wire loads. The worst path of ``imc_cold`` (+119.8 ps) now runs from the
 parser's token state to its count of bytes in hand (``avail_r``), and the worst of ``imc_hot``
@@ -200,9 +208,9 @@ feeds the 64-bit subtract of every other word.
 
 **Whole design** (``make synth``)
 
-This run was made after the six cuts above, on the tree as it then stood. Every failing endpoint
-is in one of the rows below. Its layout estimate (+18 ps) is also on the first stage of
-``imc_hot_enc``, in ``u_migrate``.
+This run was made after the seven cuts above, on the tree as it then stood. Every failing
+endpoint is in one of the rows below, and none is in ``imc_alloc`` or ``imc_regs``. Its layout
+estimate is +42 ps.
 
 .. list-table::
    :header-rows: 1
@@ -213,16 +221,29 @@ is in one of the rows below. Its layout estimate (+18 ps) is also on the first s
      - Slack
      - Without wires
      - Through
+   * - ``u_hot.u_rd_sched.u_arb.last_r``
+     - ``u_hot.u_rd_sched.cur_exc_map_r``
+     - -112 ps
+     - +672 ps
+     - The read scheduler's arbiter pick into its exception map register (63 endpoints)
    * - ``u_migrate.g_job[*].u_job.enc_in_line_r``
      - ``u_migrate.g_job[*].u_job.u_enc.s1_wdelta_r``
-     - -77 ps
-     - +472 ps
-     - First stage of ``imc_hot_enc`` (16 endpoints). Copies of word 0 that split its fan-out have to be registers in the callers, because inside the encoder word 0 is one net from one flop
-   * - ``u_alloc.u_ctrl.state_r``
-     - ``u_alloc.u_lists.count_r``
-     - -16 ps
-     - +609 ps
-     - The list select and the ``count_r`` increment of ``imc_alloc_lists`` (5 endpoints). The unit run meets it
+     - -93 ps
+     - +406 ps
+     - First stage of ``imc_hot_enc`` (24 endpoints, and one more of the same stage in
+       ``u_hot.u_wr_seq`` at -8 ps). Copies of word 0 that split its fan-out have to be registers
+       in the callers, because inside the encoder word 0 is one net from one flop
+   * - ``u_xlat.s1_r``
+     - ``u_xlat.u_tags.dirty_r``
+     - -75 ps
+     - +732 ps
+     - The first lookup stage into the dirty bits of the tags (26 endpoints)
+   * - ``u_hot.u_rd_sched.cur_line_r``
+     - ``u_hot.u_rd_sched.bursts_r``
+     - -25 ps
+     - +501 ps
+     - The read scheduler's current line into its burst table, credit and read request (28
+       endpoints)
 
 What was not run
 ----------------
@@ -232,5 +253,6 @@ layout, which has not been run. Neither has the fast corner, equivalence of the 
 RTL, nor a simulation of the netlist. ``imc_cold`` is timed on its own only. Every run above
 misses its clock by the netlist figure except ``imc_alloc``, ``imc_memport``, ``imc_xlat``,
 ``imc_regs``, ``imc_hot``, ``imc_migrate`` and ``imc_cold``, so none of the others passes
-``make synth`` or ``make synth-unit`` yet. The units other than ``imc_hot``, ``imc_migrate`` and
-``imc_ingress`` were not run again after the last two cuts.
+``make synth`` or ``make synth-unit`` yet. ``imc_memport``, ``imc_xlat`` and ``imc_cold`` were
+not run again after the last three cuts, nor ``imc_hot``, ``imc_migrate`` and ``imc_ingress``
+after the allocator cut.

@@ -69,8 +69,8 @@ and token budgets), the page release command, formal proofs, coverage figures an
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page (seeds 1 to 3) | mean 1,024.1 to 1,025.0, worst 1,028 | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, with estimated wire loads | -76.9 ps (21 endpoints) | 0 | `make synth` |
-| The same without wire loads | +472.3 ps | 0 | `make synth` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, with estimated wire loads | -112.3 ps (142 endpoints) | 0 | `make synth` |
+| The same without wire loads | +406.4 ps | 0 | `make synth` |
 
 The synthesis figures are from one run on the tree of this release, and doc/synthesis.rst lists
 the paths that fail with wire loads. The models of the page lock protocol and their
@@ -81,7 +81,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Issue | Reason or figure |
 | --- | --- |
 | Cold compression misses 4 B per cycle by up to 4 cycles per page | Worst 1,028 cycles per page after two attempts (`make test-cold`); the last sequence passes through the encoder after the last position |
-| Synthesis timing with estimated wire loads fails on a few paths | -76.9 ps for the whole design (`make synth`), on the first stage of the hot encoder inside the migration engine (fan-out of word 0) and the allocator's list counts; every path meets without wire loads, and none is checked after placement because place and route has not run |
+| Synthesis timing with estimated wire loads fails on a few paths | -112.3 ps for the whole design (`make synth`), in the hot unit's read scheduler, the first stage of the hot encoder (fan-out of word 0) and the dirty bits of the translation tags; every path meets without wire loads, and none is checked after placement because place and route has not run |
 | Top-level tests `model_back_to_back_jobs` and `model_repeated_parking` fail | They need cold pages and an epoch command, which are not built yet; they stay in the regression as known issues |
 | A background request held by the limiter blocks later foreground requests of the same requester | Only the translation cache mixes both (job lookups); found by the memory port's unit test |
 | Mixed background reads and writes are admitted at most every other cycle | Cost of the limiter's timing fix |
