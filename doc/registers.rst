@@ -148,8 +148,11 @@ k   Name                   Counts
 20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
 === ====================== ===================================================================
 
-Every event is counted, also when several units report events of the same counter in one cycle,
-and all 84 counters can step in the same cycle.
+Every counter counts every event, and all 84 can step in the same cycle. ERR_MEMORY has two
+sources, the hot unit for host requests and the migration engine for the parked writes of a
+failed job. It counts one for every request answered SLVERR for a memory error, also when both
+units report one for the same tenant in the same cycle. The counter bank takes up to two events
+per counter and cycle, so later counters with two sources are wired the same way.
 
 Commands
 --------
@@ -210,8 +213,9 @@ Verification
 register after reset, writes and reads back every writable field including the clamped ones,
 checks that read-only and reserved words ignore writes and that unmapped and unaligned addresses
 give PSLVERR, and checks that the configuration outputs follow the registers. It counts random
-increments on all 80 counters, and reads one counter while it carries from the low into the high
-word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
+increments on both event inputs of all 80 counters, two events in one cycle on each counter, two
+on ERR_MEMORY as its low word wraps, and reads one counter while it carries from the low into the
+high word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
 while another runs are ignored. It checks every interrupt source, W1C, the enables and the
 sticky bits, and a reset in the middle of INIT with an access in the first cycle after it. It

@@ -49,7 +49,8 @@ ASAP7 as the reference flow.
   and a clean abort on an error response.
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting
   and coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks
-  and the low-space interrupt, flush to the control block and RESTORE.
+  and the low-space interrupt, flush to the control block and RESTORE. A metadata error leaves
+  every chunk on a list or with its owner, with free bytes and charges exact.
 - The memory port: 64 read and 32 write slots with class reservations, one deficit round robin
   over tenants for every class, and the background limiter counted at R and W.
 - APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME), 64-bit per-tenant
@@ -74,8 +75,8 @@ route.
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page (seeds 1 to 3) | mean 1,024.1 to 1,025.0, worst 1,028 | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, with estimated wire loads | -76.9 ps (21 endpoints) | 0 | `make synth` |
-| The same without wire loads | +472.3 ps | 0 | `make synth` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, with estimated wire loads | -112.3 ps (142 endpoints) | 0 | `make synth` |
+| The same without wire loads | +406.4 ps | 0 | `make synth` |
 
 The synthesis figures are from one run on the tree of this release, and doc/synthesis.rst lists
 the paths that fail with wire loads. The models of the page lock protocol and their
@@ -86,14 +87,15 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Issue | Reason or figure |
 | --- | --- |
 | Cold compression misses 4 B per cycle by up to 4 cycles per page | Worst 1,028 cycles per page after two attempts (`make test-cold`); the last sequence passes through the encoder after the last position |
-| Synthesis timing with estimated wire loads fails on a few paths | -76.9 ps for the whole design (`make synth`), on the first stage of the hot encoder inside the migration engine (fan-out of word 0) and the allocator's list counts; every path meets without wire loads, and none is checked after placement because place and route has not run |
+| Synthesis timing with estimated wire loads fails on a few paths | -112.3 ps for the whole design (`make synth`), in the hot unit's read scheduler, the first stage of the hot encoder (fan-out of word 0) and the dirty bits of the translation tags; every path meets without wire loads, and none is checked after placement because place and route has not run |
 | Top-level tests `model_back_to_back_jobs` and `model_repeated_parking` fail | They need cold pages and an epoch command, which are not built yet; they stay in the regression as known issues |
 | A background request held by the limiter blocks later foreground requests of the same requester | Only the translation cache mixes both (job lookups); found by the memory port's unit test |
 | Mixed background reads and writes are admitted at most every other cycle | Cost of the limiter's timing fix |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | A field update of a tenant whose three miss registers are busy holds the hot unit's update port for all tenants | Found by the translation cache's designer; not measured |
-| ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
-| After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
+| An allocator write answered with an error is not sent again, so if it did not land, a later pop or merge can follow a stale header or record | Found by reasoning; the allocator's DRAM model lands every write whose B it fails, so no test shows it |
+| After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
+| A job whose allocation fails on a metadata read error counts ERR_SPACE, not ERR_MEMORY | The allocator's answer carries only `ok` |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | The epoch scanner keeps one lookup in flight, so a page it looks up costs a lookup's round trip | Answers carry no page number and the scanner has one lookup id (doc/migrate.rst, Epoch scanner) |
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
