@@ -272,11 +272,23 @@ arrays indexed by lane.
 
 The rules that the migration engine must follow and can rely on:
 
-* A start pulse must come only when every lane of that direction is idle,
+* A start pulse may always come when every lane of that direction is idle,
   which is from the cycle of its last done pulse on. A start in the first
   cycle after reset is taken.
+* The compressor can also take the next page while it finishes the last one.
+  Its start may come as soon as every lane has taken all 16 input lines of
+  the page it is working on, so before the done pulses. A lane holds such a
+  start until its match search has passed the last position of the old
+  block (about 70 cycles after its last line at full rate), then takes the
+  first line of the new block. It takes the other 15 lines only from the
+  cycle of its done pulse for the old block on, so a lane never holds more
+  than two blocks. Two starts must not come without every lane taking the
+  16 lines of the first page in between.
+* A compressor lane sends every word of the old block before its done pulse
+  and every word of the new block after it, so the done pulse separates the
+  two blocks in the output.
 * ``o_cmp_len``, ``o_cmp_raw`` and ``o_cmp_zero`` are valid with the done pulse
-  and hold until the next page's lanes finish their streams.
+  and hold until the lane has finished the stream of its next block.
 * Both output queues keep valid and data stable until the word is taken, and
   any amount of back-pressure is allowed on either side.
 * The compressor's words must be written into the block's region by index, in
