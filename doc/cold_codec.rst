@@ -58,6 +58,34 @@ counts the full length, also past 512 B. Literals that fall past 512 B are
 counted without being read. The final literals are sent as soon as the parse
 passes position 1,012 outside a match, because no match can start after that.
 
+Back-to-back blocks
+~~~~~~~~~~~~~~~~~~~
+
+A lane can hold two blocks, because the encoder and the stored image of a block
+are finished a few cycles after its last position, and a page rate of 4 B per
+cycle leaves no room for that. We call the line input and the search the front
+of the lane, and the encoder, the output buffer and the output queue its back.
+The front takes the next block in the cycle of its last feed step, which is
+1,024 cycles after the first line of the last block at full rate. The
+positions of the old block still in the search stages are dropped then, which
+is safe because its final sequence left at position 1,013. A start that comes
+earlier is held until then.
+
+While the back still works on the old block, the front takes only the first
+line of the new block (positions 0 to 56). The new block's sequences wait in
+the sequence queue, which has 16 entries, and a block of 57 positions yields at
+most 14 sequences, one per minimum match. The back takes the new block in the
+cycle before its done pulse for the old one, and the front then takes the other
+15 lines. The line copy of the block has one half per block, so the raw lines
+and literals of the old block are read from one half while the new block is
+written into the other. The back keeps the zero and long flags of the old
+block, since the search clears them for the new one.
+
+At full rate the back needs at most 50 cycles after the last position, on a
+block whose stream passes 512 B only in its last sequence, and the front needs
+the second line 56 cycles after the first, so no cycle is lost and a page takes
+exactly 1,024 cycles.
+
 Every stream keeps the end-of-block rules of the LZ4 block format. The last
 five bytes are literals and the last match starts at least 12 bytes before the
 end, so the lz4 library decodes every stored block. A zero block still reports
@@ -326,9 +354,12 @@ reason.
    * - Probe copies of the block
      - 2 x 128 x 64
      - Written a byte per cycle, read at a word and the next word
-   * - Line copy of the block
-     - 16 x 512
-     - Literals for the encoder and the raw image
+   * - Line copies of two blocks
+     - 32 x 512
+     - Literals for the encoder and the raw image, one half per block
+   * - Sequence queue
+     - 16 x 43 flops
+     - Sequences from the search to the encoder
    * - Output buffer
      - 2 x 4 x 512
      - Even and odd words of the stream, at most 512 B
@@ -367,10 +398,14 @@ each error above, random bytes, and library streams with damaged or cut bytes
 whose outcome the model decides. The compressor's stored images of the first
 pass are then fed to the decompressor too.
 
-The testbench runs the compressor and then the decompressor at full rate,
-which is where the rates below come from. Then both run at once with idle
-input cycles and back-pressure on 30% of cycles, and six resets are applied in
-mid-traffic, each followed by a start in the first cycle after reset. A cycle
+The testbench runs the compressor one page at a time, then all pages back to
+back, and then the decompressor, all at full rate, which is where the rates
+below come from. Back to back, the next start goes out as soon as every lane
+has taken the 16 lines of the page before, and the results must equal those of
+the first pass. Then both directions run at once with idle input cycles and
+back-pressure on 30% of cycles, the compressor back to back, and six resets are
+applied in mid-traffic, each followed by a start in the first cycle after
+reset. A cycle
 watchdog ends the test on a lane that does not finish. Concurrent assertions
 in every module check the handshakes, queue room, the sequence limits of the
 format, the chunk and offset bounds and the window selection.
@@ -404,9 +439,18 @@ Results
    * - The same, against the library on whole 4 KB pages
      - 168,024 B against 153,320 B (ratio 1.096), for information
      - ``make cold-size``
-   * - Compression, 16 generated pages each of seeds 1, 2 and 3
-     - mean 1,024.4, 1,025.0 and 1,024.1 cycles per page (target 1,024),
-       worst 1,026, 1,028 and 1,026 (3.98 B per cycle at 1,028), best 1,023
+   * - Compression rate, back to back, 16 generated pages each of seeds
+       1, 2 and 3
+     - 1,024 cycles between the first lines of successive pages, for every
+       page of every seed (4 B per cycle, target 1,024 at most)
+     - ``make test-cold``
+   * - The same for the directed pages
+     - 1,024 cycles for every page of every seed
+     - ``make test-cold``
+   * - Compression one page at a time, start to the last done pulse, the
+       same pages
+     - mean 1,024.8, 1,025.2 and 1,024.5 cycles, worst 1,027, 1,028 and
+       1,026
      - ``make test-cold``
    * - Decompression, groups of four LZ4 blocks, seed 1
      - mean 147.4 cycles per page (27.8 B per cycle), worst 179
@@ -420,30 +464,26 @@ independent 1 KB blocks. On whole pages the library also finds matches across
 block borders, which no block layout can use, and the margin to 1.10 is then
 small.
 
-The compressor takes one position per cycle, and the stored image leaves while
-the block is parsed, so a page ends a few cycles after its last position. On
-the generated pages of seeds 1 to 3, 25 of 48 pages take 1,024 cycles or fewer.
-The others take up to 4 cycles more. That is the time from the parse of
-position 1,013 through the encoder to the last word and the done pulse, which a
-compressed or zero block must wait for. A page of four raw blocks takes 1,023
-cycles.
+The rate is the spacing of pages that run back to back. The testbench takes
+it as the cycles between the first lines of successive pages, where a page's
+first line is taken when the last of the four lanes has taken it. The check of
+``make test-cold`` fails when the mean over the generated pages is above 1,024.
 
-Two kinds of directed block are slower, up to 1,074 cycles per page in
-``make test-cold``. A block whose stream passes 512 B only in its last sequence
-(the threshold blocks) sends its 16 lines after the parse has ended. A long
-literal run that is followed by a match reaching the end of the block is
-written only when that match ends, at 16 B per cycle (the period-256 block).
+One page at a time, a page takes from the start to the done pulses 1,024 cycles
+plus the drain of its last block, which is the time from the parse of position
+1,013 through the encoder to the last word and the done pulse. Two kinds of
+directed block drain for longer, up to 50 cycles. A block whose stream passes
+512 B only in its last sequence (the threshold blocks) sends its 16 lines after
+the parse has ended. A long literal run that is followed by a match reaching
+the end of the block is written only when that match ends, at 16 B per cycle
+(the period-256 block). Back to back, the drain overlaps the next page.
 
 Known issues
 ------------
 
-* Compression misses 4 B per cycle per page by a few cycles, as described
-  above. The best figure is a mean of 1,024.1 cycles per page (seed 3), and
-  the worst generated page takes 1,028 cycles (seed 2), both in
-  ``make test-cold``.
-* A block whose stream passes 512 B only in its last sequence, or whose long
-  literal run is followed by a match to the end of the block, costs up to 50
-  more cycles per page, as described above.
+* A caller that waits for the done pulses before the next start gets up to
+  4 cycles more per generated page and up to 50 more on the directed blocks
+  described above. The rate of 4 B per cycle needs the early start.
 * Placement and routing have not been run, so the parser's timing is known
   only from ``make synth-unit UNIT=cold``, which meets the 3.125 ns clock at the
   slow corner with wire loads (119.8 ps to spare, on its count of bytes in hand).

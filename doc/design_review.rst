@@ -5,8 +5,9 @@ The plan was reviewed before any design work by reviewers who had no part in it,
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
-findings 13 to 16. Each row names the test or run that would fail without its fix. A row whose
-test does not exist yet says so.
+findings 13 to 16. Finding 17 came from the codec's own rate measurement rather than a review, and
+is kept here with its fix. Each row names the test or run that would fail without its fix. A row
+whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -131,3 +132,13 @@ test does not exist yet says so.
      - An APB command releases a page range: a job under the hold commits the all-zero entry and
        frees the chunks, without a quota check.
      - Not built yet. The rule is in the specification and the case in the test plan.
+   * - 17
+     - A compressor lane took its next block only after its done pulse, so the drain of the last
+       sequence through the encoder (up to 4 cycles on generated pages, up to 50 on blocks that
+       turn raw in their last sequence) added to every page, and the rate missed 1,024 cycles per
+       page.
+     - H
+     - A lane holds two blocks. The search takes the next block in the cycle of its last feed
+       step while the encoder and the output finish the last one, the line copy has one half per
+       block, and the lines of the next block past its first wait for the done pulse.
+     - The back-to-back run of ``tb_cold`` and its rate check in ``make test-cold`` (unit)

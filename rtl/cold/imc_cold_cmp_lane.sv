@@ -3,6 +3,8 @@
 // the lines for literals and for a raw image. Every full word of the LZ4 stream leaves as
 // soon as it is written. Once the stream passes 512 B the 16 raw lines follow, and the last
 // word per index is the image. The final partial word waits for the end, then done pulses.
+// The lane holds up to two blocks: the search (front) may start the next block while the
+// encoder and the output (back) still finish the last one.
 module imc_cold_cmp_lane
   import imc_cold_pkg::*;
 (
@@ -34,14 +36,30 @@ module imc_cold_cmp_lane
   localparam int OUT_W = WORD_W + WORD_IDX_W;
 
   state_e state_r;
-  logic search_start;
+  logic front_start;
+  logic back_start;
+  logic back_free;
+  logic back_finish;
+  logic back_alone_r;
+  logic start_pending_r;
+  logic front_bank_r;
+  logic back_bank_r;
+  logic search_free;
   logic line_ready;
+  logic line_gate;
   logic line_accept;
   logic [WORD_IDX_W:0] line_count_r;
 
-  assign search_start = (state_r == ST_IDLE) && i_start;
-  assign o_in_ready   = (state_r == ST_RUN) && line_ready;
-  assign line_accept  = i_in_valid && o_in_ready;
+  // Front and back
+  // A start waits until the search has finished the last block. The back takes the front's
+  // block once it has sent the last one. Until then the front may take only the first line,
+  // which bounds the sequences that queue for the encoder.
+  assign front_start = (i_start || start_pending_r) && search_free && !back_alone_r;
+  assign back_free   = (state_r == ST_IDLE) || back_finish;
+  assign back_start  = back_free && (front_start || back_alone_r);
+  assign line_gate   = !back_alone_r || (line_count_r == '0);
+  assign o_in_ready  = line_ready && line_gate;
+  assign line_accept = i_in_valid && o_in_ready;
 
   // Match search
   logic seq_valid;
@@ -53,16 +71,26 @@ module imc_cold_cmp_lane
   imc_cold_cmp_search u_search (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_start     (search_start),
-    .i_line_valid(i_in_valid && (state_r == ST_RUN)),
+    .i_start     (front_start),
+    .i_line_valid(i_in_valid && line_gate),
     .o_line_ready(line_ready),
     .i_line_data (i_in_data),
     .o_seq_valid (seq_valid),
     .o_seq       (seq),
     .o_done      (search_done),
     .o_zero      (search_zero),
-    .o_long      (search_long)
+    .o_long      (search_long),
+    .o_free      (search_free)
   );
+
+  // Flags of the back's block, kept when the search moves on
+  logic back_zero_r;
+  logic back_long_r;
+  logic block_zero;
+  logic block_long;
+
+  assign block_zero = back_alone_r ? back_zero_r : search_zero;
+  assign block_long = back_alone_r ? back_long_r : search_long;
 
   // Sequence queue. A sequence that finds it empty and the encoder waiting goes straight
   // to the encoder.
@@ -116,7 +144,7 @@ module imc_cold_cmp_lane
   imc_cold_cmp_encoder u_encoder (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_start      (search_start),
+    .i_start      (back_start),
     .i_skip       (emit_raw_r),
     .i_seq_valid  (enc_seq_valid),
     .o_seq_ready  (enc_seq_ready),
@@ -132,21 +160,22 @@ module imc_cold_cmp_lane
     .o_done       (enc_done)
   );
 
-  // Block copy for literals and the raw image
+  // Block copy for literals and the raw image, one half for each of the two blocks. The
+  // macros have 64 rows, so the second half costs none.
   assign block_rd_en   = emit_raw_r ? emit_rd_en : lit_rd_en;
   assign block_rd_line = emit_raw_r ? emit_index_r[WORD_IDX_W-1:0] : lit_rd_line;
 
   imc_ram_1r1w #(
-    .DEPTH(BLOCK_WORDS),
+    .DEPTH(2 * BLOCK_WORDS),
     .WIDTH(WORD_W)
   ) u_block (
     .i_clk    (i_clk),
     .i_wr_en  (line_accept),
-    .i_wr_addr(line_count_r[WORD_IDX_W-1:0]),
+    .i_wr_addr({front_bank_r, line_count_r[WORD_IDX_W-1:0]}),
     .i_wr_data(i_in_data),
     .i_wr_mask({WORD_W{1'b1}}),
     .i_rd_en  (block_rd_en),
-    .i_rd_addr(block_rd_line),
+    .i_rd_addr({back_bank_r, block_rd_line}),
     .o_rd_data(block_rd_data)
   );
 
@@ -223,7 +252,7 @@ module imc_cold_cmp_lane
   // compressed words already queued still leave first, so the raw lines overwrite them at
   // the consumer. From then on the encoder counts literals without reading them, which
   // leaves the block copy to the raw lines.
-  assign raw_switch = (state_r == ST_RUN) && (result_raw || search_long) && !emit_raw_r;
+  assign raw_switch = (state_r == ST_RUN) && (result_raw || block_long) && !emit_raw_r;
 
   // Full words go out while the stream grows. The partial last word is read in the cycle the
   // encoder finishes, when the buffer holds the whole stream.
@@ -238,9 +267,11 @@ module imc_cold_cmp_lane
       emit_limit = emit_total_r;
     end else if ((state_r != ST_RUN) || raw_switch) begin
       emit_limit = '0;
+    end else if (emit_raw_r && back_alone_r) begin
+      emit_limit = (WORD_IDX_W + 1)'(BLOCK_WORDS);
     end else if (emit_raw_r) begin
       emit_limit = line_count_r;
-    end else if (enc_done && !search_zero) begin
+    end else if (enc_done && !block_zero) begin
       emit_limit = final_words;
     end else if (enc_done) begin
       emit_limit = '0;
@@ -307,7 +338,7 @@ module imc_cold_cmp_lane
   assign o_out_index = out_fifo_valid ? out_fifo_data[OUT_W-1:WORD_W] : rd_index_r;
 
   always_comb begin
-    if (search_zero) begin
+    if (block_zero) begin
       result_words = '0;
     end else if (result_raw) begin
       result_words = (WORD_IDX_W + 1)'(BLOCK_WORDS);
@@ -322,12 +353,40 @@ module imc_cold_cmp_lane
   assign emit_finished = (state_r == ST_EMIT) && (emit_index_r == emit_total_r) && out_last;
   assign run_finished = (state_r == ST_RUN) && enc_done && !raw_switch
                       && (emit_index_r == result_words) && out_last;
+  assign back_finish = run_finished || emit_finished;
 
-  // Control
+  // Front
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_pending_r <= 1'b0;
+      line_count_r    <= '0;
+      front_bank_r    <= 1'b0;
+      back_alone_r    <= 1'b0;
+      back_zero_r     <= 1'b0;
+      back_long_r     <= 1'b0;
+    end else begin
+      start_pending_r <= (i_start || start_pending_r) && !front_start;
+      if (front_start) begin
+        line_count_r <= '0;
+        front_bank_r <= !front_bank_r;
+        back_zero_r  <= search_zero;
+        back_long_r  <= search_long;
+      end else if (line_accept) begin
+        line_count_r <= line_count_r + 1'b1;
+      end
+      if (front_start && !back_free) begin
+        back_alone_r <= 1'b1;
+      end else if (back_start) begin
+        back_alone_r <= 1'b0;
+      end
+    end
+  end
+
+  // Back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ST_IDLE;
-      line_count_r <= '0;
+      back_bank_r  <= 1'b0;
       written_r    <= '0;
       emit_total_r <= '0;
       emit_index_r <= '0;
@@ -338,57 +397,51 @@ module imc_cold_cmp_lane
       o_raw        <= 1'b0;
       o_zero       <= 1'b0;
     end else begin
-      o_done       <= 1'b0;
+      o_done       <= back_finish;
       rd_pending_r <= emit_rd_en;
-      case (state_r)
-        ST_IDLE: begin
-          if (i_start) begin
-            state_r      <= ST_RUN;
-            line_count_r <= '0;
-            written_r    <= '0;
-            emit_index_r <= '0;
-            emit_raw_r   <= 1'b0;
-          end
-        end
-        ST_RUN: begin
-          if (line_accept) begin
-            line_count_r <= line_count_r + 1'b1;
-          end
-          if (buf_wr_en != '0) begin
-            written_r <= chunk_pos + COUNT_W'(chunk_count);
-          end
-          if (raw_switch) begin
-            emit_index_r <= '0;
-            emit_raw_r   <= 1'b1;
-          end else if (emit_rd_en) begin
-            emit_index_r <= emit_index_r + 1'b1;
-          end
-          if (enc_done) begin
-            o_len        <= enc_len;
-            o_raw        <= result_raw && !search_zero;
-            o_zero       <= search_zero;
-            emit_total_r <= result_words;
-            if (run_finished) begin
-              state_r <= ST_IDLE;
-              o_done  <= 1'b1;
-            end else begin
-              state_r <= ST_EMIT;
+      if ((state_r == ST_RUN) && enc_done) begin
+        o_len        <= enc_len;
+        o_raw        <= result_raw && !block_zero;
+        o_zero       <= block_zero;
+        emit_total_r <= result_words;
+      end
+      if (back_start) begin
+        state_r      <= ST_RUN;
+        back_bank_r  <= front_start ? !front_bank_r : front_bank_r;
+        written_r    <= '0;
+        emit_index_r <= '0;
+        emit_raw_r   <= 1'b0;
+      end else begin
+        case (state_r)
+          ST_RUN: begin
+            if (buf_wr_en != '0) begin
+              written_r <= chunk_pos + COUNT_W'(chunk_count);
+            end
+            if (raw_switch) begin
+              emit_index_r <= '0;
+              emit_raw_r   <= 1'b1;
+            end else if (emit_rd_en) begin
+              emit_index_r <= emit_index_r + 1'b1;
+            end
+            if (enc_done) begin
+              state_r <= run_finished ? ST_IDLE : ST_EMIT;
             end
           end
-        end
-        ST_EMIT: begin
-          if (emit_rd_en) begin
-            emit_index_r <= emit_index_r + 1'b1;
+          ST_EMIT: begin
+            if (emit_rd_en) begin
+              emit_index_r <= emit_index_r + 1'b1;
+            end
+            if (emit_finished) begin
+              state_r <= ST_IDLE;
+            end
           end
-          if (emit_finished) begin
+          ST_IDLE: begin
+          end
+          default: begin
             state_r <= ST_IDLE;
-            o_done  <= 1'b1;
           end
-        end
-        default: begin
-          state_r <= ST_IDLE;
-        end
-      endcase
+        endcase
+      end
     end
   end
 
@@ -405,13 +458,17 @@ module imc_cold_cmp_lane
   a_seq_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_valid |-> seq_fifo_ready && (int'(seq_count) < SEQ_FIFO_DEPTH - 1));
   a_search_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN) && enc_done |-> search_done);
+    (state_r == ST_RUN) && enc_done |-> back_alone_r || search_done);
   a_out_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_push |-> out_fifo_ready);
-  a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> state_r == ST_IDLE);
-  a_in_ready_run: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_in_ready |-> state_r == ST_RUN);
+  a_start_allowed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> !start_pending_r && (search_free || (line_count_r == (WORD_IDX_W + 1)'(BLOCK_WORDS))));
+  a_in_ready_gate: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_in_ready |-> !back_alone_r || (line_count_r == '0));
+  a_alone_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back_alone_r |-> (state_r != ST_IDLE) && !start_pending_r);
+  a_back_start_empty: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    back_start |-> (out_count_next == 0) && !emit_rd_en);
   a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_out_valid && !i_out_ready |=> o_out_valid && $stable(o_out_data) && $stable(o_out_index));
   a_done_after_output: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -419,17 +476,17 @@ module imc_cold_cmp_lane
   a_zero_emits_nothing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_EMIT) && o_zero |-> !emit_rd_en);
   a_zero_no_early_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN) && enc_done && search_zero |-> (emit_index_r == '0) && !emit_raw_r);
+    (state_r == ST_RUN) && enc_done && block_zero |-> (emit_index_r == '0) && !emit_raw_r);
   a_raw_stays_raw: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    emit_raw_r && (state_r == ST_RUN) && enc_done |-> result_raw && !search_zero);
+    emit_raw_r && (state_r == ST_RUN) && enc_done |-> result_raw && !block_zero);
   a_word_written: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     emit_rd_en && !emit_raw_r |-> (emit_index_r < (WORD_IDX_W + 1)'(STORED_WORDS)) && ((COUNT_W'(emit_index_r) << 6) < written_r));
   a_full_word_early: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     emit_rd_en && !emit_raw_r && (state_r == ST_RUN) && !enc_done |-> ((COUNT_W'(emit_index_r) + 1'b1) << 6) <= written_r);
   a_word_after_line: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    emit_rd_en && (state_r == ST_RUN) |-> emit_index_r < line_count_r);
+    emit_rd_en && (state_r == ST_RUN) |-> back_alone_r || (emit_index_r < line_count_r));
   a_raw_line_stored: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    emit_rd_en && emit_raw_r |-> (emit_index_r < line_count_r) || (state_r == ST_EMIT));
+    emit_rd_en && emit_raw_r |-> back_alone_r || (emit_index_r < line_count_r) || (state_r == ST_EMIT));
   // verilog_format: on
 
 endmodule

@@ -18,7 +18,8 @@ module imc_cold_cmp_search
   output cmp_seq_t o_seq,
   output logic     o_done,
   output logic     o_zero,
-  output logic     o_long
+  output logic     o_long,
+  output logic     o_free
 );
 
   localparam int FEED_END = BLOCK_BYTES + PROBE_BYTES - 1;
@@ -407,6 +408,11 @@ module imc_cold_cmp_search
   end
 
   assign o_done = done_r && !o_seq_valid;
+
+  // The next block may start in the cycle of the last feed step. The positions still in
+  // stages H to D are then dropped, which is safe because the final sequence has already
+  // left, at the parse of position FINAL_SEQ_POS.
+  assign o_free = !active_r || (feed_step && (feed_pos_r == LEN_W'(FEED_END - 1)));
   assign o_zero = zero_r;
 
   // With the final token the stream is then longer than 512 B, so the block is raw
@@ -426,6 +432,8 @@ module imc_cold_cmp_search
     feed_head |-> !feed_step && (feed_pos_r == '0));
   a_line_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     line_accept |-> lines_in_r < (WORD_IDX_W + 1)'(BLOCK_WORDS));
+  a_final_before_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r && o_free |-> done_r && !o_seq_valid);
   // verilog_format: on
 
 endmodule

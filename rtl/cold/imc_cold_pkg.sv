@@ -36,7 +36,7 @@ package imc_cold_pkg;
   localparam int PROBE_BYTES = 8;
   localparam int COPY_WORDS = BLOCK_BYTES / 8;
   localparam int COPY_ADDR_W = 7;
-  localparam int SEQ_FIFO_DEPTH = 4;
+  localparam int SEQ_FIFO_DEPTH = 16;
   localparam int LIT_CHUNK_BYTES = 16;
   localparam int LIT_COUNT_W = 5;
   localparam int FINAL_SEQ_POS = MATCH_START_MAX + 1;

@@ -18,6 +18,9 @@ import page_gen  # noqa: E402
 BLOCK = cold_model.BLOCK_BYTES
 LANES = 4
 
+# The compressor's rate target, 4 B per cycle for the page
+PAGE_CYCLES = LANES * BLOCK // 4
+
 
 def rand_bytes(rng, count):
     return bytes(rng.randrange(256) for _ in range(count))
@@ -498,10 +501,13 @@ def rates(out_dir):
     meta = [line.split() for line in open(os.path.join(out_dir, "dec_meta.txt"))]
     names = open(os.path.join(out_dir, "dec_names.txt")).read().splitlines()
     blocks = open(os.path.join(out_dir, "cmp_names.txt")).read().splitlines()
-    lane, group, page = {}, {}, {}
+    lane, group, page, run = {}, {}, {}, {}
     for line in open(os.path.join(out_dir, "rates.txt")):
         fields = line.split()
-        table = {"L": lane, "D": group, "C": page}.get(fields[0])
+        if fields and fields[0] == "B" and len(fields) == 4:
+            run[int(fields[1])] = (int(fields[2]), int(fields[3]))
+            continue
+        table = {"L": lane, "D": group, "C": page}.get(fields[0] if fields else None)
         if table is None or len(fields) != 3:
             raise SystemExit(f"unparsed rate line: {line.strip()}")
         table[int(fields[1])] = int(fields[2])
@@ -511,8 +517,24 @@ def rates(out_dir):
         raise SystemExit("no generated pages in the compressor rates")
     cycles = [page[index] for index in generated]
     mean = sum(cycles) / len(cycles)
-    print(f"cold rate: compression, {len(cycles)} generated pages, mean {mean:.1f} cycles per page "
-          f"({4 * BLOCK / mean:.3f} B/cycle), max {max(cycles)} ({4 * BLOCK / max(cycles):.3f} B/cycle)")
+    print(f"cold rate: compression one page at a time, {len(cycles)} generated pages, start to last "
+          f"done, mean {mean:.1f} cycles per page, max {max(cycles)}")
+
+    # The rate of a back-to-back run is the spacing of the pages' first lines, the cycle in
+    # which the last of the four lanes took its block's first line
+    spacing = [run[index + 1][0] - run[index][0] for index in generated if index + 1 in run]
+    if len(spacing) < 2:
+        raise SystemExit("no back-to-back run of generated pages in the compressor rates")
+    mean = sum(spacing) / len(spacing)
+    failed = mean > PAGE_CYCLES
+    print(f"cold rate: compression back to back, {len(spacing)} generated pages, mean {mean:.2f} "
+          f"cycles per page ({4 * BLOCK / mean:.3f} B/cycle), max {max(spacing)}, target "
+          f"{PAGE_CYCLES}{' FAILED' if failed else ''}")
+    directed = [run[index + 1][0] - run[index][0] for index in run
+                if index + 1 in run and index not in generated]
+    if directed:
+        print(f"cold rate: compression back to back, {len(directed)} directed pages, mean "
+              f"{sum(directed) / len(directed):.2f} cycles per page, max {max(directed)}")
 
     def stream(index):
         return 1 <= int(meta[index][0]) <= cold_model.STORED_MAX and meta[index][3] == "0"
@@ -526,7 +548,7 @@ def rates(out_dir):
           f"per page ({4 * BLOCK / mean:.3f} B/cycle), max {max(cycles)} ({4 * BLOCK / max(cycles):.3f} B/cycle)")
     slowest = max((lane[index], names[index]) for index in lane if stream(index))
     print(f"cold rate: slowest LZ4 lane {slowest[0]} cycles ({BLOCK / slowest[0]:.2f} B/cycle, {slowest[1]})")
-    return 0
+    return 1 if failed else 0
 
 
 def main():

@@ -114,7 +114,9 @@ module tb_cold;
   logic [WORD_W-1:0] res_early_words[MAX_BLOCKS*STORED_WORDS];
   logic [WORD_W-1:0] res_words[MAX_BLOCKS*BLOCK_WORDS];
 
-  int cmp_lines_taken[NUM_LANES];
+  int block_lines_taken[MAX_BLOCKS];
+  int block_first_cycle[MAX_BLOCKS];
+  int block_done_cycle[MAX_BLOCKS];
 
   // Words taken per lane. These stay out of the collect task because Verilator shared the
   // task's automatic arrays between the forked lanes.
@@ -168,7 +170,7 @@ module tb_cold;
     int line = 0;
     int begin_cycle = cycle;
     bit valid = 1'b0;
-    cmp_lines_taken[lane] = 0;
+    block_lines_taken[block] = 0;
     while ((line < BLOCK_WORDS) && !abort) begin
       if (cycle - begin_cycle > WATCHDOG) begin
         fail($sformatf("watchdog: compressor lane %0d input, block %0d", lane, block));
@@ -179,8 +181,9 @@ module tb_cold;
       cmp_in_data_l[lane]  <= cmp_lines[block*BLOCK_WORDS+line];
       @(posedge clk);
       if (valid && cmp_in_ready[lane]) begin
+        if (line == 0) block_first_cycle[block] = cycle;
         line++;
-        cmp_lines_taken[lane] = line;
+        block_lines_taken[block] = line;
         valid = 1'b0;
       end
     end
@@ -210,6 +213,7 @@ module tb_cold;
       end
       if (cmp_done[lane]) begin
         done = 1'b1;
+        block_done_cycle[block] = cycle;
         if (cmp_zero[lane]) expect_words = 0;
         else if (cmp_raw[lane]) expect_words = BLOCK_WORDS;
         else expect_words = (int'(cmp_len[lane]) + WORD_BYTES - 1) / WORD_BYTES;
@@ -245,8 +249,8 @@ module tb_cold;
             cmp_words[lane][index] = cmp_taken_data[lane][early+index];
           end
         end
-        if (cmp_lines_taken[lane] != BLOCK_WORDS)
-          fail($sformatf("block %0d: done after %0d lines", block, cmp_lines_taken[lane]));
+        if (block_lines_taken[block] != BLOCK_WORDS)
+          fail($sformatf("block %0d: done after %0d lines", block, block_lines_taken[block]));
         if (cmp_raw[lane] != (int'(cmp_len[lane]) > STORED_MAX) && !cmp_zero[lane])
           fail($sformatf("block %0d: raw flag does not match len %0d", block, cmp_len[lane]));
         if (cmp_raw[lane] && (early >= 0) && (count <= MAX_TAKEN)) begin
@@ -303,6 +307,66 @@ module tb_cold;
     end
     wait fork;
     cycles = cycle - begin_cycle;
+  endtask
+
+  // Compressor pages back to back. The next start goes out as soon as every lane has taken
+  // the 16 lines of the page before, and each lane takes the next page when it can.
+  function automatic bit page_lines_taken(input int page);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (block_lines_taken[page*NUM_LANES+lane] != BLOCK_WORDS) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The forked processes read module variables, not the task's, for Verilator
+  int run_first;
+  int run_count;
+  int run_started;
+
+  task automatic cmp_run(input int first, input int count, input int stall, input bit record);
+    run_first   = first;
+    run_count   = count;
+    run_started = 0;
+    for (int page = first; page < first + count; page++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) block_lines_taken[page*NUM_LANES+lane] = 0;
+    end
+    fork
+      begin
+        for (int page = run_first; page < run_first + run_count; page++) begin
+          while ((page > run_first) && !page_lines_taken(page - 1)) @(posedge clk);
+          cmp_start <= 1'b1;
+          @(posedge clk);
+          cmp_start <= 1'b0;
+          run_started++;
+        end
+      end
+    join_none
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      fork
+        automatic int lane_id = lane;
+        automatic int lane_stall = stall;
+        for (int page = run_first; page < run_first + run_count; page++) begin
+          while (run_started <= page - run_first) @(posedge clk);
+          cmp_feed(lane_id, page * NUM_LANES + lane_id, lane_stall);
+        end
+        for (int page = run_first; page < run_first + run_count; page++) begin
+          cmp_collect(lane_id, page * NUM_LANES + lane_id, lane_stall, 1'b0);
+        end
+      join_none
+    end
+    wait fork;
+    if (record) begin
+      for (int page = first; page < first + count; page++) begin
+        int entry = 0;
+        int finish = 0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int block = page * NUM_LANES + lane;
+          if (block_first_cycle[block] > entry) entry = block_first_cycle[block];
+          if (block_done_cycle[block] > finish) finish = block_done_cycle[block];
+        end
+        $fdisplay(rate_file, "B %0d %0d %0d", page, entry, finish);
+      end
+    end
   endtask
 
   // Decompressor lane: stored words in
@@ -510,6 +574,13 @@ module tb_cold;
              real'(cmp_cycles) / pages);
 
     if (!quick) begin
+      cycles = cycle;
+      cmp_run(0, pages, 0, 1'b1);
+      $display("tb_cold: compressor, %0d pages back to back at full rate, %0.1f cycles per page",
+               pages, real'(cycle - cycles) / pages);
+    end
+
+    if (!quick) begin
       groups = vector_cases / NUM_LANES;
       dec_cycles = 0;
       for (int group = 0; group < groups; group++) begin
@@ -523,14 +594,14 @@ module tb_cold;
       add_loopback_cases();
       fork
         begin
-          for (int page = 0; page < pages; page++) cmp_page(page, STRESS, 1'b0, cycles);
+          cmp_run(0, pages, STRESS, 1'b0);
         end
         begin
           for (int group = 0; group < case_count / NUM_LANES; group++)
           dec_group(group, STRESS, 1'b0, cycles);
         end
       join
-      $display("tb_cold: both directions under back-pressure, %0d pages and %0d groups", pages,
+      $display("tb_cold: both directions under back-pressure, %0d pages back to back and %0d groups", pages,
                case_count / NUM_LANES);
 
       for (int round = 0; round < 6; round++) reset_test(round);
