@@ -16,18 +16,25 @@ exactly three cycles later.
 ===== ====================================================================================
 Stage Work
 ===== ====================================================================================
-1     Subtract W0 from W1 to W7 (64-bit) and V0 from V1 to V15 (32-bit). Flag the zero words.
-2     Check each delta for the signed widths 8, 16 and 24 (64-bit deltas) or 8 (32-bit
-      deltas), and whether it is zero. Keep the low 24 bits of each 64-bit delta and the low
-      8 bits of each 32-bit delta.
+1     Subtract the low and the high half of W0 from those of W1 to W7, as two 32-bit
+      subtracts per word, and keep the borrow of the low half. Subtract V0 from the odd
+      halves V1 to V15. Flag the zero words.
+2     Check each word delta for the signed widths 8, 16 and 24, and whether it is zero, from
+      its two halves and the borrow. Check each half delta for the signed width 8. Keep the
+      low 24 bits of each word delta and the low 8 bits of each half delta.
 3     AND the per-word flags into REP8, B8D1, B4D1, B8D2 and B8D3, take the first that holds
       and build the image.
 ===== ====================================================================================
 
-We split the subtraction and the width check because a 64-bit subtract followed by a 57-bit
-all-equal check does not fit one 3.125 ns cycle at the slow corner. The image is zero padded to
-32 B, so a 16 B slot takes its first 16 bytes. When no encoding holds, ``o_fits32`` is low and the
-image is all zero.
+No carry chain in the encoder is longer than 32 bits. A 64-bit subtract in stage 1 had been the
+worst path of the whole design, because synthesis built it as a near ripple adder that missed the
+clock by 77 ps with wire loads (``make synth``). Stage 2 never adds the borrow to the high half. The upper word of
+a delta is zero when the high difference equals the borrow, and all ones when the high difference
+is the borrow minus one, and the width checks need no more than that. The low half of the delta
+of word k is also the delta of half 2k, so the even halves need no subtract of their own.
+
+The image is zero padded to 32 B, so a 16 B slot takes its first 16 bytes. When no encoding holds,
+``o_fits32`` is low and the image is all zero.
 
 ======================= ======= ==========================================================
 Port                    Dir     Meaning

@@ -29,18 +29,6 @@ module imc_hot_enc
   typedef logic [WORDS-1:0][WORD_W-1:0] words_t;
   typedef logic [HALVES-1:0][HALF_W-1:0] halves_t;
 
-  function automatic logic fits_signed64(input logic [WORD_W-1:0] value, input int width);
-    logic all_zero;
-    logic all_one;
-    all_zero = 1'b1;
-    all_one  = 1'b1;
-    for (int b = width - 1; b < WORD_W; b++) begin
-      all_zero &= !value[b];
-      all_one &= value[b];
-    end
-    return all_zero || all_one;
-  endfunction
-
   function automatic logic fits_signed32(input logic [HALF_W-1:0] value, input int width);
     logic all_zero;
     logic all_one;
@@ -54,17 +42,30 @@ module imc_hot_enc
   endfunction
 
   // Stage 1: deltas against W0 and V0
+  // Each 64-bit delta is kept as two 32-bit differences and the borrow between them, so no
+  // carry chain in this stage is longer than 32 bits. Stage 2 checks the widths from the
+  // parts without adding the borrow back. The low half of word delta k is also the delta
+  // of half 2k, so only the odd halves get their own subtract.
   logic                             s1_valid_r;
   logic    [ TAG_W-1:0]             s1_tag_r;
   logic    [DATA_W-1:0]             s1_line_r;
-  logic    [ WORDS-1:1][WORD_W-1:0] s1_wdelta_r;
-  logic    [HALVES-1:1][HALF_W-1:0] s1_vdelta_r;
+  logic    [ WORDS-1:1][HALF_W-1:0] s1_low_r;
+  logic    [ WORDS-1:1]             s1_borrow_r;
+  logic    [ WORDS-1:1][HALF_W-1:0] s1_high_r;
+  logic    [ WORDS-1:0][HALF_W-1:0] s1_odd_r;
   logic    [ WORDS-1:0]             s1_word_zero_r;
   words_t                           in_words;
   halves_t                          in_halves;
+  logic    [ WORDS-1:1][  HALF_W:0] low_diff;
 
   assign in_words  = i_line;
   assign in_halves = i_line;
+
+  always_comb begin
+    for (int j = 1; j < WORDS; j++) begin
+      low_diff[j] = {1'b0, in_halves[2*j]} - {1'b0, in_halves[0]};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -78,10 +79,12 @@ module imc_hot_enc
     s1_tag_r  <= i_tag;
     s1_line_r <= i_line;
     for (int j = 1; j < WORDS; j++) begin
-      s1_wdelta_r[j] <= in_words[j] - in_words[0];
+      s1_low_r[j]    <= low_diff[j][HALF_W-1:0];
+      s1_borrow_r[j] <= low_diff[j][HALF_W];
+      s1_high_r[j]   <= in_halves[2*j+1] - in_halves[1];
     end
-    for (int j = 1; j < HALVES; j++) begin
-      s1_vdelta_r[j] <= in_halves[j] - in_halves[0];
+    for (int k = 0; k < WORDS; k++) begin
+      s1_odd_r[k] <= in_halves[2*k+1] - in_halves[0];
     end
     for (int j = 0; j < WORDS; j++) begin
       s1_word_zero_r[j] <= (in_words[j] == '0);
@@ -89,17 +92,43 @@ module imc_hot_enc
   end
 
   // Stage 2: width checks
-  logic                    s2_valid_r;
-  logic [ TAG_W-1:0]       s2_tag_r;
-  logic [DATA_W-1:0]       s2_line_r;
-  logic                    s2_zero_r;
-  logic [ WORDS-1:1]       s2_same_r;
-  logic [ WORDS-1:1]       s2_fit8_r;
-  logic [ WORDS-1:1]       s2_fit16_r;
-  logic [ WORDS-1:1]       s2_fit24_r;
-  logic [HALVES-1:1]       s2_vfit8_r;
-  logic [ WORDS-1:1][23:0] s2_wdelta_r;
-  logic [HALVES-1:1][ 7:0] s2_vdelta_r;
+  // The upper word of a delta is the high difference minus the borrow. It is zero when the
+  // high difference equals the borrow, and all ones when the high difference is the borrow
+  // minus one.
+  logic                       s2_valid_r;
+  logic    [ TAG_W-1:0]       s2_tag_r;
+  logic    [DATA_W-1:0]       s2_line_r;
+  logic                       s2_zero_r;
+  logic    [ WORDS-1:1]       s2_same_r;
+  logic    [ WORDS-1:1]       s2_fit8_r;
+  logic    [ WORDS-1:1]       s2_fit16_r;
+  logic    [ WORDS-1:1]       s2_fit24_r;
+  logic    [HALVES-1:1]       s2_vfit8_r;
+  logic    [ WORDS-1:1][23:0] s2_wdelta_r;
+  logic    [HALVES-1:1][ 7:0] s2_vdelta_r;
+  logic    [ WORDS-1:1]       upper_zero;
+  logic    [ WORDS-1:1]       upper_ones;
+  halves_t                    half_delta;
+
+  always_comb begin
+    for (int j = 1; j < WORDS; j++) begin
+      upper_zero[j] = (s1_high_r[j] == HALF_W'(s1_borrow_r[j]));
+      upper_ones[j] = (s1_high_r[j] == (s1_borrow_r[j] ? '0 : '1));
+    end
+    half_delta = '0;
+    for (int k = 0; k < WORDS; k++) begin
+      half_delta[2*k+1] = s1_odd_r[k];
+      if (k > 0) begin
+        half_delta[2*k] = s1_low_r[k];
+      end
+    end
+  end
+
+  function automatic logic fits_split(input logic zero, input logic ones,
+                                      input logic [HALF_W-1:0] low, input int width);
+    return (zero && fits_signed32(low, width) && !low[HALF_W-1]) ||
+        (ones && fits_signed32(low, width) && low[HALF_W-1]);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,15 +143,15 @@ module imc_hot_enc
     s2_line_r <= s1_line_r;
     s2_zero_r <= &s1_word_zero_r;
     for (int j = 1; j < WORDS; j++) begin
-      s2_same_r[j]   <= (s1_wdelta_r[j] == '0);
-      s2_fit8_r[j]   <= fits_signed64(s1_wdelta_r[j], 8);
-      s2_fit16_r[j]  <= fits_signed64(s1_wdelta_r[j], 16);
-      s2_fit24_r[j]  <= fits_signed64(s1_wdelta_r[j], 24);
-      s2_wdelta_r[j] <= s1_wdelta_r[j][23:0];
+      s2_same_r[j]   <= upper_zero[j] && (s1_low_r[j] == '0);
+      s2_fit8_r[j]   <= fits_split(upper_zero[j], upper_ones[j], s1_low_r[j], 8);
+      s2_fit16_r[j]  <= fits_split(upper_zero[j], upper_ones[j], s1_low_r[j], 16);
+      s2_fit24_r[j]  <= fits_split(upper_zero[j], upper_ones[j], s1_low_r[j], 24);
+      s2_wdelta_r[j] <= s1_low_r[j][23:0];
     end
     for (int j = 1; j < HALVES; j++) begin
-      s2_vfit8_r[j]  <= fits_signed32(s1_vdelta_r[j], 8);
-      s2_vdelta_r[j] <= s1_vdelta_r[j][7:0];
+      s2_vfit8_r[j]  <= fits_signed32(half_delta[j], 8);
+      s2_vdelta_r[j] <= half_delta[j][7:0];
     end
   end
 
