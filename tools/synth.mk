@@ -13,6 +13,9 @@ PYTHON         ?= python3
 # Arrays above this size must sit behind the RAM wrappers, as in the layout flow
 SYNTH_MEMORY_MAX_BITS ?= 4096
 
+# Share by which the paths between registers are lengthened while the netlist is built
+SYNTH_DERATE ?= 0.1
+
 SYNTH_UNITS := alloc memport regs hot xlat cold ingress migrate
 
 # Slow corner libraries
@@ -54,6 +57,7 @@ SYNTH_RUN = ( set -e; \
   SYNTH_LEFS="$(SYNTH_LEFS)" \
   SYNTH_RC="$(SYNTH_RC)" \
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+  SYNTH_DERATE="$(SYNTH_DERATE)" \
   timeout $(SYNTH_TIMEOUT) $(SYNTH) tools/synth.tcl $$top $$out/sources.f $$out $(SYNTH_SDC) \
     $(SYNTH_THREADS) $(SYNTH_MEMORY_MAX_BITS) > $$out/synth.log 2>&1 \
   || { grep -E 'ERROR|^  at ' $$out/synth.log || true; \

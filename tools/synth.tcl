@@ -33,7 +33,10 @@ close $list
 if { ![llength $sources] } { error "$source_list names no source" }
 
 # Settings
+# The netlist is timed with wire loads and no repair, so paths are built against a period
+# shortened by SYNTH_DERATE, which leaves room for the fan-out that layout buffers later.
 set_thread_count $threads
+set_layout_estimate -figures [list derate [env_words SYNTH_DERATE]]
 set_memory_limit $memory_bits
 set_design_rules -same_polarity
 read_rtl -top $top -ignore_assertions {*}$sources
