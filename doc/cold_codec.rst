@@ -484,8 +484,10 @@ Known issues
 * A caller that waits for the done pulses before the next start gets up to
   4 cycles more per generated page and up to 50 more on the directed blocks
   described above. The rate of 4 B per cycle needs the early start.
-* Placement and routing have not been run, so the parser's timing is known
-  only from ``make synth-unit UNIT=cold``, which meets the 3.125 ns clock at the
-  slow corner with wire loads (119.8 ps to spare, on its count of bytes in hand).
+* The decompressor's parser misses the 3.125 ns clock at the slow corner by
+  45.1 ps with wire loads when paths are built with the 10% derate of the
+  synthesis flow, on its count of bytes in hand and its chunk register
+  (``make synth-unit UNIT=cold``). Without the derate it meets with 117.8 ps to
+  spare. Placement and routing have not been run.
 * The lz4 library decodes a stream with an offset of zero, which this
   decompressor rejects as the format requires.

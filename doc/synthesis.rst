@@ -39,6 +39,8 @@ Variable                  Default      Use
 ``SYNTH_SDC``             syn/imc.sdc  Constraints
 ``SYNTH_OUT``             build/syn    Folder of the results
 ``SYNTH_TIMEOUT``         1800         Seconds before a run is stopped and fails
+``SYNTH_DERATE``          0.1          Share by which paths between registers are
+                                       lengthened while the netlist is built
 ========================= ============ ==================================================
 
 Each run writes its results to ``build/syn/<top>/``:
@@ -63,7 +65,7 @@ File                         Contents
 The summary script fails the run if a report it reads is missing, empty or holds a line it cannot
 parse, if the netlist is missing, and if the worst endpoint disagrees with the reported worst slack.
 A run with a negative slack also ends with an error, after all files are written. The whole design
-(about 575,000 cells) took four to seven minutes of CPU time and the largest unit about one minute.
+(about 575,000 cells) took four to ten minutes of CPU time and the largest unit about one minute.
 
 Synthesis gives three views of timing, and each summary shows all three:
 
@@ -77,10 +79,13 @@ Synthesis gives three views of timing, and each summary shows all three:
 
 Synthesis builds each path just fast enough for its layout estimate and spends the rest on area. Its
 netlist still has high fan-out nets driven by small cells, which layout is expected to buffer and
-size, and most of the gap between the first two figures comes from them. A path that fails only with
-wire loads may therefore close in layout, and should be looked at again after placement. Paths
-within some tens of ps of zero also move by up to about 150 ps between runs after small changes
-elsewhere in the design.
+size, and most of the gap between the first two figures comes from them. Which paths are left that
+close to the clock changes from run to run. After the encoder cut below, the whole design without
+a derate missed the clock by 259.7 ps with wire loads on paths that had met by tens of ps in the
+run before (``make synth``). We therefore build every path between registers as if it were 10%
+longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered netlist. The
+clock and the constraints stay as they are, and the netlist is still timed against 3,125 ps. The
+derate cost no area in the whole design (114,846 um2 against 114,693 um2 without it).
 
 Constraints
 -----------
@@ -118,7 +123,9 @@ Every figure below was measured by the make target named in its row, on the tree
 when these runs were made. The RTL of several units was still changing, so the figures will move.
 ``imc_cold`` is not in ``rtl/imc.f`` yet and is not part of the whole design. "Without wires"
 gives the worst slack and the number of failing endpoints of the same netlist without wire loads.
-None of these runs gave a warning.
+Only ``imc_top`` and ``imc_cold`` were built with the 10% derate. The other rows come from earlier
+runs without it (``imc_migrate`` from a run after the encoder cut) and were not run again. None of
+these runs gave a warning.
 
 ================ ======== ========= ====== ========= ======== ============== ======== ======================================
 Top              Cells    Registers Macros Worst     Failing  Without wires  Layout   Measured by
@@ -129,10 +136,10 @@ imc_memport      20,848   5,221     0      +39.7 ps  0        +226.1 ps, 0   +33
 imc_regs         28,954   6,067     0      +451.2 ps 0        +553.0 ps, 0   +187 ps  ``make synth-unit UNIT=regs``
 imc_hot          117,948  30,789    8      +30.9 ps  0        +416.8 ps, 0   +52 ps   ``make synth-unit UNIT=hot``
 imc_xlat         132,915  34,005    4      +4.4 ps   0        +318.6 ps, 0   +38 ps   ``make synth-unit UNIT=xlat``
-imc_cold         222,111  48,612    56     +119.8 ps 0        +694.7 ps, 0   +3 ps    ``make synth-unit UNIT=cold``
+imc_cold         231,257  50,716    56     -45.1 ps  7        +646.0 ps, 0   +8 ps    ``make synth-unit UNIT=cold``
 imc_ingress      199,196  28,317    68     -120.5 ps 46       +442.9 ps, 0   +36 ps   ``make synth-unit UNIT=ingress``
-imc_migrate      77,271   21,511    16     +15.7 ps  0        +401.0 ps, 0   +36 ps   ``make synth-unit UNIT=migrate``
-imc_top          580,406  128,115   96     -76.9 ps  21       +472.3 ps, 0   +18 ps   ``make synth``
+imc_migrate      75,774   21,525    16     +7.2 ps   0        +403.3 ps, 0   +28 ps   ``make synth-unit UNIT=migrate``
+imc_top          578,084  128,136   96     +183.6 ps 0        +606.9 ps, 0   +51 ps   ``make synth``
 ================ ======== ========= ====== ========= ======== ============== ======== ======================================
 
 The macros are ``fakeregfile_64x64`` in ``imc_hot``, ``imc_ingress`` and ``imc_migrate``,
@@ -148,8 +155,10 @@ netlist, with ``[*]`` for a group of bits. No path fails without wire loads, so 
 for the clock by its logic alone. Every row below fails on the fan-out wire loads of an unbuffered
 netlist. They are to be checked again after placement.
 
-Six paths of earlier runs were cut in the RTL, and the runs in the table above were made after
-the cuts. ``imc_regs``, ``imc_hot``, ``imc_migrate`` and ``imc_cold`` now have no failing path.
+Seven paths of earlier runs were cut in the RTL, and the runs in the table above were made after
+the cuts. ``imc_regs``, ``imc_hot``, ``imc_migrate`` and the whole design now have no failing
+path. ``imc_cold`` met the clock without the derate and misses it with the derate, as listed
+below.
 
 ========================================= ========= ========= ==========================================
 Path                                      Before    After     Cut
@@ -170,16 +179,23 @@ Path                                      Before    After     Cut
 Dispatch of the ingress trackers          -89.1 ps  +315.1 ps Both possible next offers are read from
 (``u_ingress.u_trackers.disp_r``)                             the table ahead, and the ready of
                                                               ``imc_xlat`` only picks one of them
+``imc_hot_enc`` first stage in            -76.9 ps  +640.0 ps Each 64-bit delta is two 32-bit subtracts
+``u_migrate`` (``u_enc.s1_wdelta_r``)                         and the borrow between them, and the
+                                                              second stage checks the widths from the
+                                                              parts
 ========================================= ========= ========= ==========================================
 
 The figures are the worst slack with wire loads at those endpoints, before and after. The first
-four are from ``make synth-unit`` of their unit, and the last two from ``make synth``, where they
-failed (the unit runs met them). The decoder cut moved the same stage in ``imc_migrate`` from
--10 ps to +103.9 ps, and the dispatch cut moved its endpoints from +633 ps to +1,061.9 ps without
-wire loads. The worst path of ``imc_cold`` (+119.8 ps) now runs from the
-parser's token state to its count of bytes in hand (``avail_r``), and the worst of ``imc_hot``
-(+30.9 ps) and of ``imc_migrate`` (+15.7 ps) is the first stage of ``imc_hot_enc``, where word 0
-feeds the 64-bit subtract of every other word.
+four are from ``make synth-unit`` of their unit, the next two from ``make synth``, where they
+failed (the unit runs met them). The encoder failed in ``make synth``. Its figure after the cut is
+from ``make synth-unit UNIT=migrate`` without the derate, and in ``make synth`` with the derate its
+worst endpoint has +635.9 ps. The decoder cut moved the same stage in ``imc_migrate`` from -10 ps
+to +103.9 ps, and the dispatch cut moved its endpoints from +633 ps to +1,061.9 ps without wire
+loads. The worst path of ``imc_cold`` runs from the parser's token state to its count of bytes in
+hand (``avail_r``), and its compressor lanes meet with +747.9 ps, from the sequence queue into the
+encoder's stream position. The worst path of ``imc_migrate`` (+7.2 ps) is
+now the second stage of the decoder in its load step, and that of ``imc_hot`` (+30.9 ps, before the
+encoder cut) the first stage of ``imc_hot_enc``.
 
 **imc_ingress** (``make synth-unit UNIT=ingress``)
 
@@ -198,11 +214,13 @@ feeds the 64-bit subtract of every other word.
      - +443 ps
      - The shared tracker cap compare of ``imc_ingress_accept`` into the entry registers of ``imc_ingress_front`` (all 46 failing endpoints). The input is a flop of ``imc_regs`` at the top, where the path meets
 
-**Whole design** (``make synth``)
+**imc_cold** (``make synth-unit UNIT=cold``)
 
-This run was made after the six cuts above, on the tree as it then stood. Every failing endpoint
-is in one of the rows below. Its layout estimate (+18 ps) is also on the first stage of
-``imc_hot_enc``, in ``u_migrate``.
+Without the derate the same RTL met the clock with +117.8 ps (230,749 cells, +645.1 ps without
+wires, ``make synth-unit UNIT=cold SYNTH_DERATE=0``). With the derate 7 endpoints of the
+decompressor's parser fail, and no endpoint of the compressor lanes. Both paths fan out the token
+state to the whole decode before a late choice. We made two attempts at the clock in this round
+(the encoder cut and the derate) and did not cut the parser again.
 
 .. list-table::
    :header-rows: 1
@@ -213,24 +231,64 @@ is in one of the rows below. Its layout estimate (+18 ps) is also on the first s
      - Slack
      - Without wires
      - Through
-   * - ``u_migrate.g_job[*].u_job.enc_in_line_r``
-     - ``u_migrate.g_job[*].u_job.u_enc.s1_wdelta_r``
-     - -77 ps
-     - +472 ps
-     - First stage of ``imc_hot_enc`` (16 endpoints). Copies of word 0 that split its fan-out have to be registers in the callers, because inside the encoder word 0 is one net from one flop
+   * - ``g_lane[*].u_dec.u_parser.in_token_r``
+     - ``g_lane[*].u_dec.u_parser.avail_r``
+     - -45 ps
+     - +646 ps
+     - The step size of the decode, then the read position and the bytes in hand, two 12-bit sums
+       in a row (2 endpoints)
+   * - ``g_lane[*].u_dec.u_parser.in_token_r``
+     - ``g_lane[*].u_dec.u_parser.o_chunk``
+     - -24 ps
+     - +646 ps or more
+     - The decode decision of ``imc_cold_dec_parser`` into the offset field of the chunk register,
+       through the select nets of the chunk (5 endpoints)
+
+**Whole design** (``make synth``)
+
+The run before the encoder cut failed on its first stage in ``u_migrate`` (-76.9 ps, 16
+endpoints) and on the allocator's list counts (``u_alloc.u_lists.count_r``, -16.1 ps, 5
+endpoints). After the cut and without the derate it failed by 259.7 ps, with a total negative
+slack of -268,249 ps, worst on the allocator's list counts and the read scheduler of ``imc_hot``
+(``u_hot.u_rd_sched.bursts_r``). That run reached its time limit of 30 minutes on a loaded machine
+while it wrote the endpoint list, so its count of failing endpoints is not known. With the derate
+no endpoint fails. The worst paths of that run are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 10 10 36
+
+   * - Start
+     - End
+     - Slack
+     - Without wires
+     - Through
+   * - ``i_rst_n``
+     - ``u_migrate.g_job[*].u_job.u_load.beats_out_r``
+     - +184 ps
+     - +616 ps
+     - The reset input into the beat count of a job's load step
    * - ``u_alloc.u_ctrl.state_r``
      - ``u_alloc.u_lists.count_r``
-     - -16 ps
-     - +609 ps
-     - The list select and the ``count_r`` increment of ``imc_alloc_lists`` (5 endpoints). The unit run meets it
+     - +206 ps
+     - +832 ps
+     - The list select and the ``count_r`` increment of ``imc_alloc_lists``
+   * - ``u_hot.u_rd_sched.cur_line_r``
+     - ``u_hot.u_rd_sched.credit_r``, ``bursts_r``
+     - +217 ps
+     - +674 ps
+     - The line position of the read scheduler into its credits and burst table (the next eight
+       worst endpoints)
+
+The worst path without wire loads (+606.9 ps) runs from the burst length of port 3 into its entry
+register in ``imc_ingress_front``.
 
 What was not run
 ----------------
 
 Synthesis does not time hold, so the minimum delays and the hold uncertainty are checked only in
 layout, which has not been run. Neither has the fast corner, equivalence of the netlists to the
-RTL, nor a simulation of the netlist. ``imc_cold`` is timed on its own only. Every run above
-misses its clock by the netlist figure except ``imc_alloc``, ``imc_memport``, ``imc_xlat``,
-``imc_regs``, ``imc_hot``, ``imc_migrate`` and ``imc_cold``, so none of the others passes
-``make synth`` or ``make synth-unit`` yet. The units other than ``imc_hot``, ``imc_migrate`` and
-``imc_ingress`` were not run again after the last two cuts.
+RTL, nor a simulation of the netlist. ``imc_cold`` is timed on its own only. Of the runs above,
+``imc_ingress`` and ``imc_cold`` miss their clock by the netlist figure, so they do not pass
+``make synth-unit`` yet. The units other than ``imc_migrate`` and ``imc_cold`` were not run again
+after the encoder cut, and none of them with the derate.
