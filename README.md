@@ -54,7 +54,7 @@ ASAP7 as the reference flow.
 - APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME), 64-bit per-tenant
   counters, the interrupt, and the C header `sw/include/imc_regs.h`.
 - The cold codec (imc_cold) as a unit: four compressor and four decompressor lanes writing and
-  reading the LZ4 block format.
+  reading the LZ4 block format, with the compressor taking the next page while it finishes the last.
 
 Not built yet: cold pages in the top level (promotion, demotion, the epoch scanner, access bits
 and token budgets), the page release command, formal proofs, coverage figures and place and route.
