@@ -65,8 +65,8 @@ A lane can hold two blocks, because the encoder and the stored image of a block
 are finished a few cycles after its last position, and a page rate of 4 B per
 cycle leaves no room for that. We call the line input and the search the front
 of the lane, and the encoder, the output buffer and the output queue its back.
-The front takes the next block in the cycle of its last feed step, which is
-1,024 cycles after the first line of the last block at full rate. The
+The front takes the next block in the cycle of its last feed step, so at full
+rate the first line of a block is taken 1,024 cycles after that of the last. The
 positions of the old block still in the search stages are dropped then, which
 is safe because its final sequence left at position 1,013. A start that comes
 earlier is held until then.
