@@ -5,9 +5,9 @@ The plan was reviewed before any design work by reviewers who had no part in it,
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
-findings 13 to 16, and findings 17 and 18 came from reading the landed RTL and tests. Each row
-names the test or run that would fail without its fix. A row whose test does not exist yet says
-so.
+findings 13 to 16. Findings 17 to 19 came from reading the landed RTL and tests, and finding 20
+from the codec's own rate measurement. Each row names the test or run that would fail without
+its fix. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -163,3 +163,13 @@ so.
      - ``o_hold_waiting`` also covers served requests in the port queues, which hold every
        request from the cycle after its handshake until it takes a tracker.
      - ``tb_ingress`` test ``queued_waiting`` (unit), which failed before the fix
+   * - 20
+     - A compressor lane took its next block only after its done pulse, so the drain of the last
+       sequence through the encoder (up to 4 cycles on generated pages, up to 50 on blocks that
+       turn raw in their last sequence) added to every page, and the rate missed 1,024 cycles per
+       page.
+     - H
+     - A lane holds two blocks. The search takes the next block in the cycle of its last feed
+       step while the encoder and the output finish the last one, the line copy has one half per
+       block, and the lines of the next block past its first wait for the done pulse.
+     - The back-to-back run of ``tb_cold`` and its rate check in ``make test-cold`` (unit)
