@@ -67,7 +67,7 @@ o_m_awvalid     out   1
 i_m_awready     in    1
 o_m_awid        out   6       Write slot index (0 to 31)
 o_m_awaddr      out   35      DRAM byte address, 64 B aligned
-o_m_awlen       out   8       At most 63; background bursts at most 15
+o_m_awlen       out   8       At most 15
 o_m_awsize      out   3       Always 6 (64 B)
 o_m_awburst     out   2       Always INCR
 o_m_awuser      out   5       ``{class[1:0], background, tenant[1:0]}``
@@ -84,7 +84,7 @@ o_m_arvalid     out   1
 i_m_arready     in    1
 o_m_arid        out   6       Read slot index (0 to 63)
 o_m_araddr      out   35
-o_m_arlen       out   8
+o_m_arlen       out   8       At most 15
 o_m_arsize      out   3       Always 6
 o_m_arburst     out   2       Always INCR
 o_m_aruser      out   5       As AWUSER
@@ -383,6 +383,69 @@ background traffic. The beats of background bursts crossing R and W in any 4,096
 stay within BG_SHARE. No background burst is longer than 16 beats, and BG_SHARE never reads
 below 16, so every job can make progress at the smallest share. Migration is stopped by pausing
 the jobs, never by a share of zero.
+
+Tenant isolation
+~~~~~~~~~~~~~~~~
+
+The block gives every tenant three service bounds, whatever the other tenants and the migration
+jobs do. They are rules of the design and hold at every weight and every BG_SHARE. All figures are
+in clock cycles and use these terms:
+
+=================== =========================================================================
+Term                Meaning
+=================== =========================================================================
+Q\ :sub:`t`         Quantum of tenant *t*, 64 beats times WEIGHT\ :sub:`t` (a weight of 0
+                    counts as 1)
+L                   Longest burst at the memory port, 16 beats (AxLEN at most 15)
+D                   Debt limit of the memory port, 512 beats
+k\ :sub:`t`         Turns tenant *t* needs to climb out of the deepest debt,
+                    floor((D - 1 + 4L) / Q\ :sub:`t`) + 1, so 9 at weight 1 and 1 at weight 9
+                    or more
+R, W                Latency of the DRAM controller for a read (AR to last R beat) and a
+                    write (AW to B), and every cycle in which it holds ARREADY, AWREADY or
+                    WREADY low
+=================== =========================================================================
+
+**Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot
+of its class or a shared slot is free, a background request also fits the background share, and
+the AR or AW queue has room. While a request of *t* stays ready, some request of *t* is granted
+within
+
+  N\ :sub:`t` = 1 + 2(4k\ :sub:`t` + 1) + sum over the other tenants *v* of
+  ((k\ :sub:`t` + 1) Q\ :sub:`v` + D - 1 + 4L)
+
+cycles. With all four weights at 1 this is 3,720 cycles. Within one tenant a foreground request
+is always granted before a background one, and metadata before data, so a tenant's foreground
+metadata read is the request it is granted first whenever the tenant has no write request waiting
+at the port. Background requests never hold up a foreground request anywhere between a unit and
+the memory port: the requesters that issue both classes hand them over on separate paths. The
+derivation is in ``memport.rst`` (Grant bound).
+
+**Mapping-entry fills.** A lookup of tenant *t* that misses in the translation cache takes a miss
+register of *t* and reads its entry from the mapping table. Each tenant's fills have their own path
+to the memory port, so another tenant's fills, the jobs' fills and the background share never
+delay them. A tenant has at most three fills outstanding. The time from the miss to the AR
+handshake of its fill is at most
+
+  F\ :sub:`t` = 3(N\ :sub:`t` + 1) + 3
+
+cycles (11,166 with all weights at 1), provided that *t* has no write request waiting at the port
+in that time and ARREADY is high. Two cases add to it. A fill whose entry is still being written
+back waits for that write's B. A fill that finds both metadata read slots of *t* and every shared
+read slot busy waits until one of *t*'s own fills returns, at most R.
+
+**Writes under another tenant's updates.** The field updates (zero bits and exception claims), the
+exception overflows and the miss registers of one tenant never hold up another tenant's writes in
+the translation cache or the hot unit. A write of tenant *t* to a HOT page, accepted while *t* has
+no other request in the block, gets its B within
+
+  B\ :sub:`t` = 320 + 2(F\ :sub:`t` + R) + N\ :sub:`t` + W
+
+cycles of the handshake that completes it (its AW or its last W beat, whichever is later), whatever
+the other tenants hold in their miss registers, update queues and request slots. The two fills
+cover the lookup and a field update whose entry was evicted in between, and the constant covers
+the pipelines that the tenants share one line per cycle. A write that overflows its page and
+parks is not covered, because it completes with its rewrite job, which is background traffic.
 
 Space per tenant
 ~~~~~~~~~~~~~~~~

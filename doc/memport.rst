@@ -130,6 +130,56 @@ next turn, which keeps the long-run shares exact. The refill on a turn change ta
 cycle, during which the new turn tenant issues only from deficit it had left or by borrowing. The counters
 are 13 bits and stay within -2,048 to 1,023 beats, which an assertion checks.
 
+Grant bound
+~~~~~~~~~~~
+
+The interface specification (Tenant isolation) states the bound N\ :sub:`t` within which a tenant
+*t* with a ready request is granted. We derive it here from the arbiter's rules. Take a request of
+*t* that is ready from cycle 0 on (a slot of its class or a shared slot is free, the AR or AW queue
+has room, and a background request fits the limiter's room), and suppose that no request of *t* is
+granted before cycle N. Then *t* is never charged in that time, so its deficit never falls, and
+at each of its turns it grows by Q\ :sub:`t` (or up to Q\ :sub:`t`).
+
+First, the deepest debt. A tenant is granted only while its registered deficit is above -D, and a
+grant reaches the counter two cycles after the flags it was checked against, so at most four
+bursts (two cycles, two channels) land on a deficit of -(D - 1). No deficit is ever below
+-(D - 1) - 4L = -575 beats. After k\ :sub:`t` = floor(575 / Q\ :sub:`t`) + 1 refills the deficit of
+*t* is positive. In the cycle after that refill *t* holds the turn with a positive deficit, and
+its best ready request has the lowest rank on its channel, so it is granted. Before that point
+every other tenant *v* is refilled at most k\ :sub:`t` times, once per round.
+
+Second, every cycle before that grant is one of two kinds:
+
+* A cycle in which another tenant is granted. Tenant *v* enters the interval with at most
+  Q\ :sub:`v` (the refill cap), gains at most k\ :sub:`t` Q\ :sub:`v` and ends no lower than -575,
+  and every grant costs at least one beat. So there are at most
+  (k\ :sub:`t` + 1) Q\ :sub:`v` + 575 such cycles per other tenant.
+* A cycle without a grant to another tenant. While *t* may borrow or has credit it is a candidate,
+  so some request is granted on its channel, and that is one of the cycles above. Otherwise the
+  turn tenant is granted (it holds credit and is ready), or the turn moves on because it has no
+  credit, nothing pending, or nothing ready while *t* is ready and cannot borrow. So each turn has
+  at most two cycles without a grant, the one that moves the turn and the refill cycle that
+  follows. The interval holds the turn in progress and at most four turns per round of *t*.
+
+Adding the two kinds and the grant itself gives
+
+  N\ :sub:`t` = 1 + 2(4k\ :sub:`t` + 1) + sum over v != t of ((k\ :sub:`t` + 1) Q\ :sub:`v` + 575)
+
+=================================== ======== ============
+Weights (t first, then the others)   k(t)     N(t)
+=================================== ======== ============
+1, 1, 1, 1                          9        3,720
+4, 4, 4, 4                          3        4,824
+9, 9, 9, 9                          1        5,192
+15, 15, 15, 15                      1        7,496
+1, 15, 15, 15                       9        30,600
+=================================== ======== ============
+
+The bound is per tenant, not per request. A tenant's reads and writes draw on one deficit, so its
+own write grants can hold its reads back. Within the tenant the rank puts foreground before
+background and metadata before data, so a tenant without writes at the port is granted its
+metadata reads first.
+
 Background limiter
 ------------------
 
@@ -276,8 +326,7 @@ the candidate checks and the choice to the read slot table and the grant outputs
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-* No formal proof of the grant bound has been run. The bound the arbiter gives is stated above
-  in words only.
+* No formal proof of the grant bound has been run. The bound is derived above (Grant bound).
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
   borrowed, and prints both. Only the blocked phase checks the outcome of those moves.
