@@ -430,8 +430,10 @@ will use.
 Memory port
 -----------
 
-``imc_memport`` has four requesters (``SRC_XLAT``, ``SRC_ALLOC``, ``SRC_HOT``, ``SRC_MIGR``) and 64
-read and 32 write slots. The slot index is the AXI ID, so a returning beat or response finds its
+``imc_memport`` has four requesters (``SRC_XLAT``, ``SRC_ALLOC``, ``SRC_HOT``, ``SRC_MIGR``), four
+more read-only paths for the translation fills of each tenant, and 64 read and 32 write slots.
+Every path carries one traffic class, so a background burst held by the limiter never stands in
+front of a foreground request. The slot index is the AXI ID, so a returning beat or response finds its
 requester and context by ID alone. Slots are grouped by class: metadata slots for each tenant, job
 metadata slots, migration slots, and a shared pool that DATA uses and any class may borrow. These
 groups only keep the mapping table and the free lists reachable when tenant data fills the port.
@@ -440,7 +442,8 @@ They do not share bandwidth.
 Bandwidth is shared by tenant. Each beat is charged to the tenant whose request, miss or job caused
 it, and one deficit round robin over the tenants gates the requests of all classes on both
 channels. When the turn reaches a tenant its deficit is raised by ``max(WEIGHT, 1) x 64`` beats,
-capped at one quantum, and a grant subtracts its beats. Within a tenant, metadata goes first. A
+capped at one quantum, and a grant subtracts its beats. Within a tenant, foreground goes before
+background and metadata before data. A
 tenant with deficit left may use a channel that the turn tenant leaves idle, and when none can, a
 tenant may borrow down to 512 beats of debt, which it repays out of its next turns. Charges reach
 the deficit counters one cycle after the grant, so a tenant can overdraw by the bursts of that
@@ -451,10 +454,10 @@ limiter counts background beats when they cross R or W, in 256-cycle sub-windows
 burst is admitted only if the last sixteen sub-windows, the current one, the beats admitted but not
 yet transferred and its own beats stay within ``BG_SHARE``. So any 4,096-cycle window at the port
 stays within the share, however late the DRAM answers. Background bursts are at most 16 beats and
-``BG_SHARE`` reads at least 16, so a job always progresses. Reads and writes take turns at
-admission on even and odd cycles, and no burst is admitted in the cycle after an admission, so
-every check sees all earlier admissions and two admissions cannot spend the same room. The slot
-groups and the arbitration order are given in the Memory port document.
+``BG_SHARE`` reads at least 16, so a job always progresses. The room offered in a cycle also
+deducts the bursts admitted in the cycle before, and one channel sees the room less one longest
+burst, so a read and a write can both be admitted in every cycle without spending the same room.
+The slot groups and the arbitration order are given in the Memory port document.
 
 Allocator
 ---------

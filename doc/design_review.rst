@@ -5,7 +5,8 @@ The plan was reviewed before any design work by reviewers who had no part in it,
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
-findings 13 to 16. Each row names the test or run that would fail without its fix. A row whose
+findings 13 to 16, and a review of the landed RTL, tests and known issues added findings 17
+onwards. Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
 .. list-table::
@@ -131,3 +132,22 @@ test does not exist yet says so.
      - An APB command releases a page range: a job under the hold commits the all-zero entry and
        frees the chunks, without a quota check.
      - Not built yet. The rule is in the specification and the case in the test plan.
+   * - 17
+     - A job lookup's fill, which is background, waits at the limiter (BG_SHARE 16, both job
+       buffers busy) in the translation cache's one read register, and every tenant's fill
+       queues behind it, so one tenant's churn stalls the others' misses for thousands of cycles.
+     - H
+     - Every traffic class has its own path into the memory port: one fill path per tenant and
+       one for the jobs' fills. Within a tenant the port ranks foreground before background. The
+       specification states the grant bound and the fill bound.
+     - ``test_job_fill_held`` in ``tb_xlat`` (unit, fails on the old RTL with 0 of 6 misses
+       done). The top-level test of the fill bound is not in this branch.
+   * - 18
+     - The limiter let reads admit only on even cycles and writes on odd ones, and nothing in the
+       cycle after an admission, so mixed background reads and writes were admitted at most every
+       other cycle and one-beat bursts ran at half rate.
+     - M
+     - The room offered in a cycle deducts the previous cycle's admissions, both from flops, and
+       one channel sees the room less one longest burst, alternating, so a read and a write can
+       be admitted in every cycle.
+     - ``bg_rate`` phase of ``tb_memport`` (unit, 2.00 admissions per cycle, 0.50 on the old RTL)

@@ -5,7 +5,9 @@ The memory port (``imc_memport``) is the block's one AXI4 master towards the DRA
 Four requesters share it: the translation cache (``SRC_XLAT``), the allocator (``SRC_ALLOC``),
 the hot codec (``SRC_HOT``) and the migration engine (``SRC_MIGR``). Each has a read request
 channel, a write request channel, a write data stream, and read beats and write responses coming
-back without backpressure. The port keeps 64 read slots and 32 write slots, and the slot index is
+back without backpressure. The translation cache also has four read-only paths for the fills of
+each tenant (``SRC_FILL + t``), so the read channel has eight requesters and the write channel
+four. The port keeps 64 read slots and 32 write slots, and the slot index is
 the AXI ID, so a returning beat or response finds its requester and context by ID alone. A request
 is issued only when a slot of its class (or a shared slot) is free, its tenant may spend in the
 deficit round robin, and, for background traffic, the limiter has room for its beats. At most one
@@ -29,7 +31,8 @@ Module                       Job
 Requester interface
 -------------------
 
-All four requesters use the same signals, indexed by ``mem_src_e``. The request payload is
+All requesters use the same signals, indexed by ``mem_src_e`` and, on the read channel only, by
+``SRC_FILL + t`` for the fill path of tenant *t*. The request payload is
 ``mem_req_t`` (address, ``len`` = beats - 1, tenant, class, background flag and a 16-bit context
 that comes back with every beat and response).
 
@@ -56,7 +59,8 @@ o_cnt_rd_beats[t] out   1               One pulse per R beat of tenant t
 o_cnt_wr_beats[t] out   1               One pulse per W beat of tenant t
 ================= ===== =============== ===========================================================
 
-After a write is granted, the port takes exactly ``len + 1`` beats from that requester's data
+Every burst is at most 16 beats (``MEM_BURST_MAX``), which an assertion checks at the request
+inputs. After a write is granted, the port takes exactly ``len + 1`` beats from that requester's data
 stream, in grant order across all writes. The requester's ``last`` flag must agree with that
 count (an assertion checks it). The AXI signals are listed in the interface specification.
 
@@ -97,12 +101,13 @@ whichever channel it uses. The turn moves on when the turn tenant's deficit is z
 when it has nothing pending. A tenant with nothing pending loses a positive deficit at once. A
 debt is kept.
 
-Per channel, the issue stage picks one request among the candidates of the four requesters:
+Per channel, the issue stage picks one request among the candidates of its requesters:
 
 1. Tenants with a positive deficit come before tenants that borrow (below).
 2. Within that, the turn tenant comes first, then the others in round robin order after it.
-3. Within a tenant, metadata comes before migration and data.
-4. Then the lower requester index.
+3. Within a tenant, foreground comes before background.
+4. Then metadata before migration and data.
+5. Then the lower requester index.
 
 A tenant that is not at its turn but still has a positive deficit may use a channel the turn
 tenant leaves idle. When no tenant with a positive deficit can use a channel, a tenant with a
@@ -115,6 +120,9 @@ for long.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
+
+The choice is a tree of pairwise compares over the eight read requesters, which is shorter than
+a chain because every rank is unique.
 
 Note that a requester must hold its valid signal high back to back while it has work. A
 requester that drops valid for a cycle between bursts has nothing pending in that cycle, so its
@@ -190,16 +198,20 @@ the current sub-window and the beats of background requests issued but not yet t
 background request is admitted only if ``used`` plus its own beats stays within ``i_bg_share``.
 
 In practice ``used`` grows by a burst's beats in the cycle after the burst is admitted and
-shrinks only when a sub-window drops out of the window. A beat that crosses moves from "issued" to "current
-sub-window" without changing the total. Any 4,096-cycle window at the port lies within seventeen
-consecutive sub-windows, and every beat that crosses in it was admitted while those sub-windows
-were counted, so no 4,096-cycle window ever carries more than the share. The read and write
-channels take turns at admitting background bursts (reads on even cycles, writes on odd ones), and
-no burst is admitted in the cycle after an admission, so every check sees all earlier admissions
-and two admissions never pass the same room. The add is registered because the grant that admits
-a burst settles late in its cycle. The cost is one lost admission slot for the other channel
-after each background admission, so mixed background reads and writes are admitted at most every
-other cycle, which is still far more than a 16-beat burst needs.
+shrinks only when a sub-window drops out of the window. A beat that crosses moves from "issued" to
+"current sub-window" without changing the total. Any 4,096-cycle window at the port lies within
+seventeen consecutive sub-windows, and every beat that crosses in it was admitted while those
+sub-windows were counted, so no 4,096-cycle window ever carries more than the share.
+
+The add to ``used`` is registered because the grant that admits a burst settles late in its
+cycle. The room offered in a cycle is therefore the share less ``used`` less the bursts admitted
+in the cycle before, all taken from flops (the share is registered too, so a new share takes
+effect one cycle after it is written). One read and one write can be admitted in the same cycle.
+To keep the pair within the room, one channel is offered the whole room and the other the room
+less 16 beats, and the two swap every cycle. A channel therefore waits at most one cycle for the
+whole room, and with room to spare both channels admit a background burst in every cycle. The
+``bg_rate`` phase of the testbench checks this with one-beat bursts on a fast DRAM (2.00
+admissions per cycle, ``make test-memport``).
 
 Background bursts are at most 16 beats (``BG_BURST_MAX``). This is asserted at the request
 inputs. The register block keeps the share at 16 or more, so a waiting background burst is always
@@ -209,6 +221,30 @@ For example, with a share of 128 and a slow DRAM, a migration read of 16 beats a
 100 counts in ``used`` from cycle 101, whether its beats come back in cycle 170 or in cycle 1,500,
 and it leaves ``used`` only when the sub-window in which its beats crossed is seventeen sub-windows
 old.
+
+Requesters and traffic classes
+------------------------------
+
+A requester that issues foreground and background requests on one path would let a background
+burst held by the limiter stand in front of its foreground requests. We keep the classes on
+separate paths instead, so no foreground request ever waits behind a background one between a
+unit and the AXI master.
+
+======================= ================================== =====================================
+Requester               Traffic                            How the classes are kept apart
+======================= ================================== =====================================
+Translation cache       Tenant fills, job fills (bg),      Each tenant's fills on its own read
+                        write-backs and initialization     path (``SRC_FILL + t``), job fills
+                        writes                             alone on ``SRC_XLAT``'s read path,
+                                                           writes always foreground
+Allocator               List and record accesses for jobs  Background only
+Hot unit                Tenant data                        Foreground only
+Migration engine        Job data                           Background only
+======================= ================================== =====================================
+
+The fill paths per tenant also keep one tenant's fill, waiting for its tenant's turn, from
+standing in front of another tenant's fill. Within the port the rank puts a tenant's foreground
+requests before its background ones, so the two classes never wait on each other there either.
 
 Read and write data
 -------------------
@@ -260,7 +296,7 @@ Verification
 ------------
 
 ``tb_memport`` (``make test-memport``, seeds 1 to 3, in the simulator and in Verilator) drives the
-four requesters with random requests and an AXI slave model that reorders across IDs, interleaves
+eight read and four write requesters with random requests and an AXI slave model that reorders across IDs, interleaves
 beats of different bursts, applies random backpressure on AR, AW and W, returns error responses
 for addresses with bit 34 set, and may hold AWREADY until the W data of the burst has arrived.
 It checks every R beat against its requester, context, beat number, data, last flag and response,
@@ -280,6 +316,8 @@ background    Shares of 128 and 16 beats under heavy tenant traffic and a slow D
 blocked       Tenant 0 sends only background reads against a share of 16, so the limiter blocks it
               at almost every turn. The other three must keep the port above 0.9 beats per cycle
               in the ratio of their weights (1/2/3, within 3 points).
+bg_rate       One-beat background reads and writes on every cycle against a fast DRAM and a large
+              share. Both channels together must admit at least 1.5 bursts per cycle.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
@@ -320,8 +358,10 @@ Estimate with layout wires, clock tree and buffers     met, 33 ps to spare
 R beat (RID at the port) to the beat counters          +505.7 ps
 ====================================================== ==========================================
 
-The longest paths run from the background share and the request inputs through the room check,
-the candidate checks and the choice to the read slot table and the grant outputs.
+These figures were taken before the fill paths and the room of two admissions per cycle were
+added, and synthesis has not been run on the unit since. The longest paths ran from the background
+share and the request inputs through the room check, the candidate checks and the choice to the
+read slot table and the grant outputs. The share and the room now come from flops.
 
 Not covered yet
 ~~~~~~~~~~~~~~~

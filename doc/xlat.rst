@@ -107,8 +107,12 @@ REPLAY       Entry installed (or fetched for no-allocate lookups only, or failed
              are replayed one per issue slot
 ============ ===================================================================================
 
-Reads are issued round robin across the five classes (four tenants and the jobs), lowest pending
-register first within a class, with ``bg`` set for the jobs' class. The fill op chooses the
+Each of the five classes (four tenants and the jobs) has its own read register and its own read
+path to the memory port, and loads the lowest pending register of its class whenever the register
+is free. The jobs' reads carry ``bg``. A job fill held by the background limiter, or one tenant's
+fill waiting for its tenant's turn in the port's round robin, therefore never holds up the fill of
+another class (interface specification, Tenant isolation). Read data of all five paths comes back
+on one input, and the context names the miss register. The fill op chooses the
 victim in S1. If the victim is dirty and the buffer is full, or the buffer still holds a
 write-back of the victim's HPN, the fill tries again later. While a register replays, the way it
 installed is pinned, so no other fill can evict it before its waiting ops have seen it. The
@@ -231,6 +235,8 @@ kept by the testbench, with field updates applied as they are accepted. It runs:
   evicted again while the old write-back is still in flight,
 * tenant isolation: tenant 0 floods misses on a slow DRAM while tenant 1 hits and misses within
   a bound (design review, finding 9),
+* job fills held at the memory port (as the limiter holds them at a small share) while tenant 1
+  misses six times, which must finish within 200 cycles with no job lookup answered,
 * fill errors (30 % of fills) and write-back errors during a flush,
 * a reset in mid-traffic, requests offered during reset and in the first cycle after it,
 * initialization with odd partition bounds, checked in DRAM.

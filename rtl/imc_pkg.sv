@@ -57,6 +57,9 @@ package imc_pkg;
   localparam int MEM_USER_W = 5;
   localparam int NUM_MEM_SRC = 4;
   localparam int MEM_SRC_W = 2;
+  localparam int NUM_MEM_RD_SRC = NUM_MEM_SRC + NUM_TENANTS;
+  localparam int MEM_RD_SRC_W = 3;
+  localparam int MEM_BURST_MAX = 16;
   localparam int BG_WINDOW = 4096;
   localparam int BG_SUBWINDOW = 256;
   localparam int BG_SHARE_W = 13;
@@ -75,6 +78,10 @@ package imc_pkg;
     SRC_HOT   = 2'd2,
     SRC_MIGR  = 2'd3
   } mem_src_e;
+
+  // Read-only requesters after mem_src_e: the translation fills of tenant t at
+  // SRC_FILL + t. The translation cache's own read path (SRC_XLAT) carries job fills only.
+  localparam int SRC_FILL = NUM_MEM_SRC;
 
   typedef enum logic [1:0] {
     RESP_OKAY   = 2'd0,

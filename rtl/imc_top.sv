@@ -207,12 +207,13 @@ module imc_top
   logic             resv_end_valid;
   logic [JOB_W-1:0] resv_end_job;
 
-  // Memory port requesters, indexed by mem_src_e
-  logic       [NUM_MEM_SRC-1:0] mem_rd_valid;
-  logic       [NUM_MEM_SRC-1:0] mem_rd_ready;
-  mem_req_t   [NUM_MEM_SRC-1:0] mem_rd;
-  logic       [NUM_MEM_SRC-1:0] mem_rdata_valid;
-  mem_rdata_t                   mem_rdata;
+  // Memory port requesters, indexed by mem_src_e, and the fill paths for reads
+  logic       [NUM_MEM_RD_SRC-1:0] mem_rd_valid;
+  logic       [NUM_MEM_RD_SRC-1:0] mem_rd_ready;
+  mem_req_t   [NUM_MEM_RD_SRC-1:0] mem_rd;
+  logic       [NUM_MEM_RD_SRC-1:0] mem_rdata_valid;
+  mem_rdata_t                      mem_rdata;
+  logic                            xlat_rdata_valid;
   logic       [NUM_MEM_SRC-1:0] mem_wr_valid;
   logic       [NUM_MEM_SRC-1:0] mem_wr_ready;
   mem_req_t   [NUM_MEM_SRC-1:0] mem_wr;
@@ -320,6 +321,9 @@ module imc_top
   );
 
   // Translation
+  assign xlat_rdata_valid = mem_rdata_valid[MEM_RD_SRC_W'(SRC_XLAT)] ||
+      mem_rdata_valid[SRC_FILL+:NUM_TENANTS] != '0;
+
   imc_xlat u_xlat (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -344,10 +348,10 @@ module imc_top
     .i_job_upd          (job_upd),
     .o_job_upd_rsp_valid(job_upd_rsp_valid),
     .o_job_upd_rsp      (job_upd_rsp),
-    .o_mem_rd_valid     (mem_rd_valid[SRC_XLAT]),
-    .i_mem_rd_ready     (mem_rd_ready[SRC_XLAT]),
-    .o_mem_rd           (mem_rd[SRC_XLAT]),
-    .i_mem_rdata_valid  (mem_rdata_valid[SRC_XLAT]),
+    .o_mem_rd_valid     ({mem_rd_valid[MEM_RD_SRC_W'(SRC_XLAT)], mem_rd_valid[SRC_FILL+:NUM_TENANTS]}),
+    .i_mem_rd_ready     ({mem_rd_ready[MEM_RD_SRC_W'(SRC_XLAT)], mem_rd_ready[SRC_FILL+:NUM_TENANTS]}),
+    .o_mem_rd           ({mem_rd[MEM_RD_SRC_W'(SRC_XLAT)], mem_rd[SRC_FILL+:NUM_TENANTS]}),
+    .i_mem_rdata_valid  (xlat_rdata_valid),
     .i_mem_rdata        (mem_rdata),
     .o_mem_wr_valid     (mem_wr_valid[SRC_XLAT]),
     .i_mem_wr_ready     (mem_wr_ready[SRC_XLAT]),
@@ -396,10 +400,10 @@ module imc_top
     .o_rbuf_wr_tenant  (rbuf_wr_tenant[0]),
     .o_rbuf_wr_idx     (rbuf_wr_idx[0]),
     .o_rbuf_wr_data    (rbuf_wr_data[0]),
-    .o_mem_rd_valid    (mem_rd_valid[SRC_HOT]),
-    .i_mem_rd_ready    (mem_rd_ready[SRC_HOT]),
-    .o_mem_rd          (mem_rd[SRC_HOT]),
-    .i_mem_rdata_valid (mem_rdata_valid[SRC_HOT]),
+    .o_mem_rd_valid    (mem_rd_valid[MEM_RD_SRC_W'(SRC_HOT)]),
+    .i_mem_rd_ready    (mem_rd_ready[MEM_RD_SRC_W'(SRC_HOT)]),
+    .o_mem_rd          (mem_rd[MEM_RD_SRC_W'(SRC_HOT)]),
+    .i_mem_rdata_valid (mem_rdata_valid[MEM_RD_SRC_W'(SRC_HOT)]),
     .i_mem_rdata       (mem_rdata),
     .o_mem_wr_valid    (mem_wr_valid[SRC_HOT]),
     .i_mem_wr_ready    (mem_wr_ready[SRC_HOT]),
@@ -471,10 +475,10 @@ module imc_top
     .i_resv_rsp_job   (resv_rsp_job),
     .o_resv_end_valid (resv_end_valid),
     .o_resv_end_job   (resv_end_job),
-    .o_mem_rd_valid   (mem_rd_valid[SRC_MIGR]),
-    .i_mem_rd_ready   (mem_rd_ready[SRC_MIGR]),
-    .o_mem_rd         (mem_rd[SRC_MIGR]),
-    .i_mem_rdata_valid(mem_rdata_valid[SRC_MIGR]),
+    .o_mem_rd_valid   (mem_rd_valid[MEM_RD_SRC_W'(SRC_MIGR)]),
+    .i_mem_rd_ready   (mem_rd_ready[MEM_RD_SRC_W'(SRC_MIGR)]),
+    .o_mem_rd         (mem_rd[MEM_RD_SRC_W'(SRC_MIGR)]),
+    .i_mem_rdata_valid(mem_rdata_valid[MEM_RD_SRC_W'(SRC_MIGR)]),
     .i_mem_rdata      (mem_rdata),
     .o_mem_wr_valid   (mem_wr_valid[SRC_MIGR]),
     .i_mem_wr_ready   (mem_wr_ready[SRC_MIGR]),
@@ -512,10 +516,10 @@ module imc_top
     .o_resv_rsp_job     (resv_rsp_job),
     .i_resv_end_valid   (resv_end_valid),
     .i_resv_end_job     (resv_end_job),
-    .o_mem_rd_valid     (mem_rd_valid[SRC_ALLOC]),
-    .i_mem_rd_ready     (mem_rd_ready[SRC_ALLOC]),
-    .o_mem_rd           (mem_rd[SRC_ALLOC]),
-    .i_mem_rdata_valid  (mem_rdata_valid[SRC_ALLOC]),
+    .o_mem_rd_valid     (mem_rd_valid[MEM_RD_SRC_W'(SRC_ALLOC)]),
+    .i_mem_rd_ready     (mem_rd_ready[MEM_RD_SRC_W'(SRC_ALLOC)]),
+    .o_mem_rd           (mem_rd[MEM_RD_SRC_W'(SRC_ALLOC)]),
+    .i_mem_rdata_valid  (mem_rdata_valid[MEM_RD_SRC_W'(SRC_ALLOC)]),
     .i_mem_rdata        (mem_rdata),
     .o_mem_wr_valid     (mem_wr_valid[SRC_ALLOC]),
     .i_mem_wr_ready     (mem_wr_ready[SRC_ALLOC]),

@@ -1,19 +1,21 @@
-// Memory port: the AXI4 master to the DRAM controller. Four requesters share 64 read
-// and 32 write slots, split into reserved classes and a shared pool, and the slot index
-// is the AXI ID. One deficit round robin over tenants gates every request on both
-// channels, and a background limiter holds back bursts flagged bg beyond their share.
+// Memory port: the AXI4 master to the DRAM controller. Eight read and four write
+// requesters share 64 read and 32 write slots, split into reserved classes and a shared
+// pool, and the slot index is the AXI ID. One deficit round robin over tenants gates every
+// request on both channels, and a background limiter holds back bursts flagged bg beyond
+// their share. Each requester path carries one class, so a held background burst never
+// stands in front of a foreground one.
 module imc_memport
   import imc_pkg::*;
 (
   input  logic i_clk,
   input  logic i_rst_n,
 
-  // Requesters, indexed by mem_src_e
-  input  logic       [NUM_MEM_SRC-1:0] i_rd_valid,
-  output logic       [NUM_MEM_SRC-1:0] o_rd_ready,
-  input  mem_req_t   [NUM_MEM_SRC-1:0] i_rd,
-  output logic       [NUM_MEM_SRC-1:0] o_rdata_valid,   // no ready; payload shared
-  output mem_rdata_t                   o_rdata,
+  // Requesters, indexed by mem_src_e, and the fill paths from SRC_FILL on for reads
+  input  logic       [NUM_MEM_RD_SRC-1:0] i_rd_valid,
+  output logic       [NUM_MEM_RD_SRC-1:0] o_rd_ready,
+  input  mem_req_t   [NUM_MEM_RD_SRC-1:0] i_rd,
+  output logic       [NUM_MEM_RD_SRC-1:0] o_rdata_valid,   // no ready; payload shared
+  output mem_rdata_t                      o_rdata,
   input  logic       [NUM_MEM_SRC-1:0] i_wr_valid,      // only when every beat can follow at once
   output logic       [NUM_MEM_SRC-1:0] o_wr_ready,
   input  mem_req_t   [NUM_MEM_SRC-1:0] i_wr,
@@ -86,7 +88,7 @@ module imc_memport
   logic wr_all_free;
 
   logic rd_grant_valid;
-  logic [MEM_SRC_W-1:0] rd_grant_src;
+  logic [MEM_RD_SRC_W-1:0] rd_grant_src;
   logic [RD_SLOT_W-1:0] rd_grant_slot;
   mem_req_t rd_grant_req;
   logic [NUM_TENANTS-1:0] rd_pending;
@@ -101,9 +103,8 @@ module imc_memport
   logic [NUM_TENANTS-1:0] allow;
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
-  logic bg_rd_open;
-  logic bg_wr_open;
-  logic [BG_USED_W-1:0] bg_room;
+  logic [BG_USED_W-1:0] bg_rd_room;
+  logic [BG_USED_W-1:0] bg_wr_room;
 
   logic ar_ready;
   logic aw_ready;
@@ -164,15 +165,15 @@ module imc_memport
 
   // Request selection
   imc_memport_issue #(
-      .WRITE(1'b0)
+      .WRITE  (1'b0),
+      .NUM_SRC(NUM_MEM_RD_SRC)
   ) u_rd_issue (
     .i_valid      (i_rd_valid),
     .i_req        (i_rd),
     .i_room       (ar_ready),
     .i_group_free (rd_group_free),
     .i_group_slot (rd_group_slot),
-    .i_bg_open    (bg_rd_open),
-    .i_bg_room    (bg_room),
+    .i_bg_room    (bg_rd_room),
     .i_allow      (allow),
     .i_borrow     (borrow),
     .i_turn       (turn),
@@ -188,15 +189,15 @@ module imc_memport
   assign wr_room = aw_ready && wr_room_order;
 
   imc_memport_issue #(
-      .WRITE(1'b1)
+      .WRITE  (1'b1),
+      .NUM_SRC(NUM_MEM_SRC)
   ) u_wr_issue (
     .i_valid      (i_wr_valid),
     .i_req        (i_wr),
     .i_room       (wr_room),
     .i_group_free (wr_group_free),
     .i_group_slot (wr_group_slot),
-    .i_bg_open    (bg_wr_open),
-    .i_bg_room    (bg_room),
+    .i_bg_room    (bg_wr_room),
     .i_allow      (allow),
     .i_borrow     (borrow),
     .i_turn       (turn),
@@ -228,24 +229,18 @@ module imc_memport
   );
 
   // Background limiter
-  logic bg_admit;
-  logic [BEATS_W-1:0] bg_admit_beats;
-
-  assign bg_admit = (rd_grant_valid && rd_grant_req.bg) || (wr_grant_valid && wr_grant_req.bg);
-  assign bg_admit_beats = (rd_grant_valid && rd_grant_req.bg) ?
-      BEATS_W'(rd_grant_req.len) + 1'b1 : BEATS_W'(wr_grant_req.len) + 1'b1;
-
   imc_memport_limiter u_limiter (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_bg_share   (i_bg_share),
-    .i_admit      (bg_admit),
-    .i_admit_beats(bg_admit_beats),
-    .i_rd_beat    (rd_beat && rd_beat_bg),
-    .i_wr_beat    (wr_beat && wr_beat_bg),
-    .o_rd_open    (bg_rd_open),
-    .o_wr_open    (bg_wr_open),
-    .o_room       (bg_room)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_bg_share      (i_bg_share),
+    .i_rd_admit      (rd_grant_valid && rd_grant_req.bg),
+    .i_rd_admit_beats(BEATS_W'(rd_grant_req.len) + 1'b1),
+    .i_wr_admit      (wr_grant_valid && wr_grant_req.bg),
+    .i_wr_admit_beats(BEATS_W'(wr_grant_req.len) + 1'b1),
+    .i_rd_beat       (rd_beat && rd_beat_bg),
+    .i_wr_beat       (wr_beat && wr_beat_bg),
+    .o_rd_room       (bg_rd_room),
+    .o_wr_room       (bg_wr_room)
   );
 
   // AR queue
@@ -381,18 +376,27 @@ module imc_memport
       !o_m_arvalid && !o_m_awvalid;
 
   // Assertions
-  for (genvar src = 0; src < NUM_MEM_SRC; src++) begin : g_assert
+  for (genvar src = 0; src < NUM_MEM_RD_SRC; src++) begin : g_assert_rd
+    a_rd_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_valid[src] |-> i_rd[src].len < MEM_LEN_W'(MEM_BURST_MAX));
     a_rd_bg_burst :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid[src] && i_rd[src].bg |-> i_rd[src].len < MEM_LEN_W'(BG_BURST_MAX));
-    a_wr_bg_burst :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_valid[src] && i_wr[src].bg |-> i_wr[src].len < MEM_LEN_W'(BG_BURST_MAX));
     a_rd_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid[src] && !o_rd_ready[src] |=> i_rd_valid[src] && $stable(
         i_rd[src]
     ));
+  end
+
+  for (genvar src = 0; src < NUM_MEM_SRC; src++) begin : g_assert_wr
+    a_wr_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid[src] |-> i_wr[src].len < MEM_LEN_W'(MEM_BURST_MAX));
+    a_wr_bg_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid[src] && i_wr[src].bg |-> i_wr[src].len < MEM_LEN_W'(BG_BURST_MAX));
     a_wr_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid[src] && !o_wr_ready[src] |=> i_wr_valid[src] && $stable(
@@ -404,9 +408,6 @@ module imc_memport
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
   a_wr_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_ready));
-  a_one_bg_admit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(rd_grant_valid && rd_grant_req.bg && wr_grant_valid && wr_grant_req.bg));
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(

@@ -1,8 +1,8 @@
 // Background limiter. Beats of background bursts are counted when they cross R or W,
 // in 256-cycle sub-windows. The used figure is the last sixteen sub-windows plus the
-// current one plus the beats admitted but not yet transferred. It grows by a burst's
-// beats in the cycle after admission and shrinks only when a sub-window falls out of
-// the window.
+// current one plus the beats admitted but not yet transferred. Admissions are added to
+// it one cycle late, so the room offered in a cycle also deducts the admissions of the
+// cycle before, and one read and one write can be admitted in every cycle.
 module imc_memport_limiter
   import imc_pkg::*;
   import imc_memport_pkg::*;
@@ -12,15 +12,18 @@ module imc_memport_limiter
 
     input logic [BG_SHARE_W-1:0] i_bg_share,
 
-    input logic               i_admit,
-    input logic [BEATS_W-1:0] i_admit_beats,
+    input logic               i_rd_admit,
+    input logic [BEATS_W-1:0] i_rd_admit_beats,
+    input logic               i_wr_admit,
+    input logic [BEATS_W-1:0] i_wr_admit_beats,
     input logic               i_rd_beat,
     input logic               i_wr_beat,
 
-    output logic                 o_rd_open,
-    output logic                 o_wr_open,
-    output logic [BG_USED_W-1:0] o_room
+    output logic [BG_USED_W-1:0] o_rd_room,
+    output logic [BG_USED_W-1:0] o_wr_room
 );
+
+  localparam int ROOM_W = BG_USED_W + 1;
 
   logic [BG_SUB_CYCLE_W-1:0] cycle_r;
   logic [BG_SUB_INDEX_W-1:0] oldest_r;
@@ -30,29 +33,40 @@ module imc_memport_limiter
   logic [BG_USED_W-1:0] used_r;
   logic [BG_USED_W-1:0] used_nxt;
   logic [BG_USED_W-1:0] outstanding_r;
-  logic admit_r;
-  logic [BEATS_W-1:0] admit_beats_r;
+  logic [BG_SHARE_W-1:0] share_r;
+  logic rd_admit_r;
+  logic wr_admit_r;
+  logic [BEATS_W-1:0] rd_admit_beats_r;
+  logic [BEATS_W-1:0] wr_admit_beats_r;
   logic [BG_USED_W-1:0] admitted;
   logic [1:0] beats_now;
   logic boundary;
   logic phase_r;
+  logic signed [ROOM_W-1:0] room_full;
+  logic signed [ROOM_W-1:0] room_kept;
+  logic [BG_USED_W-1:0] room_all;
+  logic [BG_USED_W-1:0] room_part;
 
   // Admission register
-  // The grant that admits a burst ends late in its cycle, so its beats are added to the
-  // used figure one cycle later, and no burst is admitted in that cycle.
+  // The grant that admits a burst ends late in its cycle, so its beats reach the used
+  // figure one cycle later and are deducted from the room meanwhile.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      admit_r <= 1'b0;
+      rd_admit_r <= 1'b0;
+      wr_admit_r <= 1'b0;
     end else begin
-      admit_r <= i_admit;
+      rd_admit_r <= i_rd_admit;
+      wr_admit_r <= i_wr_admit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    admit_beats_r <= i_admit_beats;
+    rd_admit_beats_r <= i_rd_admit_beats;
+    wr_admit_beats_r <= i_wr_admit_beats;
   end
 
-  assign admitted = admit_r ? BG_USED_W'(admit_beats_r) : '0;
+  assign admitted = (rd_admit_r ? BG_USED_W'(rd_admit_beats_r) : '0) +
+      (wr_admit_r ? BG_USED_W'(wr_admit_beats_r) : '0);
   assign beats_now = 2'(i_rd_beat) + 2'(i_wr_beat);
   assign boundary = (cycle_r == '1);
   assign current_nxt = current_r + BG_COUNT_W'(beats_now);
@@ -72,10 +86,12 @@ module imc_memport_limiter
       current_r <= '0;
       used_r <= '0;
       outstanding_r <= '0;
+      share_r <= '0;
       phase_r <= 1'b0;
     end else begin
       cycle_r <= cycle_r + 1'b1;
       phase_r <= !phase_r;
+      share_r <= i_bg_share;
       used_r <= used_nxt;
       outstanding_r <= outstanding_r + admitted - BG_USED_W'(beats_now);
       if (boundary) begin
@@ -89,19 +105,31 @@ module imc_memport_limiter
   end
 
   // Room left in the share
-  // Reads and writes take turns at admitting background bursts, and neither admits while
-  // an admission is still on its way into the used figure. Each check then sees every
-  // earlier admission, and the two channels never pass the same room twice.
-  assign o_room = (used_r >= BG_USED_W'(i_bg_share)) ? '0 : BG_USED_W'(i_bg_share) - used_r;
-  assign o_rd_open = !phase_r && !admit_r;
-  assign o_wr_open = phase_r && !admit_r;
+  // Both channels may admit in the same cycle. One of them sees the whole room and the
+  // other the room less one longest burst, alternating every cycle, so the two bursts
+  // together always fit and neither channel waits more than a cycle for the whole room.
+  // The room comes from flops only, which keeps the share register and the adders off
+  // the grant path.
+  assign room_full = ROOM_W'(share_r) - ROOM_W'(used_r) - ROOM_W'(admitted);
+  assign room_kept = room_full - ROOM_W'(BG_BURST_MAX);
+  assign room_all = (room_full < 0) ? '0 : BG_USED_W'(room_full);
+  assign room_part = (room_kept < 0) ? '0 : BG_USED_W'(room_kept);
+  assign o_rd_room = phase_r ? room_part : room_all;
+  assign o_wr_room = phase_r ? room_all : room_part;
 
   // Assertions
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     BG_USED_W'(beats_now) <= outstanding_r + admitted);
-  a_admit_fits :
+  a_rd_admit_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_admit |-> BG_USED_W'(i_admit_beats) <= o_room);
+    i_rd_admit |-> BG_USED_W'(i_rd_admit_beats) <= o_rd_room);
+  a_wr_admit_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_admit |-> BG_USED_W'(i_wr_admit_beats) <= o_wr_room);
+  a_both_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_admit && i_wr_admit |->
+      ROOM_W'(i_rd_admit_beats) + ROOM_W'(i_wr_admit_beats) <= room_full);
 
 endmodule

@@ -10,7 +10,7 @@ module imc_memport_rd_route
 
     input logic                        i_alloc,
     input logic     [   RD_SLOT_W-1:0] i_alloc_slot,
-    input logic     [   MEM_SRC_W-1:0] i_alloc_src,
+    input logic     [MEM_RD_SRC_W-1:0] i_alloc_src,
     // verilator lint_off UNUSEDSIGNAL
     // The address and class are not needed once the request is granted.
     input mem_req_t                    i_alloc_req,
@@ -24,7 +24,7 @@ module imc_memport_rd_route
     input  logic [         1:0] i_m_rresp,
     input  logic                i_m_rlast,
 
-    output logic       [NUM_MEM_SRC-1:0] o_rdata_valid,
+    output logic       [NUM_MEM_RD_SRC-1:0] o_rdata_valid,
     output mem_rdata_t                   o_rdata,
 
     output logic                 o_release,
@@ -36,7 +36,7 @@ module imc_memport_rd_route
 );
 
   typedef struct packed {
-    logic [MEM_SRC_W-1:0] src;
+    logic [MEM_RD_SRC_W-1:0] src;
     logic [MEM_CTX_W-1:0] ctx;
     logic [TENANT_W-1:0]  tenant;
     logic                 bg;
@@ -95,7 +95,7 @@ module imc_memport_rd_route
       o_rdata_valid <= '0;
       o_beat <= 1'b0;
     end else begin
-      o_rdata_valid <= beat_valid ? NUM_MEM_SRC'(1) << slot.src : '0;
+      o_rdata_valid <= beat_valid ? NUM_MEM_RD_SRC'(1) << slot.src : '0;
       o_beat <= beat_valid;
     end
   end

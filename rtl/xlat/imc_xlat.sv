@@ -44,11 +44,11 @@ module imc_xlat
     output logic           o_job_upd_rsp_valid,  // no ready
     output entry_upd_rsp_t o_job_upd_rsp,
 
-    // Memory port requester SRC_XLAT
-    output logic       o_mem_rd_valid,
-    input  logic       i_mem_rd_ready,
-    output mem_req_t   o_mem_rd,
-    input  logic       i_mem_rdata_valid,  // no ready
+    // Memory port requester SRC_XLAT, with one read path per tenant and one for the jobs
+    output logic       [NUM_MCLASSES-1:0] o_mem_rd_valid,
+    input  logic       [NUM_MCLASSES-1:0] i_mem_rd_ready,
+    output mem_req_t   [NUM_MCLASSES-1:0] o_mem_rd,
+    input  logic                          i_mem_rdata_valid,  // no ready
     input  mem_rdata_t i_mem_rdata,
     output logic       o_mem_wr_valid,
     input  logic       i_mem_wr_ready,
@@ -194,7 +194,7 @@ module imc_xlat
   logic hot_upd_rsp_valid_r;
   logic job_upd_rsp_valid_r;
   logic job_entry_valid_r;
-  logic mem_rd_valid;
+  logic [NUM_MCLASSES-1:0] mem_rd_valid;
   logic mem_wr_valid;
   logic mem_wdata_valid;
   // verilator lint_off UNUSEDSIGNAL
@@ -701,7 +701,7 @@ module imc_xlat
   assign o_hot_upd_rsp_valid = hot_upd_rsp_valid_r && i_rst_n;
   assign o_job_upd_rsp_valid = job_upd_rsp_valid_r && i_rst_n;
   assign o_job_entry_valid   = job_entry_valid_r && i_rst_n;
-  assign o_mem_rd_valid      = mem_rd_valid && i_rst_n;
+  assign o_mem_rd_valid      = i_rst_n ? mem_rd_valid : '0;
   assign o_mem_wr_valid      = mem_wr_valid && i_rst_n;
   assign o_mem_wdata_valid   = mem_wdata_valid && i_rst_n;
 

@@ -65,10 +65,10 @@ module imc_xlat_mshr
     input logic            i_wb_free,
     input logic [WB_W-1:0] i_wb_free_idx,
 
-    // Memory reads
-    output logic       o_mem_rd_valid,
-    input  logic       i_mem_rd_ready,
-    output mem_req_t   o_mem_rd,
+    // Memory reads, one path per miss register class
+    output logic     [NUM_MCLASSES-1:0] o_mem_rd_valid,
+    input  logic     [NUM_MCLASSES-1:0] i_mem_rd_ready,
+    output mem_req_t [NUM_MCLASSES-1:0] o_mem_rd,
     input  logic       i_mem_rdata_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Fills are single beats, so the beat number is not needed.
@@ -112,9 +112,9 @@ module imc_xlat_mshr
   logic [WAITER_W-1:0] free_waiter;
   logic free_waiter_found;
 
-  // Read request register
-  logic rd_valid_r;
-  mem_req_t rd_r;
+  // Read request registers, one per class
+  logic [NUM_MCLASSES-1:0] rd_valid_r;
+  mem_req_t [NUM_MCLASSES-1:0] rd_r;
 
   logic [MSHR_W-1:0] new_idx;
   logic new_found;
@@ -122,16 +122,12 @@ module imc_xlat_mshr
   logic [NUM_MSHRS-1:0] issue_req;
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_MSHRS-1:0] issue_grant;
-  logic [NUM_MCLASSES-1:0] read_grant;
   // verilator lint_on UNUSEDSIGNAL
   logic [MSHR_W-1:0] issue_idx;
   logic [MSHR_W-1:0] append_idx;
-  logic rd_load;
-  logic [MSHR_W-1:0] rd_idx;
+  logic [NUM_MCLASSES-1:0] rd_load;
   logic [NUM_MCLASSES-1:0] class_pend;
   logic [(1<<MCLASS_W)-1:0][MSHR_W-1:0] class_pend_idx;
-  logic [MCLASS_W-1:0] rd_class;
-  logic rd_class_valid;
   logic rd_return;
   logic [MSHR_W-1:0] rd_return_idx;
   logic rd_return_err;
@@ -249,7 +245,10 @@ module imc_xlat_mshr
   assign pop_slot = head_r[issue_idx];
   assign o_data   = data_r[i_data_idx];
 
-  // Memory reads, round robin over the classes
+  // Memory reads
+  // Every class (each tenant and the jobs) has its own read register and its own path to
+  // the memory port. A fill held there, by the background limiter or by its tenant's
+  // turn, never stands in front of another class's fill.
   always_comb begin
     class_pend     = '0;
     class_pend_idx = '0;
@@ -261,39 +260,29 @@ module imc_xlat_mshr
     end
   end
 
-  imc_rr_arb #(
-      .N(NUM_MCLASSES)
-  ) u_read_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (class_pend),
-      .i_take     (rd_load),
-      .o_valid    (rd_class_valid),
-      .o_grant    (read_grant),
-      .o_grant_idx(rd_class)
-  );
+  for (genvar mclass = 0; mclass < NUM_MCLASSES; mclass++) begin : g_read
+    assign rd_load[mclass] = class_pend[mclass] && (!rd_valid_r[mclass] || i_mem_rd_ready[mclass]);
 
-  assign rd_load = rd_class_valid && (!rd_valid_r || i_mem_rd_ready);
-  assign rd_idx  = class_pend_idx[rd_class];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_valid_r <= 1'b0;
-    end else if (rd_load) begin
-      rd_valid_r <= 1'b1;
-    end else if (i_mem_rd_ready) begin
-      rd_valid_r <= 1'b0;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_valid_r[mclass] <= 1'b0;
+      end else if (rd_load[mclass]) begin
+        rd_valid_r[mclass] <= 1'b1;
+      end else if (i_mem_rd_ready[mclass]) begin
+        rd_valid_r[mclass] <= 1'b0;
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (rd_load) begin
-      rd_r.addr   <= {i_map_base, 12'd0} + DRAM_ADDR_W'({hpn_r[rd_idx][HPN_W-1:1], 6'd0});
-      rd_r.len    <= '0;
-      rd_r.tenant <= tenant_r[rd_idx];
-      rd_r.mclass <= CLASS_META;
-      rd_r.bg     <= (mshr_class(int'(rd_idx)) == MCLASS_W'(JOB_MCLASS));
-      rd_r.ctx    <= MEM_CTX_W'(rd_idx);
+    always_ff @(posedge i_clk) begin
+      if (rd_load[mclass]) begin
+        rd_r[mclass].addr   <= {i_map_base, 12'd0} +
+            DRAM_ADDR_W'({hpn_r[class_pend_idx[mclass]][HPN_W-1:1], 6'd0});
+        rd_r[mclass].len    <= '0;
+        rd_r[mclass].tenant <= tenant_r[class_pend_idx[mclass]];
+        rd_r[mclass].mclass <= CLASS_META;
+        rd_r[mclass].bg     <= (mclass == JOB_MCLASS);
+        rd_r[mclass].ctx    <= MEM_CTX_W'(class_pend_idx[mclass]);
+      end
     end
   end
 
@@ -342,7 +331,7 @@ module imc_xlat_mshr
       end
 
       // Read queued
-      if (rd_load && rd_idx == MSHR_W'(idx)) begin
+      if (rd_load[mshr_class(idx)] && class_pend_idx[mshr_class(idx)] == MSHR_W'(idx)) begin
         state_nxt[idx]    = M_READ;
         read_out_nxt[idx] = 1'b1;
       end
@@ -514,11 +503,13 @@ module imc_xlat_mshr
     i_append |-> free_waiter_found && state_r[i_append_idx] != M_FREE);
   a_one_list_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_new && i_append));
-  a_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_rd_valid && !i_mem_rd_ready |=> o_mem_rd_valid && $stable(
-      o_mem_rd
-  ));
+  for (genvar mclass = 0; mclass < NUM_MCLASSES; mclass++) begin : g_assert_read
+    a_rd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd_valid[mclass] && !i_mem_rd_ready[mclass] |=> o_mem_rd_valid[mclass] && $stable(
+        o_mem_rd[mclass]
+    ));
+  end
   a_return_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rdata_valid |-> read_out_r[rd_return_idx] && i_mem_rdata.last);

@@ -2,7 +2,8 @@
 module tb_memport;
   import imc_pkg::*;
 
-  localparam int NUM_SRC = NUM_MEM_SRC;
+  // Requesters 0 to 3 have both channels, the fill paths from SRC_FILL on read only
+  localparam int NUM_SRC = NUM_MEM_RD_SRC;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam logic [DRAM_ADDR_W-1:0] ERR_BIT = DRAM_ADDR_W'(1) << (DRAM_ADDR_W - 1);
 
@@ -71,13 +72,13 @@ module tb_memport;
     .i_rd          (rd_req),
     .o_rdata_valid (rdata_valid),
     .o_rdata       (rdata),
-    .i_wr_valid    (wr_valid),
-    .o_wr_ready    (wr_ready),
-    .i_wr          (wr_req),
-    .i_wdata_valid (wdata_valid),
-    .o_wdata_ready (wdata_ready),
-    .i_wdata       (wdata),
-    .o_b_valid     (b_valid),
+    .i_wr_valid    (wr_valid[NUM_MEM_SRC-1:0]),
+    .o_wr_ready    (wr_ready[NUM_MEM_SRC-1:0]),
+    .i_wr          (wr_req[NUM_MEM_SRC-1:0]),
+    .i_wdata_valid (wdata_valid[NUM_MEM_SRC-1:0]),
+    .o_wdata_ready (wdata_ready[NUM_MEM_SRC-1:0]),
+    .i_wdata       (wdata[NUM_MEM_SRC-1:0]),
+    .o_b_valid     (b_valid[NUM_MEM_SRC-1:0]),
     .o_b           (bresp),
     .o_m_awvalid   (awvalid),
     .i_m_awready   (awready),
@@ -124,10 +125,11 @@ module tb_memport;
   mem_class_e cfg_class[NUM_SRC];
   int cfg_bg_pct[NUM_SRC];
   int cfg_len_max[NUM_SRC];
-  int cfg_long_pct;              // chance of a long (up to 64 beats) foreground burst
+  int cfg_long_pct;              // chance of a longest (16-beat) foreground burst
   int cfg_err_pct;
   int cfg_ready_pct;             // AR, AW and W ready chance at the slave
   int cfg_rvalid_pct;            // chance the slave offers a beat when it can
+  int cfg_b_pct;                 // chance the slave offers a B when it can
   int cfg_lat_min;
   int cfg_lat_max;
   int cfg_bg_lat_max;            // extra delay for background bursts
@@ -196,7 +198,7 @@ module tb_memport;
         TENANT_W'(cfg_tenant[src]);
     len_max = cfg_len_max[src];
     if (req.bg && len_max > BG_BURST_MAX) len_max = BG_BURST_MAX;
-    if (!req.bg && chance(cfg_long_pct) != 0) len_max = 64;
+    if (!req.bg && chance(cfg_long_pct) != 0) len_max = MEM_BURST_MAX;
     req.len = MEM_LEN_W'($urandom_range(len_max - 1, 0));
     req.addr = {$urandom(), 6'd0};
     req.addr[DRAM_ADDR_W-1] = chance(cfg_err_pct) != 0;
@@ -255,7 +257,8 @@ module tb_memport;
             wq[src].push_back(word);
           end
         end
-        if ((!wr_valid[src] || wr_ready[src]) && traffic_on && chance(cfg_wr_pct[src]) != 0) begin
+        if ((!wr_valid[src] || wr_ready[src]) && traffic_on && src < NUM_MEM_SRC &&
+            chance(cfg_wr_pct[src]) != 0) begin
           wr_req[src] <= make_req(src, next_ctx[src]);
           wr_valid[src] <= 1'b1;
           next_ctx[src] = next_ctx[src] + 1'b1;
@@ -512,7 +515,7 @@ module tb_memport;
               !(bvalid && int'(bid) == id))
             ready_ids.push_back(id);
         end
-        if (ready_ids.size() != 0 && chance(50) != 0) begin
+        if (ready_ids.size() != 0 && chance(cfg_b_pct) != 0) begin
           int id;
           id = ready_ids[$urandom_range(ready_ids.size()-1, 0)];
           bvalid <= 1'b1;
@@ -627,10 +630,15 @@ module tb_memport;
     cfg_class[SRC_ALLOC] = CLASS_META;
     cfg_class[SRC_HOT] = CLASS_DATA;
     cfg_class[SRC_MIGR] = CLASS_MIGR;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      cfg_class[SRC_FILL+tenant] = CLASS_META;
+      cfg_tenant[SRC_FILL+tenant] = tenant;
+    end
     cfg_long_pct = 0;
     cfg_err_pct = 0;
     cfg_ready_pct = 100;
     cfg_rvalid_pct = 100;
+    cfg_b_pct = 50;
     cfg_lat_min = 20;
     cfg_lat_max = 80;
     cfg_bg_lat_max = 0;
@@ -638,9 +646,12 @@ module tb_memport;
     cfg_aw_after_w = 1'b0;
   endtask
 
+  // The tables are cleared at the falling edge, so no clocked block of this cycle still
+  // records a handshake or a beat into them afterwards.
   task automatic do_reset(int cycles);
     rst_n <= 1'b0;
     traffic_on = 1'b0;
+    @(negedge clk);
     reset_requesters();
     reset_slave();
     repeat (cycles) @(posedge clk);
@@ -701,8 +712,8 @@ module tb_memport;
     for (int src = 0; src < NUM_SRC; src++) begin
       cfg_rd_pct[src] = 30;
       cfg_wr_pct[src] = 20;
-      cfg_bg_pct[src] = (src == SRC_HOT) ? 0 : 30;
-      cfg_len_max[src] = 8;
+      cfg_bg_pct[src] = (src == SRC_HOT || src >= SRC_FILL) ? 0 : 30;
+      cfg_len_max[src] = (src >= SRC_FILL) ? 1 : 8;
     end
     cfg_long_pct = 5;
     cfg_err_pct = 5;
@@ -735,10 +746,12 @@ module tb_memport;
     quiet_all();
     cfg_rd_pct[SRC_HOT] = 100;
     cfg_len_max[SRC_HOT] = 2;
-    cfg_rd_pct[SRC_XLAT] = 3;
-    cfg_len_max[SRC_XLAT] = 1;
-    cfg_rd_pct[SRC_ALLOC] = 3;
+    cfg_rd_pct[SRC_ALLOC] = 2;
     cfg_len_max[SRC_ALLOC] = 1;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      cfg_rd_pct[SRC_FILL+tenant] = 1;
+      cfg_len_max[SRC_FILL+tenant] = 1;
+    end
     cfg_lat_min = 600;
     cfg_lat_max = 800;
     cfg_meta_lat = 30;
@@ -762,7 +775,7 @@ module tb_memport;
     longint tenant_beats[NUM_TENANTS];
     int weight_sum;
     quiet_all();
-    for (int src = 0; src < NUM_SRC; src++) begin
+    for (int src = 0; src < NUM_MEM_SRC; src++) begin
       cfg_rd_pct[src] = 100;
       cfg_wr_pct[src] = wr_pct;
       cfg_tenant[src] = src;
@@ -884,6 +897,47 @@ module tb_memport;
     end
   endtask
 
+  // Background reads and writes of one beat on a fast DRAM with a large share. The limiter
+  // must not be what holds them back, so both channels admit a burst in most cycles.
+  int bg_rd_admits;
+  int bg_wr_admits;
+  bit count_admits;
+  always @(posedge clk) begin
+    if (rst_n && count_admits) begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        if (rd_valid[src] && rd_ready[src] && rd_req[src].bg) bg_rd_admits++;
+        if (src < NUM_MEM_SRC && wr_valid[src] && wr_ready[src] && wr_req[src].bg) bg_wr_admits++;
+      end
+    end
+  end
+
+  task automatic phase_bg_rate(int cycles);
+    real rate;
+    quiet_all();
+    cfg_rd_pct[SRC_MIGR] = 100;
+    cfg_wr_pct[SRC_MIGR] = 100;
+    cfg_bg_pct[SRC_MIGR] = 100;
+    cfg_tenant[SRC_MIGR] = 0;
+    cfg_len_max[SRC_MIGR] = 1;
+    cfg_lat_min = 2;
+    cfg_lat_max = 4;
+    cfg_b_pct = 100;
+    weight = {4'd1, 4'd1, 4'd1, 4'd1};
+    bg_share = 13'd8000;
+    traffic_on = 1'b1;
+    repeat (200) @(posedge clk);
+    bg_rd_admits = 0;
+    bg_wr_admits = 0;
+    count_admits = 1'b1;
+    repeat (cycles) @(posedge clk);
+    count_admits = 1'b0;
+    drain("bg rate");
+    rate = real'(bg_rd_admits + bg_wr_admits) / real'(cycles);
+    $display("bg rate: %0d background reads and %0d writes admitted in %0d cycles (%0.2f per cycle)",
+             bg_rd_admits, bg_wr_admits, cycles, rate);
+    if (rate < 1.5) fail($sformatf("bg rate: %0.2f background admissions per cycle, below 1.5", rate));
+  endtask
+
   task automatic phase_reset_mid(int cycles);
     quiet_all();
     weight = {4'd1, 4'd2, 4'd3, 4'd4};
@@ -891,7 +945,8 @@ module tb_memport;
     for (int src = 0; src < NUM_SRC; src++) begin
       cfg_rd_pct[src] = 40;
       cfg_wr_pct[src] = 30;
-      cfg_bg_pct[src] = 20;
+      cfg_bg_pct[src] = (src >= SRC_FILL) ? 0 : 20;
+      cfg_len_max[src] = (src >= SRC_FILL) ? 1 : 4;
     end
     cfg_ready_pct = 70;
     traffic_on = 1'b1;
@@ -966,6 +1021,10 @@ module tb_memport;
     end
     if (only == "all" || only == "blocked") begin
       phase_blocked(20_000);
+      do_reset(4);
+    end
+    if (only == "all" || only == "bg_rate") begin
+      phase_bg_rate(2_000);
       do_reset(4);
     end
     if (only == "all" || only == "reset") begin

@@ -3,6 +3,8 @@ module tb_xlat;
   import imc_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int NUM_MCLASSES = imc_xlat_pkg::NUM_MCLASSES;
+  localparam int JOB_MCLASS = imc_xlat_pkg::JOB_MCLASS;
   localparam int PHASE_LIMIT = 100_000;
   localparam int NUM_TAGS = 1 << TRK_W;
   localparam logic [DRAM_ADDR_W-1:12] MAP_BASE = 23'h10;
@@ -37,9 +39,9 @@ module tb_xlat;
   entry_upd_t                                       job_upd;
   logic                                             job_upd_rsp_valid;
   entry_upd_rsp_t                                   job_upd_rsp;
-  logic                                             mem_rd_valid;
-  logic                                             mem_rd_ready;
-  mem_req_t                                         mem_rd;
+  logic           [  NUM_MCLASSES-1:0]              mem_rd_valid;
+  logic           [  NUM_MCLASSES-1:0]              mem_rd_ready;
+  mem_req_t       [  NUM_MCLASSES-1:0]              mem_rd;
   logic                                             mem_rdata_valid;
   mem_rdata_t                                       mem_rdata;
   logic                                             mem_wr_valid;
@@ -271,6 +273,7 @@ module tb_xlat;
   int write_errors_sent = 0;
   int meta_err_seen = 0;
   int reads_seen = 0;
+  bit hold_job_reads = 0;
 
   function automatic longint table_beat(int hpn);
     return (longint'(MAP_BASE) << 6) + longint'(hpn >> 1);
@@ -297,23 +300,31 @@ module tb_xlat;
       aw_pending.delete();
       write_pending.delete();
       aw_beats_seen = 0;
-      mem_rd_ready    <= 1'b0;
+      mem_rd_ready    <= '0;
       mem_wr_ready    <= 1'b0;
       mem_wdata_ready <= 1'b0;
       mem_rdata_valid <= 1'b0;
       mem_b_valid     <= 1'b0;
     end else begin
-      // Read requests
-      if (mem_rd_valid && mem_rd_ready) begin
-        dram_read_t read;
-        if (mem_rd.len != 0 || mem_rd.mclass != CLASS_META || mem_rd.addr[5:0] != 0) begin
-          fail($sformatf("bad fill request addr %h len %0d", mem_rd.addr, mem_rd.len));
+      // Read requests, one path per tenant and one for the jobs
+      for (int path = 0; path < NUM_MCLASSES; path++) begin
+        if (mem_rd_valid[path] && mem_rd_ready[path]) begin
+          dram_read_t read;
+          if (mem_rd[path].len != 0 || mem_rd[path].mclass != CLASS_META ||
+              mem_rd[path].addr[5:0] != 0) begin
+            fail($sformatf("bad fill request addr %h len %0d", mem_rd[path].addr, mem_rd[path].len));
+          end
+          if (mem_rd[path].bg != (path == JOB_MCLASS) ||
+              (path != JOB_MCLASS && int'(mem_rd[path].tenant) != path)) begin
+            fail($sformatf("fill of tenant %0d bg %0d on read path %0d", mem_rd[path].tenant,
+                           mem_rd[path].bg, path));
+          end
+          read.ctx  = mem_rd[path].ctx;
+          read.data = dram_read(longint'(mem_rd[path].addr >> 6));
+          read.due  = int'(cycle) + read_delay_min + int'(rnd_below(read_delay_span + 1));
+          read_pending.push_back(read);
+          reads_seen++;
         end
-        read.ctx  = mem_rd.ctx;
-        read.data = dram_read(longint'(mem_rd.addr >> 6));
-        read.due  = int'(cycle) + read_delay_min + int'(rnd_below(read_delay_span + 1));
-        read_pending.push_back(read);
-        reads_seen++;
       end
 
       // Write requests and data
@@ -426,7 +437,9 @@ module tb_xlat;
         end
       end
 
-      mem_rd_ready    <= chance(ready_percent);
+      for (int path = 0; path < NUM_MCLASSES; path++) begin
+        mem_rd_ready[path] <= chance(ready_percent) && !(path == JOB_MCLASS && hold_job_reads);
+      end
       mem_wr_ready    <= chance(ready_percent);
       mem_wdata_ready <= chance(ready_percent);
     end
@@ -1264,6 +1277,43 @@ module tb_xlat;
     $display("isolation: tenant 1 misses done in %0d cycles worst", host_max_latency[1]);
   endtask
 
+  // The jobs' fills are held at the memory port, as the background limiter does at a small
+  // share, while tenant 1 misses. Tenant 1's fills must still reach the port at once.
+  task automatic test_job_fill_held();
+    int start;
+    int jobs_before;
+    way_mask = '0;
+    jobs_before = job_done;
+    clear_stats();
+    hold_job_reads = 1;
+    for (int k = 0; k < 2; k++) begin
+      job_item_t item;
+      item.hpn = int'(part_base[0]) + 5000 + k;
+      item.tenant = 0;
+      item.noalloc = 0;
+      job_queue.push_back(item);
+      busy_add(item.hpn, 1);
+    end
+    repeat (60) @(posedge clk);
+    start = int'(cycle);
+    for (int k = 0; k < 6; k++) begin
+      host_push(1, int'(part_base[1]) + 5000 + k);
+    end
+    while (host_done[1] < 6 && int'(cycle) - start < 1000) begin
+      @(posedge clk);
+    end
+    if (host_done[1] < 6 || host_max_latency[1] > 200) begin
+      fail($sformatf("job fill held: tenant 1 finished %0d of 6 misses, worst latency %0d cycles",
+                     host_done[1], host_max_latency[1]));
+    end
+    if (job_done != jobs_before) fail("job fill held: a job lookup finished while its fill was held");
+    $display("job fill held: tenant 1 misses done in %0d cycles worst, jobs done %0d of 2",
+             host_max_latency[1], job_done - jobs_before);
+    hold_job_reads = 0;
+    wait_quiet("job fill held");
+    check_counters("job fill held");
+  endtask
+
   // Fill errors answer every waiting request with an error and install nothing
   task automatic test_errors();
     int errors_before;
@@ -1374,7 +1424,7 @@ module tb_xlat;
   // No handshake while in reset
   always @(posedge clk) begin
     if (!rst_n && (host_ready || hot_upd_ready || job_lookup_ready || job_upd_ready ||
-                   mem_rd_valid || mem_wr_valid || hot_valid)) begin
+                   mem_rd_valid != '0 || mem_wr_valid || hot_valid)) begin
       fail("handshake signal asserted in reset");
     end
   end
@@ -1433,6 +1483,7 @@ module tb_xlat;
     test_fill_after_write_back();
     test_update_beats_fill();
     test_tenant_isolation();
+    test_job_fill_held();
     run_flush("flush after directed cases");
     check_dram_image("flush after directed cases");
 

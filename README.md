@@ -50,7 +50,9 @@ ASAP7 as the reference flow.
   and coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks
   and the low-space interrupt, flush to the control block and RESTORE.
 - The memory port: 64 read and 32 write slots with class reservations, one deficit round robin
-  over tenants for every class, and the background limiter counted at R and W.
+  over tenants for every class with a stated grant bound, one path per traffic class (a fill path
+  per tenant), and the background limiter counted at R and W, admitting a read and a write every
+  cycle.
 - APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME), 64-bit per-tenant
   counters, the interrupt, and the C header `sw/include/imc_regs.h`.
 - The cold codec (imc_cold) as a unit: four compressor and four decompressor lanes writing and
@@ -82,8 +84,6 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Cold compression misses 4 B per cycle by up to 4 cycles per page | Worst 1,028 cycles per page after two attempts (`make test-cold`); the last sequence passes through the encoder after the last position |
 | Synthesis timing with estimated wire loads fails on a few paths | -76.9 ps for the whole design (`make synth`), on the first stage of the hot encoder inside the migration engine (fan-out of word 0) and the allocator's list counts; every path meets without wire loads, and none is checked after placement because place and route has not run |
 | Top-level tests `model_back_to_back_jobs` and `model_repeated_parking` fail | They need cold pages and an epoch command, which are not built yet; they stay in the regression as known issues |
-| A background request held by the limiter blocks later foreground requests of the same requester | Only the translation cache mixes both (job lookups); found by the memory port's unit test |
-| Mixed background reads and writes are admitted at most every other cycle | Cost of the limiter's timing fix |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | A field update of a tenant whose three miss registers are busy holds the hot unit's update port for all tenants | Found by the translation cache's designer; not measured |
 | ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
