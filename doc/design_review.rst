@@ -151,3 +151,16 @@ test does not exist yet says so.
        one channel sees the room less one longest burst, alternating, so a read and a write can
        be admitted in every cycle.
      - ``bg_rate`` phase of ``tb_memport`` (unit, 2.00 admissions per cycle, 0.50 on the old RTL)
+   * - 19
+     - Tenant 0 writes zero lines and exception claims on pages beyond the cache while its three
+       miss registers are busy. imc_xlat refuses its field update, the hot unit holds the update
+       port and the head of its one commit queue, and every other tenant's writes stop behind
+       them until tenant 0's fills return.
+     - H
+     - A commit queue per tenant over a shared line store, with the tenants' updates taking turns
+       and a refused update withdrawn. Request slots, write pool entries and commit credits keep
+       one or two per tenant, a stalled request steps aside in the write sequencer, and imc_xlat
+       answers each tenant from its own queue. The specification states the write bound.
+     - ``blocked_update_test`` in ``tb_hot`` (unit, fails on the old RTL, which never finishes
+       the other tenants' writes and stops at the watchdog). The top-level test of the write
+       bound is not in this branch.

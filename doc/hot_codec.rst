@@ -94,8 +94,33 @@ to the next boundary or the last line) are worked out as the beat arrives and ke
 loading the head is a select.
 
 On the write side, ready lines are picked into a register in front of the encoder. The encoder
-output goes into an eight-entry commit queue, and the pick holds one credit for every entry, so
-the encoder never needs to stall.
+output goes into an eight-entry commit store, and the pick holds one credit for every entry, so
+the encoder never needs to stall. Each tenant keeps the order of its own lines in the store, and
+the write rules are applied to the tenant heads in turn. A head that needs a zero-bit update or an
+exception claim waits in its own tenant's queue only. The tenants' updates take turns at imc_xlat,
+and an update that imc_xlat refuses (because that tenant's miss registers are busy) is withdrawn
+for the next tenant's. A zero-bit update is applied in the cycle it is accepted, as before, so the
+gathering of slot writes into bursts is unchanged.
+
+One tenant whose updates are held up must not take the resources that the others need, so the
+shared ones are split:
+
+=============================== ==================================================================
+Resource                        Split between the tenants
+=============================== ==================================================================
+Request slots (16)              Two per tenant, eight shared. The ready of the request input
+                                depends on the offered tenant, and imc_xlat offers another
+                                tenant's answer when one is refused.
+Write pool line entries (8)     One per tenant, the rest shared
+Commit credits (8)              One per tenant, the rest shared
+Write sequencer                 A request that has waited 16 cycles for a pool entry steps aside
+                                for another tenant's request and later resumes from its next line
+=============================== ==================================================================
+
+A tenant with one entry or credit in use takes another only while more are free than the tenants
+with none in use still keep. A lone writer therefore has five credits, which covers most of the
+six-cycle round trip from the pick to the commit, and it streams slightly below one line per
+cycle (see the table below).
 
 The figures below come from the unit testbench (``make test-hot``, the simulator run of seed 1)
 with a memory that answers after 10 cycles and never applies backpressure. The streaming figures
@@ -109,16 +134,20 @@ Measurement                                        Cycles
 Request accepted to read request valid             2
 R beat to read buffer write                        3
 Last read buffer write to completion               1
-Read of 64 lines, 16 B slots                       74
+Read of 64 lines, 16 B slots                       78
 Read of 64 lines, 32 B slots                       68
-Read of 64 lines, 64 B slots                       68
-Write of 64 full lines, 64 B slots (60 W beats)    79
+Read of 64 lines, 64 B slots                       70
+Write of 64 full lines, 64 B slots (56 W beats)    90
 ================================================== ===========
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/hot/tb_hot.sv``) checks the encoder against a reference model
+The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update of tenant 0 for
+about a thousand cycles while tenant 0 has up to ten writes that need zero-bit updates and
+exception claims, and tenants 1 to 3 write four full lines at a time, one write each. Each of those
+writes must finish within 200 cycles (seed 1: 70, 89 and 110 cycles worst), and none of tenant 0's
+may finish while its updates are refused. The testbench also checks the encoder against a reference model
 written from the interface specification, flag by flag and byte by byte, for random lines of every
 encoding and for lines with a delta exactly at each width limit (127 and -128, 32,767 and
 -32,768, 2\ :sup:`23` - 1 and -2\ :sup:`23`) or one past it. Every encoded line is decoded again
@@ -129,10 +158,14 @@ others in 0 B, 16 B and 32 B slots, against the same model.
 Known limits
 ------------
 
-- A line that needs an exception claim holds the head of the commit queue until imc_xlat
-  answers, and the claim is sent only when its request has no other entry update outstanding.
-  Lines of other writes wait behind it for that time. Claims are rare (at most eight per page
-  between relayouts), so we accepted the stall to avoid matching responses by line.
+- A line that needs an exception claim holds the head of its tenant's commit queue until
+  imc_xlat answers, and the claim is sent only when its request has no other entry update
+  outstanding. Later lines of the same tenant wait behind it for that time. Claims are rare (at
+  most eight per page between relayouts), so we accepted the stall to avoid matching responses
+  by line.
+- The hot unit has one read and one write path to the memory port for all tenants. A burst held
+  there for its tenant's turn in the port's round robin delays other tenants' bursts behind it.
+  The interface specification (Tenant isolation) counts this in its bounds.
 - The rule that a 16 B slot holding a 32 B header is a decode fault is not yet in the interface
   specification.
 - ``make test-hot`` runs the testbench from reset only. A run with the unit starting from a

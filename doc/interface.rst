@@ -436,16 +436,25 @@ read slot busy waits until one of *t*'s own fills returns, at most R.
 
 **Writes under another tenant's updates.** The field updates (zero bits and exception claims), the
 exception overflows and the miss registers of one tenant never hold up another tenant's writes in
-the translation cache or the hot unit. A write of tenant *t* to a HOT page, accepted while *t* has
-no other request in the block, gets its B within
+the translation cache or the hot unit. Each tenant has its own answer queue towards the hot unit,
+its own share of the hot unit's request slots, write pool and commit credits, and its own commit
+queue, and updates of a tenant that imc_xlat cannot take yet are set aside for other tenants'.
 
-  B\ :sub:`t` = 320 + 2(F\ :sub:`t` + R) + N\ :sub:`t` + W
+Take a write of tenant *t* of up to 16 full lines (every strobe set) to a HOT page, accepted
+while *t* has no other request in the block, and let every other tenant either have its field
+updates held up by its own miss registers or have at most one request in the block. Its B
+follows the handshake that completes it (its AW or its last W beat, whichever is later) within
 
-cycles of the handshake that completes it (its AW or its last W beat, whichever is later), whatever
-the other tenants hold in their miss registers, update queues and request slots. The two fills
-cover the lookup and a field update whose entry was evicted in between, and the constant covers
-the pipelines that the tenants share one line per cycle. A write that overflows its page and
-parks is not covered, because it completes with its rewrite job, which is background traffic.
+  B\ :sub:`t` = 2,048 + 2(F\ :sub:`t` + R) + 4(N\ :sub:`t` + 2N\ :sub:`o`) + W
+
+cycles, where N\ :sub:`o` is the largest grant bound of the other tenants. With all weights at 1
+this is 69,020 + 2R + W cycles. The two fills cover the
+lookup and a field update whose entry was evicted in between. The hot unit sends a write's slot
+data in at most four bursts, and each can find up to two other tenants' bursts ahead of it on the
+hot unit's one write path to the memory port. The constant covers the stages that all tenants
+share one line per cycle (the write sequencer and the encoder) and the pipelines. A write that
+overflows its page and parks is not covered, because it completes with its rewrite job, which is
+background traffic.
 
 Space per tenant
 ~~~~~~~~~~~~~~~~

@@ -329,19 +329,20 @@ Results of ``make test-memport`` (seed 1, simulator):
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
 =============================== ========== ========== ========== ==========
-Weights 1/2/3/4, reads          9.99 %     20.18 %    30.12 %    39.71 %
-Weights 2/0/5/1, reads+writes   22.16 %    11.12 %    55.56 %    11.15 %
-Weights 3/3/3/3, reads+writes   24.93 %    25.04 %    25.05 %    24.99 %
+Weights 1/2/3/4, reads          9.95 %     20.13 %    30.18 %    39.75 %
+Weights 2/0/5/1, reads+writes   22.15 %    11.16 %    55.60 %    11.09 %
+Weights 3/3/3/3, reads+writes   25.01 %    25.00 %    25.03 %    24.96 %
 =============================== ========== ========== ========== ==========
 
 Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
 read-only case and 40,000 (both channels full) in the others. In the background phase the busiest
 4,096-cycle window carried exactly the share (128 of 128, and 16 of 16), and background traffic
-used 1,156 beats in 40,000 cycles at a share of 128. In the reserve phase 398 metadata reads were
-issued while all 44 shared slots were busy, and no metadata read waited more than 30 cycles. In
-the blocked phase tenants 1 to 3 carried 3,318, 6,656 and 9,978 beats in 20,000 cycles, and the
-blocked tenant 48. The latency checks covered 167,303 R beats and 28,757 grants to an empty AR
-queue.
+used 1,178 beats in 40,000 cycles at a share of 128. In the reserve phase 415 metadata reads were
+issued while all 44 shared slots were busy, and no metadata read waited more than 28 cycles. In
+the blocked phase tenants 1 to 3 carried 3,318, 6,661 and 9,966 beats in 20,000 cycles, and the
+blocked tenant 55. In the bg_rate phase 2,000 background reads and 2,000 background writes were
+admitted in 2,000 cycles. The latency checks covered 168,896 R beats and 29,329 grants to an
+empty AR queue.
 
 Timing
 ~~~~~~

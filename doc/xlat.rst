@@ -155,11 +155,13 @@ Job lookups         4            The answer on ``o_job_entry``
 Job commits         1            The answer on ``o_job_upd_rsp``
 =================== ============ ==============================================================
 
-The answer queue towards imc_hot holds 12 entries, one per possible host lookup, so replays
-never wait for imc_hot. It is built as two queues of half the width that move in step, so
-neither holds more than the 4,096 bits that synthesis keeps in flops. Note that ``o_host_ready`` depends on ``i_host.tenant``: a request that
-is refused may be withdrawn and another tenant's offered in the next cycle, and that is how one
-tenant's misses stay out of another tenant's way.
+Answers towards imc_hot wait in one queue per tenant of three entries, one per possible host
+lookup of that tenant, so replays never wait for imc_hot. The queue heads take turns at
+``o_hot``, and a head that imc_hot refuses is withdrawn for the next tenant's in the next cycle,
+because imc_hot admits each tenant on its own. Note that ``o_host_ready`` depends on
+``i_host.tenant`` and ``o_hot_upd_ready`` on ``i_hot_upd.tenant`` in the same way: a request that is
+refused may be withdrawn and another tenant's offered in the next cycle, and that is how one
+tenant's misses and busy miss registers stay out of another tenant's way.
 
 Flush stops taking new requests, sweeps the 128 sets and writes back every dirty entry, keeping
 it cached and clean, then pulses ``o_flush_done`` once the buffer is empty and every write has its

@@ -269,6 +269,7 @@ module imc_hot
       .i_old_bad       (old_bad),
       .i_old_line      (old_line),
       .i_commit_pop    (commit_pop),
+      .i_commit_tenant (info[commit_slot].tenant),
       .o_enc_valid     (enc_valid),
       .o_enc_tag       (enc_tag),
       .o_enc_zero      (enc_zero),

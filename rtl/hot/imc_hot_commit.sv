@@ -1,8 +1,10 @@
-// Write commit. Encoded lines are applied in order from a short queue by the write rules:
-// zero-bit updates and exception claims go to imc_xlat, slot and exception data to DRAM.
-// Slot writes of one request that land in the same or the next beat are gathered into one
-// burst of up to four beats. Two issue buffers then send the bursts, so the request of one
-// can go out while the beats of the other are still being sent.
+// Write commit. Encoded lines wait in one queue per tenant and are applied in order within
+// each tenant by the write rules: zero-bit updates and exception claims go to imc_xlat, slot
+// and exception data to DRAM. A line is applied once its entry update is done, so a tenant
+// whose updates wait (for example on its own miss registers) never holds another tenant's
+// lines. Slot writes of one request that land in the same or the next beat are gathered into
+// one burst of up to four beats. Two issue buffers then send the bursts, so the request of
+// one can go out while the beats of the other are still being sent.
 // A claim waits until the request has no other update outstanding, so its response is
 // the next one carrying that tag.
 module imc_hot_commit
@@ -76,15 +78,14 @@ module imc_hot_commit
     logic [255:0]          image;
   } commit_meta_t;
 
-  // Commit queue, kept as two arrays in step
+  localparam int ENTRY_IDX_W = $clog2(COMMIT_DEPTH);
+
+  // The chosen head's zero bit and exception base were already used by its tenant's lane.
+  /* verilator lint_off UNUSEDSIGNAL */
   commit_meta_t              head;
+  /* verilator lint_on UNUSEDSIGNAL */
   commit_meta_t              enc_meta;
-  logic                      meta_ready;
-  logic                      line_ready;
   logic         [DATA_W-1:0] head_line;
-  logic                      head_valid;
-  logic                      line_valid;
-  logic                      pop;
 
   // Only some fields of the request context are used here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,70 +114,185 @@ module imc_hot_commit
     endcase
   end
 
+  // Line store and per-tenant order
+  // Eight entries hold the lines between the encoder and their commit, and each tenant keeps
+  // the order of its own entries in a small queue of indices. The encoder feed holds a credit
+  // for every entry, so a free entry always exists when a line arrives.
+  commit_meta_t                         meta_r      [COMMIT_DEPTH];
+  logic         [           DATA_W-1:0] line_r      [COMMIT_DEPTH];
+  logic         [     COMMIT_DEPTH-1:0] used_r;
+  logic         [        ENTRY_IDX_W:0] free_entry;
+  logic         [      NUM_TENANTS-1:0] lane_in_ready;
+  logic         [      NUM_TENANTS-1:0] lane_valid;
+  logic         [      NUM_TENANTS-1:0] lane_pop;
+  logic         [      NUM_TENANTS-1:0][ENTRY_IDX_W-1:0] lane_entry;
+  logic         [         TENANT_W-1:0] enc_tenant;
+  logic         [         TENANT_W-1:0] lane;
+  logic         [      ENTRY_IDX_W-1:0] head_entry;
+  logic                                 pop;
+
+  always_comb begin
+    free_entry = '0;
+    for (int e = COMMIT_DEPTH - 1; e >= 0; e--) begin
+      if (!used_r[e]) begin
+        free_entry = {1'b1, ENTRY_IDX_W'(e)};
+      end
+    end
+  end
+
+  assign enc_tenant = enc_info.tenant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      if (pop) begin
+        used_r[head_entry] <= 1'b0;
+      end
+      if (i_enc_valid) begin
+        used_r[free_entry[ENTRY_IDX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enc_valid) begin
+      meta_r[free_entry[ENTRY_IDX_W-1:0]] <= enc_meta;
+      line_r[free_entry[ENTRY_IDX_W-1:0]] <= i_enc_line;
+    end
+  end
+
   // The count outputs are not needed because the encoder feed holds credits for every entry.
   /* verilator lint_off PINCONNECTEMPTY */
-  imc_fifo #(
-      .WIDTH($bits(commit_meta_t)),
-      .DEPTH(COMMIT_DEPTH)
-  ) u_meta_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_enc_valid),
-      .o_ready(meta_ready),
-      .i_data (enc_meta),
-      .o_valid(head_valid),
-      .i_ready(pop),
-      .o_data (head),
-      .o_count()
-  );
-
-  imc_fifo #(
-      .WIDTH(DATA_W),
-      .DEPTH(COMMIT_DEPTH)
-  ) u_line_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_enc_valid),
-      .o_ready(line_ready),
-      .i_data (i_enc_line),
-      .o_valid(line_valid),
-      .i_ready(pop),
-      .o_data (head_line),
-      .o_count()
-  );
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_lane
+    imc_fifo #(
+        .WIDTH(ENTRY_IDX_W),
+        .DEPTH(COMMIT_DEPTH)
+    ) u_order (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_enc_valid && enc_tenant == TENANT_W'(t)),
+        .o_ready(lane_in_ready[t]),
+        .i_data (free_entry[ENTRY_IDX_W-1:0]),
+        .o_valid(lane_valid[t]),
+        .i_ready(lane_pop[t]),
+        .o_data (lane_entry[t]),
+        .o_count()
+    );
+  end
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Outstanding B and update responses per request
   logic      [NUM_SLOTS-1:0][OUT_W-1:0] b_out_r;
   logic      [NUM_SLOTS-1:0][OUT_W-1:0] upd_out_r;
 
+  // Per-tenant head progress
+  logic           [NUM_TENANTS-1:0]                 set_done_r;
+  logic           [NUM_TENANTS-1:0]                 clr_done_r;
+  logic           [NUM_TENANTS-1:0]                 claim_sent_r;
+  logic           [NUM_TENANTS-1:0]                 claim_back_r;
+  entry_upd_rsp_t [NUM_TENANTS-1:0]                 claim_rsp_r;
+  logic           [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] claim_addr_r;
+
+  // Update arbitration, declared here because a head whose update is accepted in this cycle
+  // is applied in the same cycle, as a line that needs no update would be
+  logic                   upd_valid;
+  logic [NUM_TENANTS-1:0] upd_grant;
+  logic [   TENANT_W-1:0] upd_lane;
+  logic                   upd_go;
+
+  // Update each tenant's head wants, and whether its head can be applied
+  commit_meta_t [NUM_TENANTS-1:0]             lane_head;
+  logic         [NUM_TENANTS-1:0][SLOT_W-1:0] lane_slot;
+  logic         [NUM_TENANTS-1:0]             lane_free;
+  logic         [NUM_TENANTS-1:0]             lane_claim;
+  logic         [NUM_TENANTS-1:0]             need_set;
+  logic         [NUM_TENANTS-1:0]             need_clr;
+  logic         [NUM_TENANTS-1:0]             lane_upd_want;
+  upd_op_e      [NUM_TENANTS-1:0]             lane_upd_op;
+  logic         [NUM_TENANTS-1:0]             lane_ready;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      lane_head[t]     = meta_r[lane_entry[t]];
+      lane_slot[t]     = lane_head[t].tag.slot;
+      lane_free[t]     = lane_head[t].tag.bad || (i_overflow[lane_slot[t]] &&
+          lane_head[t].tag.line >= i_park_line[lane_slot[t]]) ||
+          (i_info[lane_slot[t]].ptype == PAGE_ZERO);
+      lane_claim[t]    = !lane_head[t].exc_hit && !lane_head[t].fits;
+      need_set[t]      = lane_head[t].zero && !lane_head[t].zero_bit;
+      need_clr[t]      = !lane_head[t].zero && !lane_claim[t] && lane_head[t].zero_bit;
+      lane_upd_want[t] = 1'b0;
+      lane_upd_op[t]   = UPD_SET_ZERO;
+      if (lane_valid[t] && !lane_free[t]) begin
+        if (lane_head[t].zero) begin
+          lane_upd_want[t] = need_set[t] && !set_done_r[t];
+        end else if (lane_claim[t]) begin
+          lane_upd_op[t]   = UPD_CLAIM_EXC;
+          lane_upd_want[t] = !claim_sent_r[t] && (upd_out_r[lane_slot[t]] == '0);
+        end else begin
+          lane_upd_op[t]   = UPD_CLR_ZERO;
+          lane_upd_want[t] = need_clr[t] && !clr_done_r[t];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic upd_now;
+      upd_now = upd_go && upd_grant[t];
+      lane_ready[t] = 1'b0;
+      if (lane_valid[t]) begin
+        if (lane_free[t]) begin
+          lane_ready[t] = 1'b1;
+        end else if (lane_head[t].zero) begin
+          lane_ready[t] = !need_set[t] || set_done_r[t] || upd_now;
+        end else if (lane_claim[t]) begin
+          lane_ready[t] = claim_back_r[t];
+        end else begin
+          lane_ready[t] = !need_clr[t] || clr_done_r[t] || upd_now;
+        end
+      end
+    end
+  end
+
   // Head line and the rule that applies
+  // The heads that are ready take turns. Only the chosen one can write or pop in a cycle.
+  logic                   head_valid;
+  logic [NUM_TENANTS-1:0] head_grant;
+
+  imc_rr_arb #(
+      .N(NUM_TENANTS)
+  ) u_head_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (lane_ready),
+      .i_take     (pop),
+      .o_valid    (head_valid),
+      .o_grant    (head_grant),
+      .o_grant_idx(lane)
+  );
+
+  assign head_entry = lane_entry[lane];
+  assign head       = meta_r[head_entry];
+  assign head_line  = line_r[head_entry];
+  assign lane_pop   = pop ? head_grant : '0;
+
   // Only some fields of the request context are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   req_info_t                            info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [   SLOT_W-1:0]            slot;
   logic      [   LINE_W-1:0]            line;
-  logic                                 zero_bit;
   logic                                 drop;
   logic                                 claim_path;
 
   assign slot       = head.tag.slot;
   assign line       = head.tag.line;
   assign info       = i_info[slot];
-  assign zero_bit   = head.zero_bit;
   assign drop       = head.tag.bad || (i_overflow[slot] && line >= i_park_line[slot]);
   assign claim_path = !head.exc_hit && !head.fits;
-
-  // Per-head progress
-  logic                                              clr_done_r;
-  logic                                              claim_sent_r;
-  logic                                              claim_back_r;
-  // The tag of a captured claim response is not needed after the capture.
-  /* verilator lint_off UNUSEDSIGNAL */
-  entry_upd_rsp_t                                    claim_rsp_r;
-  logic           [  BEAT_PTR_W-1:0]                 claim_addr_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Gather and issue buffers
   logic                                              gather_valid_r;
@@ -215,7 +331,7 @@ module imc_hot_commit
     offer_data = head_line;
     offer_strb = '1;
     if (claim_path) begin
-      offer_addr = claim_addr_r;
+      offer_addr = claim_addr_r[lane];
     end else if (head.exc_hit) begin
       offer_addr = head.exc_addr;
     end else begin
@@ -255,22 +371,16 @@ module imc_hot_commit
   assign can_open = !gather_valid_r || issue_free;
 
   // Decision for the head line
-  upd_op_e upd_op;
-  logic    upd_want;
-  logic    upd_go;
   logic    write_go;
   logic    zero_wr;
   logic    overflow;
   logic    claim_err;
 
   always_comb begin
-    upd_op    = UPD_SET_ZERO;
-    upd_want  = 1'b0;
     pop       = 1'b0;
     zero_wr   = 1'b0;
     overflow  = 1'b0;
     claim_err = 1'b0;
-    upd_go    = 1'b0;
     write_go  = 1'b0;
     if (head_valid) begin
       if (drop) begin
@@ -279,29 +389,18 @@ module imc_hot_commit
         zero_wr = !head.zero;
         pop     = 1'b1;
       end else if (head.zero) begin
-        upd_op   = UPD_SET_ZERO;
-        upd_want = !zero_bit;
-        upd_go   = upd_want && i_upd_ready;
-        pop      = !upd_want || upd_go;
+        pop = 1'b1;
       end else if (claim_path) begin
-        upd_op   = UPD_CLAIM_EXC;
-        upd_want = !claim_sent_r && (upd_out_r[slot] == '0);
-        upd_go   = upd_want && i_upd_ready;
-        if (claim_back_r) begin
-          overflow  = claim_rsp_r.overflow && !claim_rsp_r.err;
-          claim_err = claim_rsp_r.err;
-          if (overflow || claim_err) begin
-            pop = 1'b1;
-          end else begin
-            write_go = can_append || can_open;
-            pop      = write_go;
-          end
+        overflow  = claim_rsp_r[lane].overflow && !claim_rsp_r[lane].err;
+        claim_err = claim_rsp_r[lane].err;
+        if (overflow || claim_err) begin
+          pop = 1'b1;
+        end else begin
+          write_go = can_append || can_open;
+          pop      = write_go;
         end
       end else begin
-        upd_op   = UPD_CLR_ZERO;
-        upd_want = zero_bit && !clr_done_r;
-        upd_go   = upd_want && i_upd_ready;
-        write_go = (can_append || can_open) && (!upd_want || upd_go);
+        write_go = can_append || can_open;
         pop      = write_go;
       end
     end
@@ -309,20 +408,46 @@ module imc_hot_commit
   end
 
   // Update request
+  // The tenants with an update to send take turns, and a refused update is withdrawn for the
+  // next tenant's, because imc_xlat admits each tenant's updates on its own. A tenant whose
+  // miss registers are all busy therefore never holds the port.
+  logic [     SLOT_W-1:0] upd_slot;
+  // Only some fields of the request context are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_info_t              upd_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  imc_rr_arb #(
+      .N(NUM_TENANTS)
+  ) u_upd_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (lane_upd_want),
+      .i_take     (upd_valid),
+      .o_valid    (upd_valid),
+      .o_grant    (upd_grant),
+      .o_grant_idx(upd_lane)
+  );
+
+  assign upd_slot = lane_slot[upd_lane];
+  assign upd_info = i_info[upd_slot];
+  assign upd_go   = upd_valid && i_upd_ready;
+
   always_comb begin
     o_upd        = '0;
-    o_upd.tag    = info.tag;
-    o_upd.op     = upd_op;
-    o_upd.tenant = info.tenant;
-    o_upd.hpn    = info.hpn;
-    o_upd.line   = line;
+    o_upd.tag    = upd_info.tag;
+    o_upd.op     = lane_upd_op[upd_lane];
+    o_upd.tenant = upd_info.tenant;
+    o_upd.hpn    = upd_info.hpn;
+    o_upd.line   = lane_head[upd_lane].tag.line;
   end
 
-  assign o_upd_valid = upd_want;
+  assign o_upd_valid = upd_valid;
 
   // Response owner
-  logic              rsp_found;
-  logic [SLOT_W-1:0] rsp_slot;
+  logic                rsp_found;
+  logic [  SLOT_W-1:0] rsp_slot;
+  logic [TENANT_W-1:0] rsp_lane;
 
   always_comb begin
     rsp_found = 1'b0;
@@ -333,34 +458,48 @@ module imc_hot_commit
         rsp_slot  = SLOT_W'(s);
       end
     end
+    rsp_lane = i_info[rsp_slot].tenant;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clr_done_r   <= 1'b0;
-      claim_sent_r <= 1'b0;
-      claim_back_r <= 1'b0;
-    end else if (pop) begin
-      clr_done_r   <= 1'b0;
-      claim_sent_r <= 1'b0;
-      claim_back_r <= 1'b0;
+      set_done_r   <= '0;
+      clr_done_r   <= '0;
+      claim_sent_r <= '0;
+      claim_back_r <= '0;
     end else begin
-      if (upd_go && upd_op == UPD_CLR_ZERO) begin
-        clr_done_r <= 1'b1;
-      end
-      if (upd_go && upd_op == UPD_CLAIM_EXC) begin
-        claim_sent_r <= 1'b1;
-      end
-      if (claim_sent_r && i_upd_rsp_valid && rsp_found && rsp_slot == slot) begin
-        claim_back_r <= 1'b1;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (lane_pop[t]) begin
+          set_done_r[t]   <= 1'b0;
+          clr_done_r[t]   <= 1'b0;
+          claim_sent_r[t] <= 1'b0;
+          claim_back_r[t] <= 1'b0;
+        end else begin
+          if (upd_go && upd_grant[t] && lane_upd_op[t] == UPD_SET_ZERO) begin
+            set_done_r[t] <= 1'b1;
+          end
+          if (upd_go && upd_grant[t] && lane_upd_op[t] == UPD_CLR_ZERO) begin
+            clr_done_r[t] <= 1'b1;
+          end
+          if (upd_go && upd_grant[t] && lane_upd_op[t] == UPD_CLAIM_EXC) begin
+            claim_sent_r[t] <= 1'b1;
+          end
+          if (claim_sent_r[t] && i_upd_rsp_valid && rsp_found && rsp_lane == TENANT_W'(t) &&
+              rsp_slot == lane_slot[t]) begin
+            claim_back_r[t] <= 1'b1;
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (claim_sent_r && i_upd_rsp_valid && rsp_found && rsp_slot == slot) begin
-      claim_rsp_r  <= i_upd_rsp;
-      claim_addr_r <= head.exc_base + BEAT_PTR_W'(i_upd_rsp.exc_idx);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (claim_sent_r[t] && i_upd_rsp_valid && rsp_found && rsp_lane == TENANT_W'(t) &&
+          rsp_slot == lane_slot[t]) begin
+        claim_rsp_r[t]  <= i_upd_rsp;
+        claim_addr_r[t] <= lane_head[t].exc_base + BEAT_PTR_W'(i_upd_rsp.exc_idx);
+      end
     end
   end
 
@@ -373,10 +512,8 @@ module imc_hot_commit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gather_valid_r <= 1'b0;
-    end else if (gather_open) begin
-      gather_valid_r <= 1'b1;
-    end else if (gather_take) begin
-      gather_valid_r <= 1'b0;
+    end else if (gather_open || gather_take) begin
+      gather_valid_r <= gather_open;
     end
   end
 
@@ -493,7 +630,7 @@ module imc_hot_commit
         logic u_down;
         b_up   = gather_open && (slot == SLOT_W'(s));
         b_down = i_mem_b_valid && (b_slot == SLOT_W'(s));
-        u_up   = upd_go && (slot == SLOT_W'(s));
+        u_up   = upd_go && (upd_slot == SLOT_W'(s));
         u_down = i_upd_rsp_valid && rsp_found && (rsp_slot == SLOT_W'(s));
         b_out_r[s]   <= b_out_r[s] + OUT_W'(b_up) - OUT_W'(b_down);
         upd_out_r[s] <= upd_out_r[s] + OUT_W'(u_up) - OUT_W'(u_down);
@@ -521,15 +658,15 @@ module imc_hot_commit
   assign o_overflow_line = line;
   assign o_zero_wr_valid = pop && zero_wr;
   assign o_zero_wr_slot = slot;
-  assign o_idle           = !head_valid && !gather_valid_r && (issue_valid_r == '0) &&
+  assign o_idle           = (used_r == '0) && !gather_valid_r && (issue_valid_r == '0) &&
                             (b_out_r == '0) && (upd_out_r == '0);
 
   // Assertions
-  a_queue_room :
+  a_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enc_valid |-> meta_ready && line_ready);
-  a_queues_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid == line_valid);
+    i_enc_valid |-> free_entry[ENTRY_IDX_W] && lane_in_ready[enc_tenant]);
+  a_head_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> used_r[head_entry]);
   a_wr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_wr_valid && !i_mem_wr_ready |=> o_mem_wr_valid && $stable(
@@ -539,11 +676,6 @@ module imc_hot_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_wdata_valid && !i_mem_wdata_ready |=> o_mem_wdata_valid && $stable(
       o_mem_wdata
-  ));
-  a_upd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(
-      o_upd
   ));
   a_b_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_b_valid |-> b_out_r[b_slot] != '0);

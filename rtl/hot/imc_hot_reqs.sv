@@ -91,9 +91,40 @@ module imc_hot_reqs
     end
   end
 
+  // Slots per tenant
+  // Each tenant has two slots of its own and shares the other eight, so a tenant whose
+  // requests wait on its own updates never takes the last slot from the others. The ready
+  // therefore depends on the offered tenant, and imc_xlat offers another tenant's answer
+  // when one is refused.
+  localparam int RSVD_SLOTS = 2;
+  localparam int SHARED_SLOTS = NUM_SLOTS - NUM_TENANTS * RSVD_SLOTS;
+  localparam int SLOT_COUNT_W = $clog2(NUM_SLOTS + 1);
+
+  logic [NUM_TENANTS-1:0][SLOT_COUNT_W-1:0] tenant_slots;
+  logic [SLOT_COUNT_W-1:0]                  shared_used;
+  logic                                     admit;
+
+  always_comb begin
+    tenant_slots = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (valid_r[s]) begin
+        tenant_slots[info_r[s].tenant] = tenant_slots[info_r[s].tenant] + 1'b1;
+      end
+    end
+    shared_used = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (tenant_slots[t] > SLOT_COUNT_W'(RSVD_SLOTS)) begin
+        shared_used = shared_used + tenant_slots[t] - SLOT_COUNT_W'(RSVD_SLOTS);
+      end
+    end
+  end
+
+  assign admit = free_found && (tenant_slots[i_req.req.tenant] < SLOT_COUNT_W'(RSVD_SLOTS) ||
+      shared_used < SLOT_COUNT_W'(SHARED_SLOTS));
+
   // Reset gates the ready directly, so no request is taken while the table is held in reset.
-  assign o_req_ready = free_found && i_rst_n;
-  assign accept      = i_req_valid && free_found;
+  assign o_req_ready = admit && i_rst_n;
+  assign accept      = i_req_valid && admit;
 
   // Events of this cycle. A read finishes in the cycle its last line is written to the
   // read buffer, so the error flags of that line are folded in here.

@@ -2,7 +2,10 @@
 // small pool of line entries, one line per cycle. A line with a full mask, or one whose
 // old contents are zero, is ready at once. Any other partial line asks for its old line,
 // which comes back decoded and is merged under the byte mask. Ready lines are encoded in
-// order of readiness, against credits for the commit queue behind the encoder.
+// order of readiness, against per-tenant credits for the commit store behind the encoder.
+// Every tenant keeps one pool entry and one credit of its own, so a tenant whose lines stop
+// at the commit stage never holds all of them, and its request steps aside for other
+// tenants' requests once it has waited for an entry for a while.
 module imc_hot_wr_seq
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -43,6 +46,7 @@ module imc_hot_wr_seq
 
     // Encoded lines to the commit queue
     input  logic                  i_commit_pop,
+    input  logic [  TENANT_W-1:0] i_commit_tenant,
     output logic                  o_enc_valid,
     output enc_tag_t              o_enc_tag,
     output logic                  o_enc_zero,
@@ -63,6 +67,12 @@ module imc_hot_wr_seq
   } le_state_e;
 
   localparam int CREDIT_COUNT_W = $clog2(COMMIT_DEPTH + 1);
+  localparam int LE_COUNT_W = $clog2(NUM_LINE_ENTRIES + 1);
+
+  // Cycles a request waits for a pool entry before it steps aside. A tenant whose lines
+  // flow gets an entry back within about eight cycles, so only a stalled one steps aside.
+  localparam int STALL_LIMIT = 16;
+  localparam int STALL_W = $clog2(STALL_LIMIT + 1);
 
   function automatic logic [DATA_W-1:0] byte_mask(input logic [STRB_W-1:0] mask);
     logic [DATA_W-1:0] bits;
@@ -77,6 +87,7 @@ module imc_hot_wr_seq
   logic      [NUM_LINE_ENTRIES-1:0][SLOT_W-1:0] le_slot_r;
   logic      [NUM_LINE_ENTRIES-1:0][LINE_W-1:0] le_line_r;
   logic      [NUM_LINE_ENTRIES-1:0]             le_bad_r;
+  logic      [NUM_LINE_ENTRIES-1:0][TENANT_W-1:0] le_tenant_r;
   logic      [          DATA_W-1:0]             le_data_r  [NUM_LINE_ENTRIES];
   logic      [          STRB_W-1:0]             le_mask_r  [NUM_LINE_ENTRIES];
 
@@ -95,10 +106,51 @@ module imc_hot_wr_seq
   logic [LE_W:0] free_entry;
   logic [LE_W:0] need_old_entry;
   logic [LE_W:0] ready_entry;
+  logic [NUM_TENANTS-1:0] can_take;
 
   assign free_entry     = first_in_state(le_state_r, LE_FREE);
   assign need_old_entry = first_in_state(le_state_r, LE_NEED_OLD);
-  assign ready_entry    = first_in_state(le_state_r, LE_READY);
+
+  // First ready line whose tenant may take a commit credit
+  always_comb begin
+    ready_entry = '0;
+    for (int e = NUM_LINE_ENTRIES - 1; e >= 0; e--) begin
+      if (le_state_r[e] == LE_READY && can_take[le_tenant_r[e]]) begin
+        ready_entry = {1'b1, LE_W'(e)};
+      end
+    end
+  end
+
+  // Pool entries per tenant
+  // As with the credits below, a tenant with no entry in use takes its own, and any other
+  // takes one only while more are free than the tenants with none in use still keep.
+  logic [NUM_TENANTS-1:0][LE_COUNT_W-1:0] le_count;
+  logic [LE_COUNT_W-1:0] le_total;
+  logic [NUM_TENANTS-1:0] pool_full;
+
+  always_comb begin
+    le_count = '0;
+    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+      if (le_state_r[e] != LE_FREE) begin
+        le_count[le_tenant_r[e]] = le_count[le_tenant_r[e]] + 1'b1;
+      end
+    end
+    le_total = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      le_total = le_total + le_count[t];
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic [LE_COUNT_W-1:0] keep;
+      keep = '0;
+      for (int other = 0; other < NUM_TENANTS; other++) begin
+        if (other != t && le_count[other] == '0) begin
+          keep = keep + 1'b1;
+        end
+      end
+      pool_full[t] = (le_count[t] == '0) ? (le_total == LE_COUNT_W'(NUM_LINE_ENTRIES)) :
+          (LE_COUNT_W'(NUM_LINE_ENTRIES) - le_total) <= keep;
+    end
+  end
 
   // Request under sequencing
   logic                 cur_valid_r;
@@ -112,13 +164,25 @@ module imc_hot_wr_seq
   logic [   SLOT_W-1:0] arb_slot;
   logic                 load;
   logic [NUM_SLOTS-1:0] arb_grant;
+  logic [NUM_SLOTS-1:0] arb_req;
+  logic [NUM_SLOTS-1:0] suspended_r;
+  logic [NUM_SLOTS-1:0][LINE_W-1:0] saved_line_r;
+  logic [NUM_SLOTS-1:0][BUF_W-1:0] saved_buf_r;
+  logic                 suspend;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      arb_req[slot] = (i_wr_pending[slot] || suspended_r[slot]) &&
+          !pool_full[i_info[slot].tenant];
+    end
+  end
 
   imc_rr_arb #(
       .N(NUM_SLOTS)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (i_wr_pending),
+      .i_req      (arb_req),
       .i_take     (load),
       .o_valid    (arb_valid),
       .o_grant    (arb_grant),
@@ -126,7 +190,7 @@ module imc_hot_wr_seq
   );
 
   assign load         = arb_valid && !cur_valid_r;
-  assign o_take_valid = load;
+  assign o_take_valid = load && !suspended_r[arb_slot];
   assign o_take_slot  = arb_slot;
 
   // Write buffer requests, one line per cycle. An overflow of the request stops it
@@ -137,7 +201,25 @@ module imc_hot_wr_seq
 
   assign rq_free          = !o_wbuf_rd_valid || i_wbuf_rd_ready;
   assign stop             = cur_valid_r && i_overflow[cur_slot_r];
-  assign issue            = cur_valid_r && !stop && rq_free && free_entry[LE_W];
+  assign issue            = cur_valid_r && !stop && rq_free && free_entry[LE_W] &&
+                            !pool_full[cur_tenant_r];
+
+  // A request that has waited STALL_LIMIT cycles for a pool entry steps aside while another
+  // tenant's request waits, and resumes later from the line it stopped at.
+  logic [STALL_W-1:0] stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_r <= '0;
+    end else if (!cur_valid_r || !pool_full[cur_tenant_r] || suspend) begin
+      stall_r <= '0;
+    end else if (stall_r != STALL_W'(STALL_LIMIT)) begin
+      stall_r <= stall_r + 1'b1;
+    end
+  end
+
+  assign suspend          = cur_valid_r && !stop && pool_full[cur_tenant_r] && arb_valid &&
+                            (stall_r == STALL_W'(STALL_LIMIT));
 
   assign o_issue_valid    = issue;
   assign o_issue_slot     = cur_slot_r;
@@ -149,17 +231,38 @@ module imc_hot_wr_seq
       cur_valid_r <= 1'b0;
     end else if (load) begin
       cur_valid_r <= 1'b1;
-    end else if (o_seq_done_valid) begin
+    end else if (o_seq_done_valid || suspend) begin
       cur_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      suspended_r <= '0;
+    end else begin
+      if (load) begin
+        suspended_r[arb_slot] <= 1'b0;
+      end
+      if (suspend) begin
+        suspended_r[cur_slot_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (suspend) begin
+      saved_line_r[cur_slot_r] <= cur_line_r;
+      saved_buf_r[cur_slot_r]  <= cur_buf_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
       cur_slot_r   <= arb_slot;
-      cur_line_r   <= i_info[arb_slot].first_line;
+      cur_line_r   <= suspended_r[arb_slot] ? saved_line_r[arb_slot] :
+          i_info[arb_slot].first_line;
       cur_last_r   <= i_info[arb_slot].last_line;
-      cur_buf_r    <= i_info[arb_slot].buf_base;
+      cur_buf_r    <= suspended_r[arb_slot] ? saved_buf_r[arb_slot] : i_info[arb_slot].buf_base;
       cur_tenant_r <= i_info[arb_slot].tenant;
     end else if (issue) begin
       cur_line_r <= cur_line_r + 1'b1;
@@ -245,18 +348,45 @@ module imc_hot_wr_seq
   end
 
   // Encoder feed against commit credits
-  logic [CREDIT_COUNT_W-1:0] credit_r;
+  // Every tenant keeps one credit of its own, and the rest are shared. A tenant with none in
+  // use takes its own, and any other takes a credit only while more are free than the
+  // tenants with none in use still keep.
+  logic [NUM_TENANTS-1:0][CREDIT_COUNT_W-1:0] used_r;
+  logic [CREDIT_COUNT_W-1:0] used_total;
   logic                      pick;
   logic [          LE_W-1:0] pick_entry;
+  logic [      TENANT_W-1:0] pick_tenant;
 
-  assign pick       = ready_entry[LE_W] && (credit_r != '0);
-  assign pick_entry = ready_entry[LE_W-1:0];
+  always_comb begin
+    used_total = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      used_total = used_total + used_r[t];
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic [CREDIT_COUNT_W-1:0] keep;
+      keep = '0;
+      for (int other = 0; other < NUM_TENANTS; other++) begin
+        if (other != t && used_r[other] == '0) begin
+          keep = keep + 1'b1;
+        end
+      end
+      can_take[t] = (used_r[t] == '0) ? (used_total != CREDIT_COUNT_W'(COMMIT_DEPTH)) :
+          (CREDIT_COUNT_W'(COMMIT_DEPTH) - used_total) > keep;
+    end
+  end
+
+  assign pick        = ready_entry[LE_W];
+  assign pick_entry  = ready_entry[LE_W-1:0];
+  assign pick_tenant = le_tenant_r[pick_entry];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r <= CREDIT_COUNT_W'(COMMIT_DEPTH);
+      used_r <= '0;
     end else begin
-      credit_r <= credit_r - CREDIT_COUNT_W'(pick) + CREDIT_COUNT_W'(i_commit_pop);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        used_r[t] <= used_r[t] + CREDIT_COUNT_W'(pick && pick_tenant == TENANT_W'(t)) -
+            CREDIT_COUNT_W'(i_commit_pop && i_commit_tenant == TENANT_W'(t));
+      end
     end
   end
 
@@ -285,6 +415,7 @@ module imc_hot_wr_seq
     for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
       if (issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
         le_slot_r[e] <= cur_slot_r;
+        le_tenant_r[e] <= cur_tenant_r;
         le_line_r[e] <= cur_line_r;
         le_bad_r[e]  <= 1'b0;
       end else if (i_old_valid && i_old_entry == LE_W'(e) && i_old_bad) begin
@@ -348,7 +479,7 @@ module imc_hot_wr_seq
   end
 
   assign o_idle = !cur_valid_r && !o_wbuf_rd_valid && !o_rmw_valid && entries_free &&
-                  (credit_r == CREDIT_COUNT_W'(COMMIT_DEPTH));
+                  (used_total == '0) && (suspended_r == '0);
 
   // Assertions
   a_wbuf_stable :
@@ -366,7 +497,10 @@ module imc_hot_wr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> order_ready);
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    credit_r <= CREDIT_COUNT_W'(COMMIT_DEPTH));
+    used_total <= CREDIT_COUNT_W'(COMMIT_DEPTH));
+  a_credit_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit_pop |-> used_r[i_commit_tenant] != '0);
   a_grant_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arb_valid |-> arb_grant[arb_slot]);
 

@@ -76,7 +76,6 @@ module imc_xlat
     output logic [NUM_TENANTS-1:0] o_cnt_miss
 );
 
-  localparam int OUT_LOW_W = $bits(hot_req_t) / 2;
 
   // Configuration copies
   logic [NUM_TENANTS-1:0][CACHE_WAYS-1:0] way_mask_r;
@@ -186,25 +185,12 @@ module imc_xlat
   logic init_busy;
 
   // Output queue towards imc_hot
-  logic out_ready;
-  logic out_valid;
-  logic out_pop;
-  logic [OUT_LOW_W-1:0] out_low;
-  logic [$bits(hot_req_t)-OUT_LOW_W-1:0] out_high;
   logic hot_upd_rsp_valid_r;
   logic job_upd_rsp_valid_r;
   logic job_entry_valid_r;
   logic [NUM_MCLASSES-1:0] mem_rd_valid;
   logic mem_wr_valid;
   logic mem_wdata_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // The queue count is not needed, because the per-tenant limits keep room for every lookup.
-  // The upper half moves in step with the lower one, so its flags are not needed either.
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_high_count;
-  logic out_high_ready;
-  logic out_high_valid;
-  // verilator lint_on UNUSEDSIGNAL
 
 
   //--------------------------------------------------------------------------------------------
@@ -646,42 +632,51 @@ module imc_xlat
     s2_hot_req.entry          = s2_r.err ? '0 : s2_entry;
   end
 
-  // Answer queue
-  // The queue is split into two halves that move in step, so neither holds more bits than
-  // synthesis keeps in flops.
-  assign out_pop = i_hot_ready && i_rst_n;
+  // Answer queues, one per tenant
+  // A tenant has at most HOST_CAP lookups outstanding, so its queue never fills. The heads take
+  // turns at the hot unit, which admits each tenant on its own, and a refused answer is
+  // withdrawn for the next tenant's. One tenant whose requests fill its share of the hot
+  // unit therefore never holds up another tenant's answers.
+  logic [NUM_TENANTS-1:0] out_in_ready;
+  logic [NUM_TENANTS-1:0] out_valid;
+  hot_req_t [NUM_TENANTS-1:0] out_data;
+  logic [NUM_TENANTS-1:0] out_grant;
+  logic [TENANT_W-1:0] out_pick;
+  logic out_any;
 
-  imc_fifo #(
-      .WIDTH(OUT_LOW_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s2_host),
-      .o_ready(out_ready),
-      .i_data (s2_hot_req[OUT_LOW_W-1:0]),
-      .o_valid(out_valid),
-      .i_ready(out_pop),
-      .o_data (out_low),
-      .o_count(out_count)
+  // The queue counts are not needed, because HOST_CAP bounds each queue.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_out
+    imc_fifo #(
+        .WIDTH($bits(hot_req_t)),
+        .DEPTH(HOST_CAP)
+    ) u_out_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(s2_host && s2_r.op.req.tenant == TENANT_W'(tenant)),
+        .o_ready(out_in_ready[tenant]),
+        .i_data (s2_hot_req),
+        .o_valid(out_valid[tenant]),
+        .i_ready(out_grant[tenant] && i_hot_ready && i_rst_n),
+        .o_data (out_data[tenant]),
+        .o_count()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  imc_rr_arb #(
+      .N(NUM_TENANTS)
+  ) u_out_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (out_valid),
+      .i_take     (out_any),
+      .o_valid    (out_any),
+      .o_grant    (out_grant),
+      .o_grant_idx(out_pick)
   );
 
-  imc_fifo #(
-      .WIDTH($bits(hot_req_t) - OUT_LOW_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_queue_high (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s2_host),
-      .o_ready(out_high_ready),
-      .i_data (s2_hot_req[$bits(hot_req_t)-1:OUT_LOW_W]),
-      .o_valid(out_high_valid),
-      .i_ready(out_pop),
-      .o_data (out_high),
-      .o_count(out_high_count)
-  );
-
-  assign o_hot = {out_high, out_low};
+  assign o_hot = out_data[out_pick];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -697,7 +692,7 @@ module imc_xlat
 
   // Registered valids are held off in the first cycle of a reset too, so nothing leaves the
   // unit while it is in reset
-  assign o_hot_valid         = out_valid && i_rst_n;
+  assign o_hot_valid         = out_any && i_rst_n;
   assign o_hot_upd_rsp_valid = hot_upd_rsp_valid_r && i_rst_n;
   assign o_job_upd_rsp_valid = job_upd_rsp_valid_r && i_rst_n;
   assign o_job_entry_valid   = job_entry_valid_r && i_rst_n;
@@ -755,7 +750,8 @@ module imc_xlat
 
   // Assertions
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_host |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_host |-> out_in_ready[s2_r.op.req.tenant]);
   a_one_tree_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({mshr_new, mshr_append}));
   a_replay_hits :
@@ -765,10 +761,5 @@ module imc_xlat
   a_no_hot_entry_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_hot_upd_valid |-> i_hot_upd.op != UPD_WRITE_ENTRY);
-  a_host_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hot_valid && !i_hot_ready |=> o_hot_valid && $stable(
-      o_hot
-  ));
 
 endmodule

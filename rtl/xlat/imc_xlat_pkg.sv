@@ -22,7 +22,6 @@ package imc_xlat_pkg;
   localparam int UPD_CAP = 2;
   localparam int JOB_CAP = 4;
   localparam int CAP_W = 3;
-  localparam int OUT_DEPTH = NUM_TENANTS * HOST_CAP;
 
   // Requests waiting on a miss register
   localparam int NUM_WAITERS = NUM_TENANTS * (HOST_CAP + UPD_CAP) + JOB_CAP;

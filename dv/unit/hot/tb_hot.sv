@@ -269,6 +269,17 @@ module tb_hot;
   logic           [  3:0] cnt_zero_line_rd;
   logic           [  3:0] cnt_err_memory;
 
+  // Updates of this tenant are refused, as imc_xlat does while its miss registers are busy
+  int           block_upd_tenant = -1;
+  logic         upd_ready_eff;
+  int           blocked_upd_cycles = 0;
+  int           done_by_tenant[4] = '{0, 0, 0, 0};
+  int           max_latency[4] = '{0, 0, 0, 0};
+  assign upd_ready_eff = upd_ready && !(upd_valid && int'(upd.tenant) == block_upd_tenant);
+  always @(posedge clk) begin
+    if (rst_n && upd_valid && int'(upd.tenant) == block_upd_tenant) blocked_upd_cycles++;
+  end
+
   imc_hot u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -278,7 +289,7 @@ module tb_hot;
       .o_done_valid      (done_valid),
       .o_done            (done),
       .o_upd_valid       (upd_valid),
-      .i_upd_ready       (upd_ready),
+      .i_upd_ready       (upd_ready_eff),
       .o_upd             (upd),
       .i_upd_rsp_valid   (upd_rsp_valid),
       .i_upd_rsp         (upd_rsp),
@@ -324,6 +335,7 @@ module tb_hot;
   bit           poison_rd            [longint];
   int           fail_b_tenant = -1;
   int           fail_upd_tenant = -1;
+
   int           upd_err_by_tag       [int];
 
   typedef struct {
@@ -467,7 +479,7 @@ module tb_hot;
   always @(posedge clk) upd_ready <= ($urandom_range(0, 99) < ready_pct);
 
   always @(posedge clk) begin
-    if (rst_n && upd_valid && upd_ready) begin
+    if (rst_n && upd_valid && upd_ready_eff) begin
       upd_job_t j;
       automatic entry_t e = entries[int'(upd.hpn)];
       j.due = cycle + $urandom_range(1, 12);
@@ -756,6 +768,9 @@ module tb_hot;
     if (frozen[hpn]) return;
     if (((write ? (busy_rd[hpn] | busy_wr[hpn]) : busy_wr[hpn]) & line_mask(first, last)) != 0)
       return;
+    // Tags are tracker numbers, and the ingress never reuses one still in use
+    for (int tries = 0; tries < 96 && pend.exists(next_tag); tries++) next_tag = (next_tag + 1) % 96;
+    if (pend.exists(next_tag)) return;
     base = alloc_buf(tenant, last - first + 1);
     if (base < 0) return;
     ok = 1;
@@ -909,6 +924,9 @@ module tb_hot;
         automatic axi_resp_e want_resp = (p.expect_err || upd_err) ? RESP_SLVERR : RESP_OKAY;
         if (upd_err && !p.expect_mem_err) err_memory_want[p.tenant]++;
         completed++;
+        done_by_tenant[p.tenant]++;
+        if (int'(cycle - p.start) > max_latency[p.tenant])
+          max_latency[p.tenant] = int'(cycle - p.start);
         if (p.r.req.write) busy_wr[p.hpn] &= ~line_mask(first, last);
         else busy_rd[p.hpn] &= ~line_mask(first, last);
         if (done.resp == RESP_SLVERR) resp_err_count++;
@@ -1094,6 +1112,65 @@ module tb_hot;
   // Slot writes of one request behind a stalled write address channel. The two issue buffers
   // take a burst each and the gather buffer collects the rest of the request, so 16 lines of
   // 16 B slots, four beats from a beat boundary, must leave in at most three bursts.
+  // Tenant 0's field updates are refused for a long time while its writes need them (zero
+  // lines and exception claims). Writes of the other tenants must still finish in time.
+
+  task automatic blocked_update_test();
+    automatic bit ok;
+    automatic int sent[4] = '{0, 0, 0, 0};
+    automatic int done_before[4];
+    automatic longint start;
+    // The refusal feeds the unit's ready directly, so it changes only at a falling edge
+    @(negedge clk);
+    block_upd_tenant = 0;
+    blocked_upd_cycles = 0;
+    for (int t = 0; t < 4; t++) begin
+      done_before[t] = done_by_tenant[t];
+      max_latency[t] = 0;
+    end
+    for (int n = 0; n < 2 * NUM_PAGES / 4 && sent[0] < 10; n++) begin
+      automatic int hpn = 4 * (n % (NUM_PAGES / 4));
+      automatic int first = (n < NUM_PAGES / 4) ? 0 : 32;
+      if (entries[hpn].ptype != PAGE_HOT) continue;
+      submit(hpn, 1, first, first + 15, 0, (sent[0] % 2 == 0) ? 3 : 5, 0, ok);
+      if (ok) sent[0]++;
+    end
+    repeat (200) @(posedge clk);
+
+    // One write at a time per tenant, so each one's time is its own
+    for (int round = 0; round < 8; round++) begin
+      for (int t = 1; t < 4; t++) begin
+        automatic int hpn = t + 4 * (round % (NUM_PAGES / 4));
+        automatic int first = (round * 7) % 60;
+        submit(hpn, 1, first, first + 3, 0, 6, 0, ok);
+        if (ok) sent[t]++;
+      end
+      start = cycle;
+      while (cycle - start < 1000 &&
+             (done_by_tenant[1] - done_before[1] < sent[1] ||
+              done_by_tenant[2] - done_before[2] < sent[2] ||
+              done_by_tenant[3] - done_before[3] < sent[3]))
+        @(posedge clk);
+    end
+    $display("blocked updates: tenant 0 refused for %0d cycles, %0d of %0d of its writes done",
+             blocked_upd_cycles, done_by_tenant[0] - done_before[0], sent[0]);
+    $display("blocked updates: tenants 1 to 3 finished %0d, %0d, %0d of %0d, %0d, %0d writes, worst %0d, %0d, %0d cycles",
+             done_by_tenant[1] - done_before[1], done_by_tenant[2] - done_before[2],
+             done_by_tenant[3] - done_before[3], sent[1], sent[2], sent[3], max_latency[1],
+             max_latency[2], max_latency[3]);
+    if (sent[0] == 0 || blocked_upd_cycles == 0)
+      fail("blocked updates: tenant 0 sent no update, so the case proves nothing");
+    if (done_by_tenant[0] - done_before[0] >= sent[0])
+      fail("blocked updates: tenant 0 finished while its updates were refused");
+    for (int t = 1; t < 4; t++) begin
+      if (done_by_tenant[t] - done_before[t] < sent[t] || max_latency[t] > 200)
+        fail($sformatf("blocked updates: tenant %0d writes stalled behind tenant 0's updates", t));
+    end
+    @(negedge clk);
+    block_upd_tenant = -1;
+    wait_idle();
+  endtask
+
   task automatic gather_test();
     bit ok;
     automatic int hpn = 0;
@@ -1396,6 +1473,7 @@ module tb_hot;
     if (resets_done != 2) fail("reset phase did not finish");
 
     gather_test();
+    blocked_update_test();
 
     // Final sweep: every page read back
     for (int hpn = 0; hpn < NUM_PAGES; hpn++) submit(hpn, 0, 0, 63, 0, 0, 0, ok);

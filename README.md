@@ -42,7 +42,8 @@ ASAP7 as the reference flow.
   registers (3 per tenant, 4 for jobs), write-back ordering, atomic field updates, flush and
   table initialization.
 - Hot pages: the base-plus-delta line codec at one line per cycle, coalesced slot reads, masked
-  slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow parking.
+  slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow parking,
+  with the write path split per tenant so one tenant's held updates never stop another's writes.
 - Rewrite-to-hot jobs for HOT and ZERO pages (overflow relayout, first nonzero write to a ZERO
   page) on two 4 KB buffers under the page hold, with merged parked writes, commit after every B,
   and a clean abort on an error response.
@@ -66,7 +67,7 @@ and token budgets), the page release command, formal proofs, coverage figures an
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
-| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.01, 25.01, 25.01, 24.98 % | 25 % +/- 3 % each | `make measure-share` |
+| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.32, 25.02, 24.94, 24.72 % | 25 % +/- 3 % each | `make measure-share` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page (seeds 1 to 3) | mean 1,024.1 to 1,025.0, worst 1,028 | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
@@ -85,7 +86,9 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Synthesis timing with estimated wire loads fails on a few paths | -76.9 ps for the whole design (`make synth`), on the first stage of the hot encoder inside the migration engine (fan-out of word 0) and the allocator's list counts; every path meets without wire loads, and none is checked after placement because place and route has not run |
 | Top-level tests `model_back_to_back_jobs` and `model_repeated_parking` fail | They need cold pages and an epoch command, which are not built yet; they stay in the regression as known issues |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
-| A field update of a tenant whose three miss registers are busy holds the hot unit's update port for all tenants | Found by the translation cache's designer; not measured |
+| The hot unit has one read and one write path to the memory port for all tenants | A burst waiting for its tenant's turn delays other tenants' bursts behind it, within the grant bound; the specification's write bound counts it |
+| Synthesis timing of the memory port, translation cache and hot unit is not rechecked after the per-class and per-tenant paths | Not run; the hot unit's commit stage now picks its head among four tenant queues before the write rules, which lengthens that path |
+| The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
 | ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
