@@ -100,7 +100,10 @@ the write rules are applied to the tenant heads in turn. A head that needs a zer
 exception claim waits in its own tenant's queue only. The tenants' updates take turns at imc_xlat,
 and an update that imc_xlat refuses (because that tenant's miss registers are busy) is withdrawn
 for the next tenant's. A zero-bit update is applied in the cycle it is accepted, as before, so the
-gathering of slot writes into bursts is unchanged.
+gathering of slot writes into bursts is unchanged. The choice among the tenant heads is made a
+cycle ahead into a register, which keeps the arbiter off the path from the head through the write
+rules into the gather buffer. A head stays ready until it is applied, so the choice is still
+valid when it is used.
 
 One tenant whose updates are held up must not take the resources that the others need, so the
 shared ones are split:

@@ -321,8 +321,11 @@ bg_rate       One-beat background reads and writes on every cycle against a fast
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
-In every phase, each R beat must reach its requester in the next cycle, and each read granted
-while the AR queue is empty must be offered on AR in the next cycle.
+In every phase, each R beat must reach its requester in the next cycle, each read granted
+while the AR queue is empty must be offered on AR in the next cycle, and no background request
+may be granted while a foreground request of its tenant is a candidate on the same channel (the
+random phase must meet that case at least once, and on the RTL before the rank change it failed 55
+times).
 
 Results of ``make test-memport`` (seed 1, simulator):
 
@@ -353,16 +356,15 @@ and a third of the cycle taken at every port.
 ====================================================== ==========================================
 Figure                                                 Result
 ====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +39.7 ps, no endpoint failing
-Worst setup slack, without wires                       +226.1 ps
-Estimate with layout wires, clock tree and buffers     met, 33 ps to spare
-R beat (RID at the port) to the beat counters          +505.7 ps
+Worst setup slack, wires estimated by fan-out          +51.0 ps, no endpoint failing
+Worst setup slack, without wires                       +198.4 ps
+Estimate with layout wires, clock tree and buffers     met, 31 ps to spare
 ====================================================== ==========================================
 
-These figures were taken before the fill paths and the room of two admissions per cycle were
-added, and synthesis has not been run on the unit since. The longest paths ran from the background
-share and the request inputs through the room check, the candidate checks and the choice to the
-read slot table and the grant outputs. The share and the room now come from flops.
+The longest paths run from the request inputs through the candidate checks and the choice to the
+deficit charge registers, the read slot pool and the read slot table. The share, the room and the
+limiter's adders come from flops, and the choice among the eight read requesters is a tree, so
+the extra requesters cost no slack.
 
 Not covered yet
 ~~~~~~~~~~~~~~~

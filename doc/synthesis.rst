@@ -125,15 +125,19 @@ Top              Cells    Registers Macros Worst     Failing  Without wires  Lay
                                            slack                             estimate
 ================ ======== ========= ====== ========= ======== ============== ======== ======================================
 imc_alloc        28,929   6,850     0      +30.9 ps  0        +378.5 ps, 0   +1 ps    ``make synth-unit UNIT=alloc``
-imc_memport      20,848   5,221     0      +39.7 ps  0        +226.1 ps, 0   +33 ps   ``make synth-unit UNIT=memport``
+imc_memport      22,720   5,312     0      +51.0 ps  0        +198.4 ps, 0   +31 ps   ``make synth-unit UNIT=memport``
 imc_regs         28,954   6,067     0      +451.2 ps 0        +553.0 ps, 0   +187 ps  ``make synth-unit UNIT=regs``
-imc_hot          117,948  30,789    8      +30.9 ps  0        +416.8 ps, 0   +52 ps   ``make synth-unit UNIT=hot``
-imc_xlat         132,915  34,005    4      +4.4 ps   0        +318.6 ps, 0   +38 ps   ``make synth-unit UNIT=xlat``
+imc_hot          121,596  31,270    8      +52.6 ps  0        +475.8 ps, 0   +35 ps   ``make synth-unit UNIT=hot``
+imc_xlat         133,993  34,171    4      +11.6 ps  0        +312.5 ps, 0   +14 ps   ``make synth-unit UNIT=xlat``
 imc_cold         222,111  48,612    56     +119.8 ps 0        +694.7 ps, 0   +3 ps    ``make synth-unit UNIT=cold``
 imc_ingress      199,196  28,317    68     -120.5 ps 46       +442.9 ps, 0   +36 ps   ``make synth-unit UNIT=ingress``
 imc_migrate      77,271   21,511    16     +15.7 ps  0        +401.0 ps, 0   +36 ps   ``make synth-unit UNIT=migrate``
 imc_top          580,406  128,115   96     -76.9 ps  21       +472.3 ps, 0   +18 ps   ``make synth``
 ================ ======== ========= ====== ========= ======== ============== ======== ======================================
+
+The rows of ``imc_memport``, ``imc_hot`` and ``imc_xlat`` were run again after those units got their
+per-class and per-tenant paths. The other rows, ``imc_top`` included, come from the tree before
+that change, and ``make synth`` has not been run on the whole design since.
 
 The macros are ``fakeregfile_64x64`` in ``imc_hot``, ``imc_ingress`` and ``imc_migrate``,
 ``fakeram7_256x256`` in ``imc_xlat``, and 24 ``fakeregfile_128x64`` with 32 ``fakeregfile_64x64``

@@ -57,7 +57,7 @@ whose bank equals that of a writer in S2. Ops to the other three banks go ahead.
 The way masks, the mapping table base and the partition bounds are taken through a register
 at the unit's inputs, because the victim choice and the initialization adders behind them do
 not fit in what is left of a cycle after a port's input budget. A new value takes effect one
-cycle later, and two cycles later for the partition ends that size initialization bursts.
+cycle later, and three cycles later for the partition ends that size initialization bursts.
 Initialization starts at least three cycles after ``i_init_start``, so it always sees bounds
 written before the command.
 
@@ -202,18 +202,19 @@ and a third of the cycle taken at every port.
 ====================================================== ==========================================
 Figure                                                 Result
 ====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +4.4 ps, no endpoint failing
-Worst setup slack, without wires                       +318.6 ps
-Estimate with layout wires, clock tree and buffers     met, 38 ps to spare
-Bank address (S1 to the macro pins), fan-out wires     +1,081.4 ps
+Worst setup slack, wires estimated by fan-out          +11.6 ps, no endpoint failing
+Worst setup slack, without wires                       +312.5 ps
+Estimate with layout wires, clock tree and buffers     met, 14 ps to spare
 ====================================================== ==========================================
 
-The closest paths size the initialization bursts (+4.4 ps, from the tenant being initialized
-through the remaining length and the 1 KB boundary to the next beat) and run from the miss
-register search in S1 into the waiting lists (+60.7 ps). A miss register's pop is taken from the
-issue arbiter's one-hot grant and the register's own state, not from the issue index, so the
-arbiter stays off the waiting-list update. The end beat and the empty flag of every partition
-are registered, so the initialization adders start from flops.
+The closest path sizes the initialization bursts (+11.6 ps, from the next beat through the
+remaining length and the 1 KB boundary back to the next beat). With the per-tenant answer queues
+it had reached -9.5 ps through the mux that picks the end of the partition being initialized, so
+that end is now copied into a register when a partition starts. The next paths run from S1 into
+the tags (+45.0 ps). A miss register's pop is taken from the issue arbiter's one-hot grant and the
+register's own state, not from the issue index, so the arbiter stays off the waiting-list update.
+The end beat and the empty flag of every partition are registered, so the initialization adders
+start from flops.
 
 Verification
 ------------

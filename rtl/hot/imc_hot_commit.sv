@@ -258,26 +258,44 @@ module imc_hot_commit
   end
 
   // Head line and the rule that applies
-  // The heads that are ready take turns. Only the chosen one can write or pop in a cycle.
+  // The heads that are ready take turns, one per cycle, and only the chosen one can write or
+  // pop. The choice is made a cycle ahead into a register, to keep the arbiter off the path from
+  // the head through the write rules to the gather buffer. A head stays ready until it is
+  // applied, so the registered choice is still valid when it is used.
   logic                   head_valid;
-  logic [NUM_TENANTS-1:0] head_grant;
+  logic                   next_valid;
+  logic [   TENANT_W-1:0] next_lane;
+  logic [   TENANT_W-1:0] lane_r;
 
+  // Only the index of the choice is kept.
+  /* verilator lint_off PINCONNECTEMPTY */
   imc_rr_arb #(
       .N(NUM_TENANTS)
   ) u_head_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (lane_ready),
-      .i_take     (pop),
-      .o_valid    (head_valid),
-      .o_grant    (head_grant),
-      .o_grant_idx(lane)
+      .i_take     (next_valid),
+      .o_valid    (next_valid),
+      .o_grant    (),
+      .o_grant_idx(next_lane)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_r <= '0;
+    end else if (next_valid) begin
+      lane_r <= next_lane;
+    end
+  end
+
+  assign lane       = lane_r;
+  assign head_valid = lane_ready[lane_r];
   assign head_entry = lane_entry[lane];
   assign head       = meta_r[head_entry];
   assign head_line  = line_r[head_entry];
-  assign lane_pop   = pop ? head_grant : '0;
+  assign lane_pop   = pop ? NUM_TENANTS'(1) << lane_r : '0;
 
   // Only some fields of the request context are used here.
   /* verilator lint_off UNUSEDSIGNAL */

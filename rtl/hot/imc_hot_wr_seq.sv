@@ -170,10 +170,23 @@ module imc_hot_wr_seq
   logic [NUM_SLOTS-1:0][BUF_W-1:0] saved_buf_r;
   logic                 suspend;
 
+  // The choice of the next request uses the pool state of the cycle before, to keep the pool
+  // counts off the path through the arbiter. A request loaded a cycle late, or one that finds
+  // its tenant's pool just filled and steps aside, is the only effect.
+  logic [NUM_TENANTS-1:0] pool_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pool_full_r <= '0;
+    end else begin
+      pool_full_r <= pool_full;
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       arb_req[slot] = (i_wr_pending[slot] || suspended_r[slot]) &&
-          !pool_full[i_info[slot].tenant];
+          !pool_full_r[i_info[slot].tenant];
     end
   end
 

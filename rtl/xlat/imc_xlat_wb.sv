@@ -94,6 +94,7 @@ module imc_xlat_wb
   logic [NUM_TENANTS-1:0][BEAT_W:0] init_end_r;
   logic [NUM_TENANTS-1:0] init_empty_r;
   logic [BEAT_W:0] init_end;
+  logic [BEAT_W:0] init_end_sel_r;
   logic init_range_done;
   logic [BEAT_W:0] init_left;
   logic [4:0] init_to_boundary;
@@ -180,8 +181,19 @@ module imc_xlat_wb
     end
   end
 
+  // End of the partition being initialized
+  // A copy is selected when a partition starts, so the burst sizing starts from one flop
+  // instead of a mux over the tenants.
+  always_ff @(posedge i_clk) begin
+    if (!init_gen_r || i_init_start) begin
+      init_end_sel_r <= init_end_r[0];
+    end else if (init_range_done && init_tenant_r != TENANT_W'(NUM_TENANTS - 1)) begin
+      init_end_sel_r <= init_end_r[init_tenant_r+1'b1];
+    end
+  end
+
   // Initialization bursts stay inside one 1 KB block of the table, so never cross 4 KB
-  assign init_end = init_end_r[init_tenant_r];
+  assign init_end = init_end_sel_r;
   assign init_range_done = init_empty_r[init_tenant_r] || ({1'b0, init_beat_r} >= init_end);
   assign init_left = init_end - {1'b0, init_beat_r};
   assign init_to_boundary = 5'(BURST_BEATS) - {1'b0, init_beat_r[3:0]};

@@ -565,6 +565,31 @@ module tb_memport;
     if (rst_n && dut.rd_grant_valid && !dut.allow[dut.rd_grant_req.tenant]) borrow_grants++;
   end
 
+  // Within a tenant, a background request is never granted over a foreground candidate
+  int bg_beside_fg = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.rd_grant_valid && dut.rd_grant_req.bg) begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        if (rd_valid[src] && !rd_req[src].bg && rd_req[src].tenant == dut.rd_grant_req.tenant)
+          bg_beside_fg++;
+        if (dut.u_rd_issue.candidate[src] && !rd_req[src].bg &&
+            rd_req[src].tenant == dut.rd_grant_req.tenant) begin
+          fail($sformatf("background read of tenant %0d granted over source %0d's foreground read",
+                         dut.rd_grant_req.tenant, src));
+        end
+      end
+    end
+    if (rst_n && dut.wr_grant_valid && dut.wr_grant_req.bg) begin
+      for (int src = 0; src < NUM_MEM_SRC; src++) begin
+        if (dut.u_wr_issue.candidate[src] && !wr_req[src].bg &&
+            wr_req[src].tenant == dut.wr_grant_req.tenant) begin
+          fail($sformatf("background write of tenant %0d granted over source %0d's foreground write",
+                         dut.wr_grant_req.tenant, src));
+        end
+      end
+    end
+  end
+
   // A tenant that has borrowed down to the debt limit borrows no more until its next refill
   int debt_limit_cycles = 0;
   int debt_exact_cycles = 0;
@@ -740,6 +765,9 @@ module tb_memport;
              rd_done[0], rd_done[1], rd_done[2], rd_done[3], wr_done[0], wr_done[1], wr_done[2],
              wr_done[3], err_seen);
     $display("random: W beats ahead of their AW %0d", w_ahead_of_aw);
+    $display("random: %0d background reads granted beside a foreground read of their tenant",
+             bg_beside_fg);
+    if (bg_beside_fg == 0) fail("random: no background read met a foreground one of its tenant");
   endtask
 
   task automatic phase_reserve(int cycles);

@@ -87,7 +87,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Top-level tests `model_back_to_back_jobs` and `model_repeated_parking` fail | They need cold pages and an epoch command, which are not built yet; they stay in the regression as known issues |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | The hot unit has one read and one write path to the memory port for all tenants | A burst waiting for its tenant's turn delays other tenants' bursts behind it, within the grant bound; the specification's write bound counts it |
-| Synthesis timing of the memory port, translation cache and hot unit is not rechecked after the per-class and per-tenant paths | Not run; the hot unit's commit stage now picks its head among four tenant queues before the write rules, which lengthens that path |
+| The whole-design synthesis figures predate the per-class and per-tenant paths | `make synth` was not run again; the memory port, translation cache and hot unit were, and meet with estimated wire loads (+51.0, +11.6 and +52.6 ps, `make synth-unit`) |
 | The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
 | ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
