@@ -146,17 +146,17 @@ Write of 64 full lines, 64 B slots (56 W beats)    90
 Verification
 ------------
 
-The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update of tenant 0 for
-about a thousand cycles while tenant 0 has up to ten writes that need zero-bit updates and
-exception claims, and tenants 1 to 3 write four full lines at a time, one write each. Each of those
-writes must finish within 200 cycles (seed 1: 70, 89 and 110 cycles worst), and none of tenant 0's
-may finish while its updates are refused. The testbench also checks the encoder against a reference model
-written from the interface specification, flag by flag and byte by byte, for random lines of every
-encoding and for lines with a delta exactly at each width limit (127 and -128, 32,767 and
--32,768, 2\ :sup:`23` - 1 and -2\ :sup:`23`) or one past it. Every encoded line is decoded again
-in the next stage, one line per cycle, with the unused bytes of a 16 B or 32 B slot filled with
-noise, and must come back unchanged. The decoder also sees every header below 8 and a spread of
-others in 0 B, 16 B and 32 B slots, against the same model.
+The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update of tenant 0 for about
+a thousand cycles while tenant 0 has up to ten writes (four in the seed 1 run) that need zero-bit
+updates and exception claims, and tenants 1 to 3 write four full lines at a time, one write each.
+Each of those writes must finish within 200 cycles (seed 1: 74, 100 and 116 cycles worst), and none
+of tenant 0's may finish while its updates are refused. The testbench also checks the encoder
+against a reference model written from the interface specification, flag by flag and byte by byte,
+for random lines of every encoding and for lines with a delta exactly at each width limit (127 and
+-128, 32,767 and -32,768, 2\ :sup:`23` - 1 and -2\ :sup:`23`) or one past it. Every encoded line is
+decoded again in the next stage, one line per cycle, with the unused bytes of a 16 B or 32 B slot
+filled with noise, and must come back unchanged. The decoder also sees every header below 8 and a
+spread of others in 0 B, 16 B and 32 B slots, against the same model.
 
 Known limits
 ------------

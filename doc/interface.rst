@@ -414,12 +414,12 @@ within
   N\ :sub:`t` = 1 + 2(4k\ :sub:`t` + 1) + sum over the other tenants *v* of
   ((k\ :sub:`t` + 1) Q\ :sub:`v` + D - 1 + 4L)
 
-cycles. With all four weights at 1 this is 3,720 cycles. Within one tenant a foreground request
-is always granted before a background one, and metadata before data, so a tenant's foreground
-metadata read is the request it is granted first whenever the tenant has no write request waiting
-at the port. Background requests never hold up a foreground request anywhere between a unit and
-the memory port: the requesters that issue both classes hand them over on separate paths. The
-derivation is in ``memport.rst`` (Grant bound).
+cycles. With all four weights at 1 this is 3,720 cycles. On each channel a tenant's foreground
+requests are granted before its background ones, and metadata before data, so a tenant's
+foreground metadata read is the request it is granted first whenever the tenant has no write
+request waiting at the port. Background requests never hold up a foreground request anywhere
+between a unit and the memory port, because the requesters that issue both classes hand them over
+on separate paths. The derivation is in ``memport.rst`` (Grant bound).
 
 **Mapping-entry fills.** A lookup of tenant *t* that misses in the translation cache takes a miss
 register of *t* and reads its entry from the mapping table. Each tenant's fills have their own path

@@ -60,8 +60,8 @@ o_cnt_wr_beats[t] out   1               One pulse per W beat of tenant t
 ================= ===== =============== ===========================================================
 
 Every burst is at most 16 beats (``MEM_BURST_MAX``), which an assertion checks at the request
-inputs. After a write is granted, the port takes exactly ``len + 1`` beats from that requester's data
-stream, in grant order across all writes. The requester's ``last`` flag must agree with that
+inputs. After a write is granted, the port takes exactly ``len + 1`` beats from that requester's
+data stream, in grant order across all writes. The requester's ``last`` flag must agree with that
 count (an assertion checks it). The AXI signals are listed in the interface specification.
 
 Slots and classes
@@ -296,13 +296,13 @@ Verification
 ------------
 
 ``tb_memport`` (``make test-memport``, seeds 1 to 3, in the simulator and in Verilator) drives the
-eight read and four write requesters with random requests and an AXI slave model that reorders across IDs, interleaves
-beats of different bursts, applies random backpressure on AR, AW and W, returns error responses
-for addresses with bit 34 set, and may hold AWREADY until the W data of the burst has arrived.
-It checks every R beat against its requester, context, beat number, data, last flag and response,
-every B against its requester, context and response, and W data against the write in its place.
-A sliding 4,096-cycle window counts background beats at the port every cycle and fails if the
-share is exceeded. The phases are:
+eight read and four write requesters with random requests and an AXI slave model that reorders
+across IDs, interleaves beats of different bursts, applies random backpressure on AR, AW and W,
+returns error responses for addresses with bit 34 set, and may hold AWREADY until the W data of the
+burst has arrived. It checks every R beat against its requester, context, beat number, data, last
+flag and response, every B against its requester, context and response, and W data against the write
+in its place. A sliding 4,096-cycle window counts background beats at the port every cycle and fails
+if the share is exceeded. The phases are:
 
 ============= =====================================================================================
 Phase         What it checks
