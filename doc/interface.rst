@@ -440,21 +440,23 @@ the translation cache or the hot unit. Each tenant has its own answer queue towa
 its own share of the hot unit's request slots, write pool and commit credits, and its own commit
 queue, and updates of a tenant that imc_xlat cannot take yet are set aside for other tenants'.
 
-Take a write of tenant *t* of up to 16 full lines (every strobe set) to a HOT page, accepted
-while *t* has no other request in the block, and let every other tenant either have its field
-updates held up by its own miss registers or have at most one request in the block. Its B
-follows the handshake that completes it (its AW or its last W beat, whichever is later) within
+Take a write of tenant *t* of up to 16 full lines (every strobe set) to a HOT page, where every
+line fits the page's slot size (so no exception claim is needed), accepted while *t* has no other
+request in the block, and let every other tenant either have its field updates held up by its own
+miss registers or have at most one request in the block. Its B follows the handshake that
+completes it (its AW or its last W beat, whichever is later) within
 
-  B\ :sub:`t` = 2,048 + 2(F\ :sub:`t` + R) + 4(N\ :sub:`t` + 2N\ :sub:`o`) + W
+  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(N\ :sub:`t` + 2N\ :sub:`o`) + W
 
-cycles, where N\ :sub:`o` is the largest grant bound of the other tenants. With all weights at 1
-this is 69,020 + 2R + W cycles. The two fills cover the
-lookup and a field update whose entry was evicted in between. The hot unit sends a write's slot
-data in at most four bursts, and each can find up to two other tenants' bursts ahead of it on the
-hot unit's one write path to the memory port. The constant covers the stages that all tenants
-share one line per cycle (the write sequencer and the encoder) and the pipelines. A write that
-overflows its page and parks is not covered, because it completes with its rewrite job, which is
-background traffic.
+cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
+was a zero line before, and N\ :sub:`o` is the largest grant bound of the other tenants. With all
+weights at 1 and no zero line this is 57,854 + R + W cycles. The fills cover the lookup and each
+field update whose entry was evicted in between. The hot unit sends the slot data of 16 lines in
+at most four bursts, and each can find up to two other tenants' bursts ahead of it on the hot
+unit's one write path to the memory port. The constant covers the stages that all tenants share
+one line per cycle (the write sequencer and the encoder) and the pipelines. A write that overflows
+its page and parks is not covered, because it completes with its rewrite job, which is background
+traffic.
 
 Space per tenant
 ~~~~~~~~~~~~~~~~

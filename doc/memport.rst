@@ -318,6 +318,10 @@ blocked       Tenant 0 sends only background reads against a share of 16, so the
               in the ratio of their weights (1/2/3, within 3 points).
 bg_rate       One-beat background reads and writes on every cycle against a fast DRAM and a large
               share. Both channels together must admit at least 1.5 bursts per cycle.
+bg_stream     One requester streams 16-beat background writes. Its W beats must cross the port at
+              0.99 per cycle or more, so no cycle is lost between bursts (2,000 beats in 2,000
+              cycles). The old limiter passed this too, because 16-beat bursts need an admission
+              only every sixteenth cycle.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 

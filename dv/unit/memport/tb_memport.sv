@@ -125,6 +125,7 @@ module tb_memport;
   mem_class_e cfg_class[NUM_SRC];
   int cfg_bg_pct[NUM_SRC];
   int cfg_len_max[NUM_SRC];
+  int cfg_len_min[NUM_SRC];
   int cfg_long_pct;              // chance of a longest (16-beat) foreground burst
   int cfg_err_pct;
   int cfg_ready_pct;             // AR, AW and W ready chance at the slave
@@ -199,7 +200,8 @@ module tb_memport;
     len_max = cfg_len_max[src];
     if (req.bg && len_max > BG_BURST_MAX) len_max = BG_BURST_MAX;
     if (!req.bg && chance(cfg_long_pct) != 0) len_max = MEM_BURST_MAX;
-    req.len = MEM_LEN_W'($urandom_range(len_max - 1, 0));
+    req.len = MEM_LEN_W'($urandom_range(len_max - 1, (cfg_len_min[src] > len_max) ? len_max - 1 :
+                                        cfg_len_min[src] - 1));
     req.addr = {$urandom(), 6'd0};
     req.addr[DRAM_ADDR_W-1] = chance(cfg_err_pct) != 0;
     req.ctx = ctx;
@@ -650,6 +652,7 @@ module tb_memport;
       cfg_tenant[src] = -1;
       cfg_bg_pct[src] = 0;
       cfg_len_max[src] = 4;
+      cfg_len_min[src] = 1;
     end
     cfg_class[SRC_XLAT] = CLASS_META;
     cfg_class[SRC_ALLOC] = CLASS_META;
@@ -966,6 +969,35 @@ module tb_memport;
     if (rate < 1.5) fail($sformatf("bg rate: %0.2f background admissions per cycle, below 1.5", rate));
   endtask
 
+  // One requester streams 16-beat background writes. Its W beats must cross the port back to
+  // back, so neither the limiter nor the write path adds cycles between bursts.
+  task automatic phase_bg_stream(int cycles);
+    longint start_beats;
+    longint beats;
+    real rate;
+    quiet_all();
+    cfg_wr_pct[SRC_MIGR] = 100;
+    cfg_bg_pct[SRC_MIGR] = 100;
+    cfg_tenant[SRC_MIGR] = 0;
+    cfg_len_min[SRC_MIGR] = 16;
+    cfg_len_max[SRC_MIGR] = 16;
+    cfg_lat_min = 2;
+    cfg_lat_max = 4;
+    cfg_b_pct = 100;
+    weight = {4'd1, 4'd1, 4'd1, 4'd1};
+    bg_share = 13'd8000;
+    traffic_on = 1'b1;
+    repeat (200) @(posedge clk);
+    start_beats = bg_beats_total;
+    repeat (cycles) @(posedge clk);
+    beats = bg_beats_total - start_beats;
+    rate = real'(beats) / real'(cycles);
+    drain("bg stream");
+    $display("bg stream: %0d background W beats of 16-beat bursts in %0d cycles (%0.3f per cycle)",
+             beats, cycles, rate);
+    if (rate < 0.99) fail($sformatf("bg stream: %0.3f W beats per cycle, below 0.99", rate));
+  endtask
+
   task automatic phase_reset_mid(int cycles);
     quiet_all();
     weight = {4'd1, 4'd2, 4'd3, 4'd4};
@@ -1053,6 +1085,10 @@ module tb_memport;
     end
     if (only == "all" || only == "bg_rate") begin
       phase_bg_rate(2_000);
+      do_reset(4);
+    end
+    if (only == "all" || only == "bg_stream") begin
+      phase_bg_stream(2_000);
       do_reset(4);
     end
     if (only == "all" || only == "reset") begin
