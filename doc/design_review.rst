@@ -5,9 +5,9 @@ The plan was reviewed before any design work by reviewers who had no part in it,
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
-findings 13 to 16. Findings 17 to 19 came from reading the landed RTL and tests, and finding 20
-from the codec's own rate measurement. Each row names the test or run that would fail without
-its fix. A row whose test does not exist yet says so.
+findings 13 to 16, and a review of the landed RTL, tests and known issues added findings 17
+onwards. Each row names the test or run that would fail without its fix. A row whose
+test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -173,3 +173,35 @@ its fix. A row whose test does not exist yet says so.
        step while the encoder and the output finish the last one, the line copy has one half per
        block, and the lines of the next block past its first wait for the done pulse.
      - The back-to-back run of ``tb_cold`` and its rate check in ``make test-cold`` (unit)
+   * - 21
+     - A job lookup's fill, which is background, waits at the limiter (BG_SHARE 16, both job
+       buffers busy) in the translation cache's one read register, and every tenant's fill
+       queues behind it, so one tenant's churn stalls the others' misses for thousands of cycles.
+     - H
+     - Every traffic class has its own path into the memory port: one fill path per tenant and
+       one for the jobs' fills. Within a tenant the port ranks foreground before background. The
+       specification states the grant bound and the fill bound.
+     - ``test_job_fill_held`` in ``tb_xlat`` (unit, fails on the old RTL with 0 of 6 misses
+       done). The top-level test of the fill bound is not in this branch.
+   * - 22
+     - The limiter let reads admit only on even cycles and writes on odd ones, and nothing in the
+       cycle after an admission, so mixed background reads and writes were admitted at most every
+       other cycle and one-beat bursts ran at half rate.
+     - M
+     - The room offered in a cycle deducts the previous cycle's admissions, both from flops, and
+       one channel sees the room less one longest burst, alternating, so a read and a write can
+       be admitted in every cycle.
+     - ``bg_rate`` phase of ``tb_memport`` (unit, 2.00 admissions per cycle, 0.50 on the old RTL)
+   * - 23
+     - Tenant 0 writes zero lines and exception claims on pages beyond the cache while its three
+       miss registers are busy. imc_xlat refuses its field update, the hot unit holds the update
+       port and the head of its one commit queue, and every other tenant's writes stop behind
+       them until tenant 0's fills return.
+     - H
+     - A commit queue per tenant over a shared line store, with the tenants' updates taking turns
+       and a refused update withdrawn. Request slots, write pool entries and commit credits keep
+       one or two per tenant, a stalled request steps aside in the write sequencer, and imc_xlat
+       answers each tenant from its own queue. The specification states the write bound.
+     - ``blocked_update_test`` in ``tb_hot`` (unit, fails on the old RTL, which never finishes
+       the other tenants' writes and stops at the watchdog). The top-level test of the write
+       bound is not in this branch.

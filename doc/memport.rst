@@ -5,7 +5,9 @@ The memory port (``imc_memport``) is the block's one AXI4 master towards the DRA
 Four requesters share it: the translation cache (``SRC_XLAT``), the allocator (``SRC_ALLOC``),
 the hot codec (``SRC_HOT``) and the migration engine (``SRC_MIGR``). Each has a read request
 channel, a write request channel, a write data stream, and read beats and write responses coming
-back without backpressure. The port keeps 64 read slots and 32 write slots, and the slot index is
+back without backpressure. The translation cache also has four read-only paths for the fills of
+each tenant (``SRC_FILL + t``), so the read channel has eight requesters and the write channel
+four. The port keeps 64 read slots and 32 write slots, and the slot index is
 the AXI ID, so a returning beat or response finds its requester and context by ID alone. A request
 is issued only when a slot of its class (or a shared slot) is free, its tenant may spend in the
 deficit round robin, and, for background traffic, the limiter has room for its beats. At most one
@@ -29,7 +31,8 @@ Module                       Job
 Requester interface
 -------------------
 
-All four requesters use the same signals, indexed by ``mem_src_e``. The request payload is
+All requesters use the same signals, indexed by ``mem_src_e`` and, on the read channel only, by
+``SRC_FILL + t`` for the fill path of tenant *t*. The request payload is
 ``mem_req_t`` (address, ``len`` = beats - 1, tenant, class, background flag and a 16-bit context
 that comes back with every beat and response).
 
@@ -56,8 +59,9 @@ o_cnt_rd_beats[t] out   1               One pulse per R beat of tenant t
 o_cnt_wr_beats[t] out   1               One pulse per W beat of tenant t
 ================= ===== =============== ===========================================================
 
-After a write is granted, the port takes exactly ``len + 1`` beats from that requester's data
-stream, in grant order across all writes. The requester's ``last`` flag must agree with that
+Every burst is at most 16 beats (``MEM_BURST_MAX``), which an assertion checks at the request
+inputs. After a write is granted, the port takes exactly ``len + 1`` beats from that requester's
+data stream, in grant order across all writes. The requester's ``last`` flag must agree with that
 count (an assertion checks it). The AXI signals are listed in the interface specification.
 
 Slots and classes
@@ -97,12 +101,13 @@ whichever channel it uses. The turn moves on when the turn tenant's deficit is z
 when it has nothing pending. A tenant with nothing pending loses a positive deficit at once. A
 debt is kept.
 
-Per channel, the issue stage picks one request among the candidates of the four requesters:
+Per channel, the issue stage picks one request among the candidates of its requesters:
 
 1. Tenants with a positive deficit come before tenants that borrow (below).
 2. Within that, the turn tenant comes first, then the others in round robin order after it.
-3. Within a tenant, metadata comes before migration and data.
-4. Then the lower requester index.
+3. Within a tenant, foreground comes before background.
+4. Then metadata before migration and data.
+5. Then the lower requester index.
 
 A tenant that is not at its turn but still has a positive deficit may use a channel the turn
 tenant leaves idle. When no tenant with a positive deficit can use a channel, a tenant with a
@@ -115,6 +120,9 @@ for long.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
+
+The choice is a tree of pairwise compares over the eight read requesters, which is shorter than
+a chain because every rank is unique.
 
 Note that a requester must hold its valid signal high back to back while it has work. A
 requester that drops valid for a cycle between bursts has nothing pending in that cycle, so its
@@ -130,6 +138,56 @@ next turn, which keeps the long-run shares exact. The refill on a turn change ta
 cycle, during which the new turn tenant issues only from deficit it had left or by borrowing. The counters
 are 13 bits and stay within -2,048 to 1,023 beats, which an assertion checks.
 
+Grant bound
+~~~~~~~~~~~
+
+The interface specification (Tenant isolation) states the bound N\ :sub:`t` within which a tenant
+*t* with a ready request is granted. We derive it here from the arbiter's rules. Take a request of
+*t* that is ready from cycle 0 on (a slot of its class or a shared slot is free, the AR or AW queue
+has room, and a background request fits the limiter's room), and suppose that no request of *t* is
+granted before cycle N. Then *t* is never charged in that time, so its deficit never falls, and
+at each of its turns it grows by Q\ :sub:`t` (or up to Q\ :sub:`t`).
+
+First, the deepest debt. A tenant is granted only while its registered deficit is above -D, and a
+grant reaches the counter two cycles after the flags it was checked against, so at most four
+bursts (two cycles, two channels) land on a deficit of -(D - 1). No deficit is ever below
+-(D - 1) - 4L = -575 beats. After k\ :sub:`t` = floor(575 / Q\ :sub:`t`) + 1 refills the deficit of
+*t* is positive. In the cycle after that refill *t* holds the turn with a positive deficit, and
+its best ready request has the lowest rank on its channel, so it is granted. Before that point
+every other tenant *v* is refilled at most k\ :sub:`t` times, once per round.
+
+Second, every cycle before that grant is one of two kinds:
+
+* A cycle in which another tenant is granted. Tenant *v* enters the interval with at most
+  Q\ :sub:`v` (the refill cap), gains at most k\ :sub:`t` Q\ :sub:`v` and ends no lower than -575,
+  and every grant costs at least one beat. So there are at most
+  (k\ :sub:`t` + 1) Q\ :sub:`v` + 575 such cycles per other tenant.
+* A cycle without a grant to another tenant. While *t* may borrow or has credit it is a candidate,
+  so some request is granted on its channel, and that is one of the cycles above. Otherwise the
+  turn tenant is granted (it holds credit and is ready), or the turn moves on because it has no
+  credit, nothing pending, or nothing ready while *t* is ready and cannot borrow. So each turn has
+  at most two cycles without a grant, the one that moves the turn and the refill cycle that
+  follows. The interval holds the turn in progress and at most four turns per round of *t*.
+
+Adding the two kinds and the grant itself gives
+
+  N\ :sub:`t` = 1 + 2(4k\ :sub:`t` + 1) + sum over v != t of ((k\ :sub:`t` + 1) Q\ :sub:`v` + 575)
+
+=================================== ======== ============
+Weights (t first, then the others)   k(t)     N(t)
+=================================== ======== ============
+1, 1, 1, 1                          9        3,720
+4, 4, 4, 4                          3        4,824
+9, 9, 9, 9                          1        5,192
+15, 15, 15, 15                      1        7,496
+1, 15, 15, 15                       9        30,600
+=================================== ======== ============
+
+The bound is per tenant, not per request. A tenant's reads and writes draw on one deficit, so its
+own write grants can hold its reads back. Within the tenant the rank puts foreground before
+background and metadata before data, so a tenant without writes at the port is granted its
+metadata reads first.
+
 Background limiter
 ------------------
 
@@ -140,16 +198,20 @@ the current sub-window and the beats of background requests issued but not yet t
 background request is admitted only if ``used`` plus its own beats stays within ``i_bg_share``.
 
 In practice ``used`` grows by a burst's beats in the cycle after the burst is admitted and
-shrinks only when a sub-window drops out of the window. A beat that crosses moves from "issued" to "current
-sub-window" without changing the total. Any 4,096-cycle window at the port lies within seventeen
-consecutive sub-windows, and every beat that crosses in it was admitted while those sub-windows
-were counted, so no 4,096-cycle window ever carries more than the share. The read and write
-channels take turns at admitting background bursts (reads on even cycles, writes on odd ones), and
-no burst is admitted in the cycle after an admission, so every check sees all earlier admissions
-and two admissions never pass the same room. The add is registered because the grant that admits
-a burst settles late in its cycle. The cost is one lost admission slot for the other channel
-after each background admission, so mixed background reads and writes are admitted at most every
-other cycle, which is still far more than a 16-beat burst needs.
+shrinks only when a sub-window drops out of the window. A beat that crosses moves from "issued" to
+"current sub-window" without changing the total. Any 4,096-cycle window at the port lies within
+seventeen consecutive sub-windows, and every beat that crosses in it was admitted while those
+sub-windows were counted, so no 4,096-cycle window ever carries more than the share.
+
+The add to ``used`` is registered because the grant that admits a burst settles late in its
+cycle. The room offered in a cycle is therefore the share less ``used`` less the bursts admitted
+in the cycle before, all taken from flops (the share is registered too, so a new share takes
+effect one cycle after it is written). One read and one write can be admitted in the same cycle.
+To keep the pair within the room, one channel is offered the whole room and the other the room
+less 16 beats, and the two swap every cycle. A channel therefore waits at most one cycle for the
+whole room, and with room to spare both channels admit a background burst in every cycle. The
+``bg_rate`` phase of the testbench checks this with one-beat bursts on a fast DRAM (2.00
+admissions per cycle, ``make test-memport``).
 
 Background bursts are at most 16 beats (``BG_BURST_MAX``). This is asserted at the request
 inputs. The register block keeps the share at 16 or more, so a waiting background burst is always
@@ -159,6 +221,30 @@ For example, with a share of 128 and a slow DRAM, a migration read of 16 beats a
 100 counts in ``used`` from cycle 101, whether its beats come back in cycle 170 or in cycle 1,500,
 and it leaves ``used`` only when the sub-window in which its beats crossed is seventeen sub-windows
 old.
+
+Requesters and traffic classes
+------------------------------
+
+A requester that issues foreground and background requests on one path would let a background
+burst held by the limiter stand in front of its foreground requests. We keep the classes on
+separate paths instead, so no foreground request ever waits behind a background one between a
+unit and the AXI master.
+
+======================= ================================== =====================================
+Requester               Traffic                            How the classes are kept apart
+======================= ================================== =====================================
+Translation cache       Tenant fills, job fills (bg),      Each tenant's fills on its own read
+                        write-backs and initialization     path (``SRC_FILL + t``), job fills
+                        writes                             alone on ``SRC_XLAT``'s read path,
+                                                           writes always foreground
+Allocator               List and record accesses for jobs  Background only
+Hot unit                Tenant data                        Foreground only
+Migration engine        Job data                           Background only
+======================= ================================== =====================================
+
+The fill paths per tenant also keep one tenant's fill, waiting for its tenant's turn, from
+standing in front of another tenant's fill. Within the port the rank puts a tenant's foreground
+requests before its background ones, so the two classes never wait on each other there either.
 
 Read and write data
 -------------------
@@ -210,13 +296,13 @@ Verification
 ------------
 
 ``tb_memport`` (``make test-memport``, seeds 1 to 3, in the simulator and in Verilator) drives the
-four requesters with random requests and an AXI slave model that reorders across IDs, interleaves
-beats of different bursts, applies random backpressure on AR, AW and W, returns error responses
-for addresses with bit 34 set, and may hold AWREADY until the W data of the burst has arrived.
-It checks every R beat against its requester, context, beat number, data, last flag and response,
-every B against its requester, context and response, and W data against the write in its place.
-A sliding 4,096-cycle window counts background beats at the port every cycle and fails if the
-share is exceeded. The phases are:
+eight read and four write requesters with random requests and an AXI slave model that reorders
+across IDs, interleaves beats of different bursts, applies random backpressure on AR, AW and W,
+returns error responses for addresses with bit 34 set, and may hold AWREADY until the W data of the
+burst has arrived. It checks every R beat against its requester, context, beat number, data, last
+flag and response, every B against its requester, context and response, and W data against the write
+in its place. A sliding 4,096-cycle window counts background beats at the port every cycle and fails
+if the share is exceeded. The phases are:
 
 ============= =====================================================================================
 Phase         What it checks
@@ -230,30 +316,40 @@ background    Shares of 128 and 16 beats under heavy tenant traffic and a slow D
 blocked       Tenant 0 sends only background reads against a share of 16, so the limiter blocks it
               at almost every turn. The other three must keep the port above 0.9 beats per cycle
               in the ratio of their weights (1/2/3, within 3 points).
+bg_rate       One-beat background reads and writes on every cycle against a fast DRAM and a large
+              share. Both channels together must admit at least 1.5 bursts per cycle.
+bg_stream     One requester streams 16-beat background writes. Its W beats must cross the port at
+              0.99 per cycle or more, so no cycle is lost between bursts (2,000 beats in 2,000
+              cycles). The old limiter passed this too, because 16-beat bursts need an admission
+              only every sixteenth cycle.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
-In every phase, each R beat must reach its requester in the next cycle, and each read granted
-while the AR queue is empty must be offered on AR in the next cycle.
+In every phase, each R beat must reach its requester in the next cycle, each read granted
+while the AR queue is empty must be offered on AR in the next cycle, and no background request
+may be granted while a foreground request of its tenant is a candidate on the same channel (the
+random phase must meet that case at least once, and on the RTL before the rank change it failed 55
+times).
 
 Results of ``make test-memport`` (seed 1, simulator):
 
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
 =============================== ========== ========== ========== ==========
-Weights 1/2/3/4, reads          9.99 %     20.18 %    30.12 %    39.71 %
-Weights 2/0/5/1, reads+writes   22.16 %    11.12 %    55.56 %    11.15 %
-Weights 3/3/3/3, reads+writes   24.93 %    25.04 %    25.05 %    24.99 %
+Weights 1/2/3/4, reads          9.95 %     20.13 %    30.18 %    39.75 %
+Weights 2/0/5/1, reads+writes   22.15 %    11.16 %    55.60 %    11.09 %
+Weights 3/3/3/3, reads+writes   25.01 %    25.00 %    25.03 %    24.96 %
 =============================== ========== ========== ========== ==========
 
 Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
 read-only case and 40,000 (both channels full) in the others. In the background phase the busiest
 4,096-cycle window carried exactly the share (128 of 128, and 16 of 16), and background traffic
-used 1,156 beats in 40,000 cycles at a share of 128. In the reserve phase 398 metadata reads were
-issued while all 44 shared slots were busy, and no metadata read waited more than 30 cycles. In
-the blocked phase tenants 1 to 3 carried 3,318, 6,656 and 9,978 beats in 20,000 cycles, and the
-blocked tenant 48. The latency checks covered 167,303 R beats and 28,757 grants to an empty AR
-queue.
+used 1,178 beats in 40,000 cycles at a share of 128. In the reserve phase 415 metadata reads were
+issued while all 44 shared slots were busy, and no metadata read waited more than 28 cycles. In
+the blocked phase tenants 1 to 3 carried 3,318, 6,661 and 9,966 beats in 20,000 cycles, and the
+blocked tenant 55. In the bg_rate phase 2,000 background reads and 2,000 background writes were
+admitted in 2,000 cycles. The latency checks covered 168,896 R beats and 29,329 grants to an
+empty AR queue.
 
 Timing
 ~~~~~~
@@ -264,20 +360,20 @@ and a third of the cycle taken at every port.
 ====================================================== ==========================================
 Figure                                                 Result
 ====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +39.7 ps, no endpoint failing
-Worst setup slack, without wires                       +226.1 ps
-Estimate with layout wires, clock tree and buffers     met, 33 ps to spare
-R beat (RID at the port) to the beat counters          +505.7 ps
+Worst setup slack, wires estimated by fan-out          +51.0 ps, no endpoint failing
+Worst setup slack, without wires                       +198.4 ps
+Estimate with layout wires, clock tree and buffers     met, 31 ps to spare
 ====================================================== ==========================================
 
-The longest paths run from the background share and the request inputs through the room check,
-the candidate checks and the choice to the read slot table and the grant outputs.
+The longest paths run from the request inputs through the candidate checks and the choice to the
+deficit charge registers, the read slot pool and the read slot table. The share, the room and the
+limiter's adders come from flops, and the choice among the eight read requesters is a tree, so
+the extra requesters cost no slack.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-* No formal proof of the grant bound has been run. The bound the arbiter gives is stated above
-  in words only.
+* No formal proof of the grant bound has been run. The bound is derived above (Grant bound).
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
   borrowed, and prints both. Only the blocked phase checks the outcome of those moves.

@@ -57,7 +57,7 @@ whose bank equals that of a writer in S2. Ops to the other three banks go ahead.
 The way masks, the mapping table base and the partition bounds are taken through a register
 at the unit's inputs, because the victim choice and the initialization adders behind them do
 not fit in what is left of a cycle after a port's input budget. A new value takes effect one
-cycle later, and two cycles later for the partition ends that size initialization bursts.
+cycle later, and three cycles later for the partition ends that size initialization bursts.
 Initialization starts at least three cycles after ``i_init_start``, so it always sees bounds
 written before the command.
 
@@ -107,8 +107,12 @@ REPLAY       Entry installed (or fetched for no-allocate lookups only, or failed
              are replayed one per issue slot
 ============ ===================================================================================
 
-Reads are issued round robin across the five classes (four tenants and the jobs), lowest pending
-register first within a class, with ``bg`` set for the jobs' class. The fill op chooses the
+Each of the five classes (four tenants and the jobs) has its own read register and its own read
+path to the memory port, and loads the lowest pending register of its class whenever the register
+is free. The jobs' reads carry ``bg``. A job fill held by the background limiter, or one tenant's
+fill waiting for its tenant's turn in the port's round robin, therefore never holds up the fill of
+another class (interface specification, Tenant isolation). Read data of all five paths comes back
+on one input, and the context names the miss register. The fill op chooses the
 victim in S1. If the victim is dirty and the buffer is full, or the buffer still holds a
 write-back of the victim's HPN, the fill tries again later. While a register replays, the way it
 installed is pinned, so no other fill can evict it before its waiting ops have seen it. The
@@ -151,11 +155,13 @@ Job lookups         4            The answer on ``o_job_entry``
 Job commits         1            The answer on ``o_job_upd_rsp``
 =================== ============ ==============================================================
 
-The answer queue towards imc_hot holds 12 entries, one per possible host lookup, so replays
-never wait for imc_hot. It is built as two queues of half the width that move in step, so
-neither holds more than the 4,096 bits that synthesis keeps in flops. Note that ``o_host_ready`` depends on ``i_host.tenant``: a request that
-is refused may be withdrawn and another tenant's offered in the next cycle, and that is how one
-tenant's misses stay out of another tenant's way.
+Answers towards imc_hot wait in one queue per tenant of three entries, one per possible host
+lookup of that tenant, so replays never wait for imc_hot. The queue heads take turns at
+``o_hot``, and a head that imc_hot refuses is withdrawn for the next tenant's in the next cycle,
+because imc_hot admits each tenant on its own. Note that ``o_host_ready`` depends on
+``i_host.tenant`` and ``o_hot_upd_ready`` on ``i_hot_upd.tenant`` in the same way: a request that is
+refused may be withdrawn and another tenant's offered in the next cycle, and that is how one
+tenant's misses and busy miss registers stay out of another tenant's way.
 
 Flush stops taking new requests, sweeps the 128 sets and writes back every dirty entry, keeping
 it cached and clean, then pulses ``o_flush_done`` once the buffer is empty and every write has its
@@ -196,18 +202,19 @@ and a third of the cycle taken at every port.
 ====================================================== ==========================================
 Figure                                                 Result
 ====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +4.4 ps, no endpoint failing
-Worst setup slack, without wires                       +318.6 ps
-Estimate with layout wires, clock tree and buffers     met, 38 ps to spare
-Bank address (S1 to the macro pins), fan-out wires     +1,081.4 ps
+Worst setup slack, wires estimated by fan-out          +11.6 ps, no endpoint failing
+Worst setup slack, without wires                       +312.5 ps
+Estimate with layout wires, clock tree and buffers     met, 14 ps to spare
 ====================================================== ==========================================
 
-The closest paths size the initialization bursts (+4.4 ps, from the tenant being initialized
-through the remaining length and the 1 KB boundary to the next beat) and run from the miss
-register search in S1 into the waiting lists (+60.7 ps). A miss register's pop is taken from the
-issue arbiter's one-hot grant and the register's own state, not from the issue index, so the
-arbiter stays off the waiting-list update. The end beat and the empty flag of every partition
-are registered, so the initialization adders start from flops.
+The closest path sizes the initialization bursts (+11.6 ps, from the next beat through the
+remaining length and the 1 KB boundary back to the next beat). With the per-tenant answer queues
+it had reached -9.5 ps through the mux that picks the end of the partition being initialized, so
+that end is now copied into a register when a partition starts. The next paths run from S1 into
+the tags (+45.0 ps). A miss register's pop is taken from the issue arbiter's one-hot grant and the
+register's own state, not from the issue index, so the arbiter stays off the waiting-list update.
+The end beat and the empty flag of every partition are registered, so the initialization adders
+start from flops.
 
 Verification
 ------------
@@ -231,6 +238,8 @@ kept by the testbench, with field updates applied as they are accepted. It runs:
   evicted again while the old write-back is still in flight,
 * tenant isolation: tenant 0 floods misses on a slow DRAM while tenant 1 hits and misses within
   a bound (design review, finding 9),
+* job fills held at the memory port (as the limiter holds them at a small share) while tenant 1
+  misses six times, which must finish within 200 cycles with no job lookup answered,
 * fill errors (30 % of fills) and write-back errors during a flush,
 * a reset in mid-traffic, requests offered during reset and in the first cycle after it,
 * initialization with odd partition bounds, checked in DRAM.

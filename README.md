@@ -43,7 +43,8 @@ ASAP7 as the reference flow.
   registers (3 per tenant, 4 for jobs), write-back ordering, atomic field updates, flush and
   table initialization.
 - Hot pages: the base-plus-delta line codec at one line per cycle, coalesced slot reads, masked
-  slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow parking.
+  slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow parking,
+  with the write path split per tenant so one tenant's held updates never stop another's writes.
 - Rewrite-to-hot jobs for HOT and ZERO pages (overflow relayout, first nonzero write to a ZERO
   page) on two 4 KB buffers under the page hold, with merged parked writes, commit after every B,
   and a clean abort on an error response.
@@ -52,7 +53,9 @@ ASAP7 as the reference flow.
   and the low-space interrupt, flush to the control block and RESTORE. A metadata error leaves
   every chunk on a list or with its owner, with free bytes and charges exact.
 - The memory port: 64 read and 32 write slots with class reservations, one deficit round robin
-  over tenants for every class, and the background limiter counted at R and W.
+  over tenants for every class with a stated grant bound, one path per traffic class (a fill path
+  per tenant), and the background limiter counted at R and W, admitting a read and a write every
+  cycle.
 - APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME), 64-bit per-tenant
   counters, the interrupt, and the C header `sw/include/imc_regs.h`.
 - The cold codec (imc_cold) as a unit: four compressor and four decompressor lanes writing and
@@ -71,7 +74,7 @@ route.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
-| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.01, 25.01, 25.01, 24.98 % | 25 % +/- 3 % each | `make measure-share` |
+| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.32, 25.02, 24.94, 24.72 % | 25 % +/- 3 % each | `make measure-share` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
@@ -94,13 +97,13 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | The cold codec alone misses the clock with the derate | -45.1 ps on 7 endpoints of the decompressor's parser, from its token state into the bytes in hand and the chunk register (`make synth-unit UNIT=cold`); it met with +117.8 ps without the derate, and after two attempts the parser was not cut again |
 | Cold compression one page at a time, start after the done pulses, takes up to 1,028 cycles per generated page | The drain of the last sequence adds to each page; with the early start of doc/cold_codec.rst the rate is 1,024 (`make test-cold`) |
 | Top-level tests `model_back_to_back_jobs` and `model_repeated_parking` fail | They need cold pages and an epoch command, which are not built yet; they stay in the regression as known issues |
-| A background request held by the limiter blocks later foreground requests of the same requester | Only the translation cache mixes both (job lookups); found by the memory port's unit test |
-| Mixed background reads and writes are admitted at most every other cycle | Cost of the limiter's timing fix |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
-| A field update of a tenant whose three miss registers are busy holds the hot unit's update port for all tenants | Found by the translation cache's designer; not measured |
 | An allocator write answered with an error is not sent again, so if it did not land, a later pop or merge can follow a stale header or record | Found by reasoning; the allocator's DRAM model lands every write whose B it fails, so no test shows it |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A job whose allocation fails on a metadata read error counts ERR_SPACE, not ERR_MEMORY | The allocator's answer carries only `ok` |
+| The hot unit has one read and one write path to the memory port for all tenants | A burst waiting for its tenant's turn delays other tenants' bursts behind it, within the grant bound; the specification's write bound counts it |
+| The whole-design synthesis figures predate the per-class and per-tenant paths | `make synth` was not run again; the memory port, translation cache and hot unit were, and meet with estimated wire loads (+51.0, +11.6 and +52.6 ps, `make synth-unit`) |
+| The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | The epoch scanner keeps one lookup in flight, so a page it looks up costs a lookup's round trip | Answers carry no page number and the scanner has one lookup id (doc/migrate.rst, Epoch scanner) |
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
