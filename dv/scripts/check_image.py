@@ -287,36 +287,44 @@ class Checker:
             pointer = field(entry, 72 + 40 * block, 29)
             length = field(entry, 101 + 40 * block, 11)
             where = f"{what} block {block}"
-            if length == 0:
-                content = bytes(1024)
-            elif not self.line_checks and (length <= 512 or length == 1024):
-                size = next(s for s in CLASS_BYTES[:5] if s >= length)
-                self.chunk(pointer * 64, size, tenant, where)
+            content = self.cold_block(tenant, pointer, length, where)
+            if content is None:
                 continue
-            elif length <= 512 or length == 1024:
-                size = next(s for s in CLASS_BYTES[:5] if s >= length)
-                self.chunk(pointer * 64, size, tenant, where)
-                stored = self.dram.read(pointer * 64, length, self.report, where)
-                if length == 1024:
-                    content = stored
-                else:
-                    try:
-                        content = lz4.block.decompress(stored, uncompressed_size=1024)
-                    except Exception as error:  # the library raises several types
-                        self.report.fail(f"{where}: LZ4 stream does not decode ({error})")
-                        continue
-                    if len(content) != 1024:
-                        self.report.fail(f"{where}: LZ4 stream decodes to {len(content)} B")
-                        continue
-            else:
-                self.report.fail(f"{where}: length {length}")
-                continue
+            if length == 1024 and not any(content):
+                self.report.fail(f"{where}: an all-zero block stored raw instead of length 0")
             for line in range(16):
                 index = 16 * block + line
                 data = content[64 * line:64 * line + 64]
-                if (zero_map >> index) & 1:
-                    data = bytes(LINE)
+                zero_bit = (zero_map >> index) & 1
+                if zero_bit and any(data):
+                    self.report.fail(f"{where} line {index}: zero bit set, the block holds data")
+                elif not zero_bit and not any(data) and not self.line_unknown(tenant, hpn, index):
+                    self.report.fail(f"{where} line {index}: all-zero line with its zero bit clear")
                 self.compare(tenant, hpn, index, data, where)
+
+    def cold_block(self, tenant, pointer, length, where):
+        """The 1,024 bytes of a cold block, or None when it cannot or need not be decoded."""
+        if length == 0:
+            return None if not self.line_checks else bytes(1024)
+        if length > 512 and length != 1024:
+            self.report.fail(f"{where}: length {length}")
+            return None
+        size = next(s for s in CLASS_BYTES[:5] if s >= length)
+        self.chunk(pointer * 64, size, tenant, where)
+        if not self.line_checks:
+            return None
+        stored = self.dram.read(pointer * 64, length, self.report, where)
+        if length == 1024:
+            return stored
+        try:
+            content = lz4.block.decompress(stored, uncompressed_size=1024)
+        except Exception as error:  # the library raises several types
+            self.report.fail(f"{where}: LZ4 stream does not decode ({error})")
+            return None
+        if len(content) != 1024:
+            self.report.fail(f"{where}: LZ4 stream decodes to {len(content)} B")
+            return None
+        return content
 
     def overlaps(self):
         ordered = sorted(self.chunks)
@@ -333,6 +341,12 @@ def check_expectations(dram, checker, report):
         if kind == "zero":
             if entry:
                 report.fail(f"{what}: expected a ZERO entry, found type {field(entry, 0, 2)}")
+            continue
+        if kind == "cold" or (kind == "hot" and slot < 0):
+            wanted = 2 if kind == "cold" else 1
+            if field(entry, 0, 2) != wanted:
+                report.fail(f"{what}: expected a {kind.upper()} entry, found type "
+                            f"{field(entry, 0, 2)}")
             continue
         found = (field(entry, 0, 2), SLOT_BYTES[field(entry, 104, 2)], field(entry, 101, 3),
                  field(entry, 106, 4))

@@ -36,10 +36,14 @@ class Image:
         self.cold0 = 0
         self.cold1 = 0
         self.cold0_size = 0
+        self.expects = []
 
     def put(self, addr, data):
         for i, value in enumerate(data):
             self.bytes[addr + i] = value
+
+    def bytes_of(self, addr, length):
+        return bytes(self.bytes.get(addr + i, 0) for i in range(length))
 
     def entry(self, hpn, value):
         self.put(MAP_BASE + 32 * hpn, value.to_bytes(32, "little"))
@@ -56,10 +60,16 @@ class Image:
         with open(model, "w") as handle:
             handle.write("layout 0 20000 28000 28001 800000\n")
             handle.write("partition 0 100 104\n")
+            for text in self.expects:
+                handle.write(f"expect 0 {text}\n")
             for (hpn, line), data in sorted(self.lines.items()):
                 handle.write(f"line 0 {hpn:06x} {line:02x} "
                              f"{int.from_bytes(data, 'little'):0128x} {0:016x}\n")
         return dram, model
+
+
+# Blocks 2 and 3 of the cold page are all zero
+COLD_ZERO_MAP = ((1 << 32) - 1) << 32
 
 
 def rep8(word):
@@ -101,8 +111,8 @@ def build(image):
     cold1 = DATA_BASE + 0x2400
     image.put(cold0, stream)
     image.put(cold1, block1)
-    image.entry(0x102, entry_cold(0, 0, [(cold0 // 64, len(stream)), (cold1 // 64, 1024),
-                                         (0, 0), (0, 0)]))
+    image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(cold0 // 64, len(stream)),
+                                                     (cold1 // 64, 1024), (0, 0), (0, 0)]))
     for line in range(16):
         image.lines[(0x102, line)] = block0[64 * line:64 * line + 64]
         image.lines[(0x102, 16 + line)] = block1[64 * line:64 * line + 64]
@@ -183,13 +193,21 @@ def allocator_state(image, used, frontier, shared_frames, halved_frames=()):
     image.put(CTRL_BASE, bytes(block))
 
 
-def run(image, allocator=False):
+def field_length(image, block):
+    """Length field of a block of the cold page as built."""
+    entry = int.from_bytes(image.bytes_of(MAP_BASE + 32 * 0x102, 32), "little")
+    return ci.field(entry, 101 + 40 * block, 11)
+
+
+def run(image, allocator=False, expectations=False):
     with tempfile.TemporaryDirectory() as folder:
         dram_path, model_path = image.write(folder)
         report = ci.Report(0)
         checker = ci.Checker(ci.Dram(dram_path), ci.Model(model_path), report)
         for hpn in range(0x100, 0x104):
             checker.page(0, hpn)
+        if expectations:
+            ci.check_expectations(checker.dram, checker, report)
         if allocator:
             ci.check_allocator(checker.dram, checker, report)
         checker.overlaps()
@@ -235,6 +253,92 @@ class CheckImageCases(unittest.TestCase):
         image.put(DATA_BASE + 0x2000, bytes([0xff]) * 8)
         report, _ = run(image)
         self.assertGreater(report.problems, 0)
+
+    def test_cold_stream_short(self):
+        image = Image()
+        build(image)
+        short = lz4.block.compress(bytes(range(250)) * 4, store_size=False)
+        image.put(image.cold0, short)
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(image.cold0 // 64, len(short)),
+                                                         (image.cold1 // 64, 1024), (0, 0),
+                                                         (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("decodes to 1000 B" in text for text in report.messages),
+                        report.messages)
+
+    def test_cold_stream_trailing_byte(self):
+        image = Image()
+        build(image)
+        length = field_length(image, 0) + 1
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(image.cold0 // 64, length),
+                                                         (image.cold1 // 64, 1024), (0, 0),
+                                                         (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("does not decode" in text for text in report.messages),
+                        report.messages)
+
+    def test_cold_length_out_of_range(self):
+        image = Image()
+        build(image)
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(image.cold0 // 64, 600),
+                                                         (image.cold1 // 64, 1024), (0, 0),
+                                                         (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("length 600" in text for text in report.messages), report.messages)
+
+    def test_cold_zero_bits_missing(self):
+        image = Image()
+        build(image)
+        stream_length = field_length(image, 0)
+        image.entry(0x102, entry_cold(0, 0, [(image.cold0 // 64, stream_length),
+                                             (image.cold1 // 64, 1024), (0, 0), (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("zero bit clear" in text for text in report.messages),
+                        report.messages)
+
+    def test_cold_zero_bit_over_data(self):
+        image = Image()
+        build(image)
+        stream_length = field_length(image, 0)
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP | 1 << 17,
+                                      [(image.cold0 // 64, stream_length),
+                                       (image.cold1 // 64, 1024), (0, 0), (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("zero bit set" in text for text in report.messages), report.messages)
+
+    def test_cold_zero_block_stored_raw(self):
+        image = Image()
+        build(image)
+        stream_length = field_length(image, 0)
+        spare = DATA_BASE + 0x2800
+        image.put(spare, bytes(1024))
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(image.cold0 // 64, stream_length),
+                                                         (image.cold1 // 64, 1024),
+                                                         (spare // 64, 1024), (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("stored raw" in text for text in report.messages), report.messages)
+
+    def test_cold_chunk_overlaps_hot(self):
+        image = Image()
+        build(image)
+        stream_length = field_length(image, 0)
+        inside_hot = DATA_BASE + 0x3400
+        image.put(inside_hot, image.bytes_of(image.cold0, stream_length))
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(inside_hot // 64, stream_length),
+                                                         (image.cold1 // 64, 1024), (0, 0),
+                                                         (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("overlaps" in text for text in report.messages), report.messages)
+
+    def test_expected_types(self):
+        image = Image()
+        build(image)
+        image.expects = ["102 cold 0 0 0", "101 hot -1 -1 -1"]
+        report, _ = run(image, expectations=True)
+        self.assertEqual(report.problems, 0, report.messages)
+        image.expects = ["101 cold 0 0 0", "102 hot -1 -1 -1"]
+        report, _ = run(image, expectations=True)
+        self.assertEqual(report.problems, 2, report.messages)
 
     def test_zero_entry_with_bits(self):
         image = Image()
