@@ -67,7 +67,11 @@ and count against the chunk, and decodes every line by the read rules: zero bit,
 slot or encoded slot. An encoded slot must carry the header the encoder would pick for the decoded
 line, with zero bytes after the encoding. A line whose zero bit is clear may not be stored as all
 zeros. For a COLD entry it decodes each 1 KB block with ``lz4.block.decompress`` (raw at 1,024 B,
-no chunk at length 0). Every chunk must lie in the data area, be aligned to its size and overlap no
+no chunk at length 0). A stream must decode to exactly 1,024 bytes with nothing left over, and a
+length of 513 to 1,023 or above 1,024 is malformed. The zero bits of a COLD entry must mark
+exactly the all-zero lines, the block must hold zeros under each zero bit, and a block of 16
+all-zero lines must be stored as length 0, never raw. A test can also name the type (COLD or HOT)
+that a page must end with. Every chunk must lie in the data area, be aligned to its size and overlap no
 other. It then reads the allocator's control block (magic word, frontier, free bytes, chunk bytes,
 charges, and the 25 list heads and counts) and walks every list through its chunk headers, checking next and
 previous pointers, class, owner and count. Every frame below the frontier must have its carved bit
@@ -206,27 +210,136 @@ model_read_after_write     On ports 0 and 1, a write of line 0 with its W beat 2
 model_same_id_reads        Three reads with ID 5 of lines 0, 1 and 0, issued at t, t+2 and t+3,
                            while the DRAM model holds the second one's data read back by 200
                            cycles. R must come in issue order.
-model_back_to_back_jobs    A demotion of a page with a read parking on it and a promotion queued
-                           behind. Not built: no register starts an epoch, so the test fails and
-                           is a listed known issue.
-model_repeated_parking     Reads and writes of one line of a COLD page back to back under the
-                           smallest background share. Not built for the same reason.
+model_back_to_back_jobs    A job releases its hold and the next job on the page asks for one at
+                           once. In six rounds a page of tenant 0 is demoted with one token, and
+                           a whole-page read and a line write land 0, 2, 5, 10, 20 or 40 cycles
+                           after every block write of the demotion has its B. A demotion that
+                           commits must be followed by exactly one promotion, every request ends
+                           OKAY with the model's data, and the watchdog must not fire.
+model_repeated_parking     A request parks, replays and parks again before the rewrite starts.
+                           Twelve writes and twelve reads of lines 5 to 7 of one COLD page back
+                           to back, with BG_SHARE written 0 (16 beats). All must end OKAY in
+                           acceptance order, and PROMOTIONS must read 1.
 ========================== ======================================================================
+
+Cold pages
+----------
+
+These tests live in ``dv/tests/tb_tests_cold.sv``. They make pages COLD from the ports as the
+interface specification allows: a page is written whole so that it is HOT, the next CTRL.EPOCH
+only clears the access bits, and a second CTRL.EPOCH with the page's region untouched queues its
+demotion, which DEMOTIONS counts. The pages are built so that LZ4 shrinks them far below their hot
+chunk. A plain page repeats a 16-byte pattern that no slot encoding holds, so it is stored raw in
+4 KB, and some pages have an all-zero block or a random (raw) block. A tight page is REP8 of one
+word per block, 1 KB with no exception capacity, so one random line overflows it. Tenant 0 gets
+its own partition of several 256 KB regions, and the other tenants' tokens are set to 0 unless a
+test needs them. Where a test must place a request in a given phase of a job, it waits for that
+job's traffic at the memory port (the background flag, class and direction of AR, AW and B).
+
+========================== ============================================================ ==========
+Test                       Stimulus and checks                                          Covers
+========================== ============================================================ ==========
+cold_read                  Four pages are demoted. A single-line read of block 2 of one Cold read
+                           and a whole-page read of another must return the model's     then
+                           data, then PROMOTIONS must read 2, COLD_LINE_RD 65 and       promotion
+                           PROMO_SKIPPED 0. The two pages read end HOT, the other two
+                           COLD and decoded by the checker.
+cold_write                 Four COLD pages get a write with partial strobes, an         Writes to
+                           eight-line burst, a write into an all-zero block, zeros      a cold
+                           over a raw block, and narrow, WRAP and unaligned bursts,     page
+                           each with reads behind it. PROMOTIONS must read 4, one per
+                           page, and every page must end HOT with the model's data.
+cold_queued_reads          A read of block 3 of a COLD page starts its promotion. Ten   Reads
+                           random reads, a write and reads of the written line are      queued on
+                           issued while it runs, then sixteen reads of every block of   a promotion
+                           a second page at once. Data and per-ID order must hold and
+                           PROMOTIONS must read one per page.
+demote_write_phase         Seven rounds, each with its own region and one token. A      Corner
+                           line write lands at the EPOCH write, at the first            case
+                           background metadata read, at the first line read, 400
+                           cycles into compression, at the first block write, at its
+                           B, and once every block write has its B. From the line read
+                           up to a B with more block writes in flight the write is
+                           accepted before the commit, so DEMO_ABANDONED must rise by
+                           1. In every round a committed demotion must be followed by
+                           the write's promotion, and the data must read back.
+relayout_behind_demotion   The same seven rounds on a tight page with an eight-line     Finding 7
+                           random write, which overflows it. A demotion that gives up
+                           must be followed by exactly one relayout, and one that
+                           commits by one promotion. The image checker then finds a
+                           consistent layout and allocator.
+demote_tokens              DEMOTE_TOKENS of 3, 0, 16 and 16 with six, two, two and no   Token
+                           candidate pages. After the second epoch TOKENS_LEFT must     budgets
+                           read 0, 0, 14 and 16 and DEMOTIONS 3, 0 and 2. After the
+                           third, tenant 0 demotes its other three and TOKENS_LEFT of
+                           tenant 2 reads 16, so nothing was carried over.
+epoch_skip                 Tenant 0 has 16 regions, so the scan is still running when   Epoch
+                           the demotions of region 0 start. An EPOCH written then must  during a
+                           count in EPOCH_SKIPPED and not in EPOCH_COUNT, and           scan
+                           TOKENS_LEFT must stay 14. An EPOCH with the jobs paused by
+                           FLUSH is skipped too. EPOCH_CYCLES of 3,000 for 12,000
+                           cycles must start 3 or 4 epochs (counted or skipped).
+both_buffers               Two COLD pages on each of tenants 0 and 1 read and written,  Both
+                           a first write to a ZERO page on tenant 2 and an overflow on  buffers
+                           tenant 3, all at once with slow DRAM. Every request must     busy
+                           end OKAY, PROMOTIONS must read 2 on each tenant and
+                           RELAYOUTS 1 on tenant 3.
+flush_cold                 FLUSH while two promotions run, with that image checked for  Finding 2
+                           structure, RESUME, then FLUSH while four demotions run with
+                           the ports idle. Reset, RESTORE, and every page must read
+                           back the model's data.
+cold_job_error             One error response, on a chosen background burst (the first  Finding 4
+                           metadata read, the first and third block reads, the first
+                           chunk write, the first metadata write, the third metadata
+                           read), in a promotion with a read and a parked write and
+                           then in a demotion. When the error lands, JOB_ERRORS must
+                           rise by 1, STATUS.MIG_ERR must be set, a demotion must not
+                           commit, a failed write must leave its old data, and
+                           ERR_MEMORY must rise by the SLVERR responses. Then block 0
+                           of a COLD page is overwritten with 0xFF bytes in the DRAM
+                           model: a read of it must get SLVERR and count in JOB_ERRORS,
+                           and after the block is put back the page reads right.
+marks_during_scan          Single-line reads of a ZERO page in region 1, one per        Finding 12
+                           cycle, from before the second epoch until its scan ends.
+                           Only region 2 may be demoted. The third epoch must demote
+                           nothing, because the marks met the clear, and the fourth
+                           must demote region 1.
+bg_window_cold             BG_SHARE of 256 beats, DRAM latency up to 364 cycles and AR  Finding 5
+                           accepted 60% of cycles, tenants 1 to 3 reading at random as
+                           fast as they can, while tenant 0 demotes six pages and
+                           promotes them again. No 4,096-cycle window at the port may
+                           hold more background beats than the share.
+quota_demotion             Tenant 0 holds one raw page (4 KB) with a QUOTA of 6 KB. A   Finding 8
+                           first write to a ZERO page must be refused before the page
+                           is demoted. One issued during the demotion may end either
+                           way, and keeps its zeros if refused. One issued after the
+                           demotion must end OKAY, and USAGE must read 4,096.
+reset_mid_job              Reset during a promotion and during a demotion, each with a  Reset
+                           read and a write valid in the first cycle after reset
+                           (SLVERR, tenants disabled). After INIT a page is demoted
+                           and promoted again.
+========================== ============================================================ ==========
 
 Measurements
 ------------
 
-========================= ================= ====================================================
-Target                    Test              Figure
-========================= ================= ====================================================
-``make measure-latency``  measure_latency   Idle read of a hot line whose entry is cached:
-                                            cycles from the AR handshake to the first R beat,
-                                            minus the DRAM model's latency for that read.
-                                            Target 16.
-``make measure-share``    measure_share     All ports read 32 hot pages each at random, equal
-                                            weights. Each tenant's share of port beats over
-                                            100,000 cycles. Target 25% +/- 3%.
-========================= ================= ====================================================
+============================= ===================== ================================================
+Target                        Test                  Figure
+============================= ===================== ================================================
+``make measure-latency``      measure_latency       Idle read of a hot line whose entry is cached:
+                                                    cycles from the AR handshake to the first R
+                                                    beat, minus the DRAM model's latency for that
+                                                    read. Target 16.
+``make measure-share``        measure_share         All ports read 32 hot pages each at random,
+                                                    equal weights. Each tenant's share of port
+                                                    beats over 100,000 cycles. Target 25% +/- 3%.
+``make measure-churn-share``  measure_churn_share   The same, with tenant 0 reading 16 COLD and 16
+                                                    HOT pages at a QUOTA equal to its USAGE, so
+                                                    its promotions are skipped. Shares of tenants
+                                                    1 to 3 over 100,000 cycles. Target: each
+                                                    within 5% of 25% (23.75% to 26.25%), with at
+                                                    least one promotion skipped.
+============================= ===================== ================================================
 
 Each prints its figure and PASS or FAIL against the target. The figures from the integrated
 design are under Results below.
@@ -291,8 +404,12 @@ and CHUNK_BYTES read 0 (every image check).
 Not covered yet
 ---------------
 
-* Cold pages, promotion and demotion: CTRL.EPOCH is reserved in this release, so no test can
-  demote a page. The image checker already decodes COLD entries.
+* Cold pages, promotion and demotion have their tests (above), but the block does not demote
+  yet, so every one of them fails and is a listed known issue. They ran once, on the tree without
+  cold pages, and each failed at its first wait for a demotion or a scan. ``make
+  measure-churn-share`` has no figure for the same reason.
+* A malformed block is made by overwriting a stored stream in the DRAM model, because no host
+  stimulus can make one.
 * Space coming free again after exhaustion. Zeros written to a hot page only set its zero bits,
   and the page release command is not built, so no host stimulus can hand a frame back.
   space_exhausted checks that a zero write frees nothing.
@@ -301,7 +418,6 @@ Not covered yet
   quota releases a range of hot and cold pages, every page then reads zero, its chunks are back
   on the lists, the charge drops, and a refused write succeeds afterwards. It needs the release
   command, which is not built.
-* Cases 3 and 4 of the page lock models, which need a COLD page.
 * WAY_MASK, SHARED_TRK_CAP other than its reset value, and weights other than 1.
 * The counters other than the three port error counters, ERR_SPACE and QUOTA_REFUSALS.
 

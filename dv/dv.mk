@@ -42,7 +42,25 @@ DV_REGRESSION := \
   quota_refusal:1 \
   space_exhausted:1 \
   low_space_irq:1 \
-  class_empty:1
+  class_empty:1 \
+  $(DV_COLD_TESTS)
+
+# Cold pages, demotion, promotion and the epoch scanner
+DV_COLD_TESTS := \
+  cold_read:1 \
+  cold_write:1 \
+  cold_queued_reads:1 \
+  demote_write_phase:1 \
+  relayout_behind_demotion:1 \
+  demote_tokens:1 \
+  epoch_skip:1 \
+  both_buffers:1 \
+  flush_cold:1 \
+  cold_job_error:1 \
+  marks_during_scan:1 \
+  bg_window_cold:1 \
+  quota_demotion:1 \
+  reset_mid_job:1
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
@@ -52,7 +70,8 @@ DV_VERILATOR_FLAGS := --binary --timing --assert --coverage -Wno-fatal -Wno-lint
   --x-initial unique --x-assign unique -j 0
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 
-.PHONY: test-top test-top-verilator measure-latency measure-share test-dv-selftest lint-dv
+.PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
+  test-dv-selftest lint-dv
 
 test-top:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" --random-state "$(call SIM_RANDOM_STATE,{seed},imc_top)" \
@@ -73,6 +92,9 @@ measure-latency:
 
 measure-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_share:1
+
+measure-churn-share:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_churn_share:1
 
 # The testbench against itself: an in-order memory on port 0, the DRAM model on port 1, a
 # corrupted read beat that the checks must catch, and the tests' host side against a behavioural

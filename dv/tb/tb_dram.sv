@@ -52,6 +52,12 @@ package tb_dram_pkg;
     int bg_share;
     int data_read_delays[$];
 
+    // One error on a background burst of a class and direction, after skipping as many
+    int bg_error_class = -1;
+    bit bg_error_write;
+    int bg_error_skip;
+    int unsigned bg_error_fired;
+
     // Requests in flight
     tb_dram_burst reads[$];
     tb_dram_burst r_current;
@@ -71,6 +77,8 @@ package tb_dram_pkg;
     longint unsigned read_bursts;
     longint unsigned write_bursts;
     longint unsigned bg_beats;
+    longint unsigned bg_bursts[2][4];
+    longint unsigned bg_b_done[4];
     longint unsigned errors_injected;
     int max_reads_in_flight;
     int bg_window[BG_WINDOW];
@@ -113,6 +121,14 @@ package tb_dram_pkg;
     function bit inject(longint unsigned addr, int beats, bit is_write, bit [MEM_USER_W-1:0] user);
       int rate = is_write ? write_error_rate : read_error_rate;
       int mclass = int'(user[4:3]);
+      if (user[2] && bg_error_class == mclass && bg_error_write == is_write) begin
+        if (bg_error_skip == 0) begin
+          bg_error_class = -1;
+          bg_error_fired++;
+          return 1'b1;
+        end
+        bg_error_skip--;
+      end
       if (mclass < 3) begin
         int class_rate = is_write ? class_write_error_rate[mclass] : class_read_error_rate[mclass];
         if (class_rate > 0 && int'(rng.next() % 10000) < class_rate) return 1'b1;
@@ -142,6 +158,7 @@ package tb_dram_pkg;
       write_error_rate = 0;
       class_read_error_rate = '{default: 0};
       class_write_error_rate = '{default: 0};
+      bg_error_class = -1;
     endfunction
 
     function void abort();
@@ -239,6 +256,7 @@ package tb_dram_pkg;
           burst.data.push_back(peek((longint'(vif.araddr) >> 6) + k));
           reads.push_back(burst);
           read_bursts++;
+          if (burst.background()) bg_bursts[0][burst.user[4:3]]++;
           if (reads.size() > max_reads_in_flight) max_reads_in_flight = reads.size();
         end
       end
@@ -260,6 +278,7 @@ package tb_dram_pkg;
           if (burst.error) errors_injected++;
           writes_waiting_data.push_back(burst);
           write_bursts++;
+          if (burst.background()) bg_bursts[1][burst.user[4:3]]++;
           while (early_data.size() > 0 && writes_waiting_data.size() > 0)
           void'(add_w_beat(
               early_data.pop_front(),
@@ -412,6 +431,7 @@ package tb_dram_pkg;
         end
         @(posedge vif.clk);
         if (vif.rst_n && vif.bvalid && vif.bready) begin
+          if (b_current.background()) bg_b_done[b_current.user[4:3]]++;
           if (!b_current.error)
             for (int k = 0; k <= int'(b_current.len); k++)
             poke((longint'(b_current.addr) >> 6) + k, b_current.data[k], b_current.strb[k]);

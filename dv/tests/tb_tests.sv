@@ -754,13 +754,6 @@ package tb_tests_pkg;
     end
   endtask
 
-  // Cases 3 and 4 need a demotion, and the register map gives no epoch command to start one
-  task automatic test_model_needs_demotion(tb_env env);
-    env.setup(64);
-    tb_error($sformatf("%s: no register starts an epoch, so no page can be made COLD", env.test_name
-             ));
-  endtask
-
   // Space, quota and watermarks
 
   // Every line random, so the page takes a whole 4 KB chunk
@@ -1091,15 +1084,17 @@ package tb_tests_pkg;
       "measure_share": test_measure_share(env);
       "model_read_after_write": test_model_read_after_write(env);
       "model_same_id_reads": test_model_same_id_reads(env);
-      "model_back_to_back_jobs": test_model_needs_demotion(env);
-      "model_repeated_parking": test_model_needs_demotion(env);
       "measure_latency": test_measure_latency(env);
       "min_bg_share": test_min_bg_share(env);
       "quota_refusal": test_quota_refusal(env);
       "space_exhausted": test_space_exhausted(env);
       "low_space_irq": test_low_space_irq(env);
       "class_empty": test_class_empty(env);
-      default: tb_error($sformatf("unknown test %s", env.test_name));
+      default: begin
+        bit found;
+        tb_tests_cold_pkg::run_cold_test(env, found);
+        if (!found) tb_error($sformatf("unknown test %s", env.test_name));
+      end
     endcase
     env.finish();
   endtask
