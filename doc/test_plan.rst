@@ -258,11 +258,12 @@ demote_write_phase         Seven rounds, each with its own region and one token.
                            line write lands at the EPOCH write, at the first            case
                            background metadata read, at the first line read, 400
                            cycles into compression, at the first block write, at its
-                           B, and once every block write has its B. From the line read
-                           up to a B with more block writes in flight the write is
-                           accepted before the commit, so DEMO_ABANDONED must rise by
-                           1. In every round a committed demotion must be followed by
-                           the write's promotion, and the data must read back.
+                           B, and once every block write has its B. A write accepted
+                           before the demotion's first block B is surely before its
+                           commit, so the demotion must not commit, and from the line
+                           read on DEMO_ABANDONED must rise by 1. In every round a
+                           committed demotion must be followed by the write's
+                           promotion, and the data must read back.
 relayout_behind_demotion   The same seven rounds on a tight page with an eight-line     Finding 7
                            random write, which overflows it. A demotion that gives up
                            must be followed by exactly one relayout, and one that
@@ -278,7 +279,8 @@ epoch_skip                 Tenant 0 has 16 regions, so the scan is still running
                            count in EPOCH_SKIPPED and not in EPOCH_COUNT, and           scan
                            TOKENS_LEFT must stay 14. An EPOCH with the jobs paused by
                            FLUSH is skipped too. EPOCH_CYCLES of 3,000 for 12,000
-                           cycles must start 3 or 4 epochs (counted or skipped).
+                           cycles must start 3 to 5 epochs (counted or skipped), since
+                           the specification leaves the timer's phase open.
 both_buffers               Two COLD pages on each of tenants 0 and 1 read and written,  Both
                            a first write to a ZERO page on tenant 2 and an overflow on  buffers
                            tenant 3, all at once with slow DRAM. Every request must     busy
@@ -295,7 +297,12 @@ cold_job_error             One error response, on a chosen background burst (the
                            then in a demotion. When the error lands, JOB_ERRORS must
                            rise by 1, STATUS.MIG_ERR must be set, a demotion must not
                            commit, a failed write must leave its old data, and
-                           ERR_MEMORY must rise by the SLVERR responses. Then block 0
+                           ERR_MEMORY must rise by the SLVERR responses. An error on a
+                           metadata write of a job that committed may have hit a free
+                           after the commit, which is not specified, and is only
+                           reported. Errors on metadata in a demotion are armed after
+                           the scan, so the scanner's lookups never draw them, and a
+                           spot the job never reaches is reported. Then block 0
                            of a COLD page is overwritten with 0xFF bytes in the DRAM
                            model: a read of it must get SLVERR and count in JOB_ERRORS,
                            and after the block is put back the page reads right.
@@ -410,6 +417,9 @@ Not covered yet
   measure-churn-share`` has no figure for the same reason.
 * A malformed block is made by overwriting a stored stream in the DRAM model, because no host
   stimulus can make one.
+* marks_during_scan keeps marking until the scan has ended, so a mark lost between the
+  scanner's read and clear of a region would be masked by the marks after it. From the ports we
+  cannot place the last mark in that gap.
 * Space coming free again after exhaustion. Zeros written to a hot page only set its zero bits,
   and the page release command is not built, so no host stimulus can hand a frame back.
   space_exhausted checks that a zero write frees nothing.

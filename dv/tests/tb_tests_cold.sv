@@ -277,9 +277,6 @@ package tb_tests_cold_pkg;
     end
   endtask
 
-  function automatic bit block_writes_pending(tb_env env);
-    return env.dram.bg_b_done[CLASS_MIGR] < env.dram.bg_bursts[1][CLASS_MIGR];
-  endfunction
 
   // Cold read, then promotion
   task automatic test_cold_read(tb_env env);
@@ -394,9 +391,9 @@ package tb_tests_cold_pkg;
     endcase
   endtask
 
-  // A write on a page under demotion, at each phase. Up to the first block B the write is
-  // accepted before the commit, so the demotion must give up; at the last B it may already be
-  // committed, and then the write parks and the page is promoted again.
+  // A write on a page under demotion, at each phase. A write accepted before the demotion's
+  // first block B is surely before its commit, so the demotion must give up. Later it may
+  // already be committed, and then the write parks and the page is promoted again.
   task automatic write_during_demotion(tb_env env, candidate_e kind, int lines, string name);
     int gave_up = 0;
     env.dram.write_latency = 200;
@@ -409,10 +406,13 @@ package tb_tests_cold_pkg;
       job_counts_t later;
       bit ok;
       bit seen;
-      bit strict;
+      bit early;
+      longint unsigned block_b;
+      axi_txn write;
       env.issue(candidate_page(env, 0, hpn, kind));
       env.wait_idle();
       job_counts(env, 0, earlier);
+      block_b = env.dram.bg_b_done[CLASS_MIGR];
       one_demotion_epochs(env, name, ok);
       if (!ok) return;
       wait_phase(env, phase, seen);
@@ -420,8 +420,11 @@ package tb_tests_cold_pkg;
         tb_error($sformatf("%s: no demotion traffic %s", name, PHASE_NAME[phase]));
         return;
       end
-      strict = phase >= 2 && phase <= 4 || phase == 5 && block_writes_pending(env);
-      env.issue(random_line_write(env, 0, hpn, 0, lines));
+      // Accepted before the demotion's first block B, so surely before its commit
+      write = random_line_write(env, 0, hpn, 0, lines);
+      env.issue(write);
+      while (!write.accepted) env.cycles(1);
+      early = env.dram.bg_b_done[CLASS_MIGR] == block_b;
       wait_quiet(env, name);
       job_counts(env, 0, later);
       $display("%s: write %s: %0d demoted, %0d gave up, %0d promoted, %0d relaid out", name,
@@ -433,7 +436,10 @@ package tb_tests_cold_pkg;
       if (later.demotions - earlier.demotions != later.promotions - earlier.promotions)
         tb_error($sformatf("%s: write %s: a demotion committed without the write's promotion",
                            name, PHASE_NAME[phase]));
-      if (strict && later.abandoned - earlier.abandoned != 1)
+      if (early && later.demotions != earlier.demotions)
+        tb_error($sformatf("%s: write %s, accepted before any block B, did not stop the demotion",
+                           name, PHASE_NAME[phase]));
+      if (early && phase >= 2 && phase <= 4 && later.abandoned - earlier.abandoned != 1)
         tb_error($sformatf("%s: write %s, before the commit, did not make the demotion give up",
                            name, PHASE_NAME[phase]));
       if (lines > 1 && later.abandoned > earlier.abandoned &&
@@ -620,8 +626,8 @@ package tb_tests_cold_pkg;
     $display("epoch_skip: timer of 3,000 cycles over 12,000 cycles: %0d epochs, %0d skipped",
              count_before - count, skipped_before - skipped);
     if (count_before + skipped_before - count - skipped < 3 ||
-        count_before + skipped_before - count - skipped > 4)
-      tb_error("epoch_skip: a timer of 3,000 cycles should start 3 or 4 epochs in 12,000 cycles");
+        count_before + skipped_before - count - skipped > 5)
+      tb_error("epoch_skip: a timer of 3,000 cycles should start 3 to 5 epochs in 12,000 cycles");
     wait_quiet(env, "epoch_skip");
     for (int i = 0; i < 2; i++) env.expect_layout(0, env.page_of(0, i), "cold");
   endtask
@@ -750,9 +756,12 @@ package tb_tests_cold_pkg;
     env.dram.bg_error_class = int'(spot.mclass);
   endtask
 
-  // A job that drew the error must have aborted once and changed nothing
+  // A job that drew the error must have aborted once and changed nothing. A metadata write may
+  // be a free after the commit, which the specification does not cover, so such an error is
+  // only reported when the job committed.
   task automatic check_aborted(tb_env env, string what, job_counts_t earlier, job_counts_t later,
-                               int unsigned fired, int unsigned host_errors);
+                               int unsigned fired, int unsigned host_errors,
+                               bit after_commit_allowed = 1'b0);
     bit [31:0] status;
     $display("job error %s: %0d fired, JOB_ERRORS +%0d, %0d SLVERR at the port, ERR_MEMORY +%0d",
              what, fired, later.job_errors - earlier.job_errors, host_errors,
@@ -761,6 +770,11 @@ package tb_tests_cold_pkg;
       tb_error($sformatf("%s: ERR_MEMORY rose by %0d for %0d SLVERR responses", what,
                          later.err_memory - earlier.err_memory, host_errors));
     if (fired == 0) return;
+    if (after_commit_allowed && later.job_errors == earlier.job_errors &&
+        later.demotions + later.promotions > earlier.demotions + earlier.promotions) begin
+      $display("job error %s: landed after the commit, not checked", what);
+      return;
+    end
     cover_hit("job aborted by an error response");
     if (later.job_errors - earlier.job_errors != 1)
       tb_error($sformatf("%s: JOB_ERRORS rose by %0d, expected 1", what,
@@ -807,7 +821,8 @@ package tb_tests_cold_pkg;
       host_errors = 0;
       foreach (round[k]) if (round[k].resp_seen != RESP_OKAY) host_errors++;
       check_aborted(env, {"promotion, ", spot_name(error_spot(i))}, earlier, later,
-                    env.dram.bg_error_fired - fired, host_errors);
+                    env.dram.bg_error_fired - fired, host_errors,
+                    error_spot(i).write && error_spot(i).mclass == CLASS_META);
       env.read_back(0, hpn, 1);
       wait_quiet(env, "cold_job_error");
     end
@@ -826,8 +841,10 @@ package tb_tests_cold_pkg;
       env.dram.bg_error_class = -1;
       job_counts(env, 0, later);
       check_aborted(env, {"demotion, ", spot_name(error_spot(i))}, earlier, later,
-                    env.dram.bg_error_fired - fired, 0);
-      if (env.dram.bg_error_fired != fired && later.demotions != earlier.demotions)
+                    env.dram.bg_error_fired - fired, 0,
+                    error_spot(i).write && error_spot(i).mclass == CLASS_META);
+      if (env.dram.bg_error_fired != fired && later.demotions != earlier.demotions &&
+          later.job_errors != earlier.job_errors)
         tb_error($sformatf("demotion, %s: committed after an error response",
                            spot_name(error_spot(i))));
     end
@@ -835,6 +852,7 @@ package tb_tests_cold_pkg;
     // A malformed block: its stream is overwritten in the DRAM model, and put back afterwards
     begin
       longint unsigned entry_index;
+      bit [DATA_W-1:0] beat;
       bit [255:0] entry;
       longint unsigned pointer;
       int length;
@@ -844,7 +862,8 @@ package tb_tests_cold_pkg;
       env.flush_block();
       env.resume_jobs();
       entry_index = ((longint'(env.map_base) << 12) + 32 * hpn) >> 6;
-      entry = env.dram.peek(entry_index) >> (256 * (hpn % 2));
+      beat = env.dram.peek(entry_index);
+      entry = beat[256*int'(hpn % 2)+:256];
       pointer = entry[100:72];
       length = int'(entry[111:101]);
       if (entry[1:0] != 2'd2 || length == 0 || length == 1024) begin
