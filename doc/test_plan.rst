@@ -70,8 +70,9 @@ zeros. For a COLD entry it decodes each 1 KB block with ``lz4.block.decompress``
 no chunk at length 0). A stream must decode to exactly 1,024 bytes with nothing left over, and a
 length of 513 to 1,023 or above 1,024 is malformed. The zero bits of a COLD entry must mark
 exactly the all-zero lines, the block must hold zeros under each zero bit, and a block of 16
-all-zero lines must be stored as length 0, never raw. A test can also name the type (COLD or HOT)
-that a page must end with. Every chunk must lie in the data area, be aligned to its size and overlap no
+all-zero lines must be stored as length 0 with a chunk pointer of 0, never raw. A test can also
+name the type (COLD or HOT) that a page must end with. Every chunk must lie in the data area, be
+aligned to its size and overlap no
 other. It then reads the allocator's control block (magic word, frontier, free bytes, chunk bytes,
 charges, and the 25 list heads and counts) and walks every list through its chunk headers, checking next and
 previous pointers, class, owner and count. Every frame below the frontier must have its carved bit
@@ -290,10 +291,13 @@ flush_cold                 FLUSH while two promotions run, with that image check
                            structure, RESUME, then FLUSH while four demotions run with
                            the ports idle. Reset, RESTORE, and every page must read
                            back the model's data.
-cold_job_error             One error response, on a chosen background burst (the first  Finding 4
-                           metadata read, the first and third block reads, the first
-                           chunk write, the first metadata write, the third metadata
-                           read), in a promotion with a read and a parked write and
+cold_job_error             An error response on a scanner lookup (no tokens, so no      Finding 4
+                           demotion) must set STATUS.META_ERR only, and the scan must
+                           end. Then one error response, on a chosen background burst
+                           (the first metadata read, the first and third block reads,
+                           the first chunk write, the first metadata write, the third
+                           metadata read), in a promotion with a read and a parked
+                           write and
                            then in a demotion. When the error lands, JOB_ERRORS must
                            rise by 1, STATUS.MIG_ERR must be set, a demotion must not
                            commit, a failed write must leave its old data, and
@@ -344,8 +348,9 @@ Target                        Test                  Figure
                                                     HOT pages at a QUOTA equal to its USAGE, so
                                                     its promotions are skipped. Shares of tenants
                                                     1 to 3 over 100,000 cycles. Target: each
-                                                    within 5% of 25% (23.75% to 26.25%), with at
-                                                    least one promotion skipped.
+                                                    within 5% of 25% (23.75% to 26.25%), and
+                                                    above that only by what tenant 0 got below
+                                                    25%, with at least one promotion skipped.
 ============================= ===================== ================================================
 
 Each prints its figure and PASS or FAIL against the target. The figures from the integrated

@@ -305,6 +305,8 @@ class Checker:
     def cold_block(self, tenant, pointer, length, where):
         """The 1,024 bytes of a cold block, or None when it cannot or need not be decoded."""
         if length == 0:
+            if pointer:
+                self.report.fail(f"{where}: length 0 with chunk pointer {pointer:#x}")
             return None if not self.line_checks else bytes(1024)
         if length > 512 and length != 1024:
             self.report.fail(f"{where}: length {length}")

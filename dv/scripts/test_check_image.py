@@ -306,6 +306,17 @@ class CheckImageCases(unittest.TestCase):
         report, _ = run(image)
         self.assertTrue(any("zero bit set" in text for text in report.messages), report.messages)
 
+    def test_cold_empty_block_with_pointer(self):
+        image = Image()
+        build(image)
+        stream_length = field_length(image, 0)
+        image.entry(0x102, entry_cold(0, COLD_ZERO_MAP, [(image.cold0 // 64, stream_length),
+                                                         (image.cold1 // 64, 1024),
+                                                         ((DATA_BASE + 0x2800) // 64, 0), (0, 0)]))
+        report, _ = run(image)
+        self.assertTrue(any("length 0 with chunk pointer" in text for text in report.messages),
+                        report.messages)
+
     def test_cold_zero_block_stored_raw(self):
         image = Image()
         build(image)

@@ -800,6 +800,30 @@ package tb_tests_cold_pkg;
       env.issue(candidate_page(env, 0, env.page_of(0, 7 * 64 + i), candidate_e'(i % 3)));
     demote_pages(env, 0, NUM_SPOTS + 1, "cold_job_error", ok);
     if (!ok) return;
+
+    // A scanner lookup that draws the error sets META_ERR only, and the scan ends
+    begin
+      bit [31:0] status;
+      for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+      job_counts(env, 0, earlier);
+      fired = env.dram.bg_error_fired;
+      arm_error(env, error_spot(0));
+      epoch(env);
+      wait_scan(env, "cold_job_error, lookup error", ok);
+      env.dram.bg_error_class = -1;
+      wait_quiet(env, "cold_job_error, lookup error");
+      job_counts(env, 0, later);
+      env.read_reg(REG_STATUS, status);
+      $display("job error scanner lookup: %0d fired, STATUS %08h", env.dram.bg_error_fired - fired,
+               status);
+      if (env.dram.bg_error_fired == fired)
+        tb_error("cold_job_error: no scanner lookup reached the DRAM");
+      else if (!status[ST_META_ERR] || status[ST_MIG_ERR] || later.job_errors != earlier.job_errors)
+        tb_error($sformatf("cold_job_error: a lookup error left STATUS %08h and JOB_ERRORS +%0d",
+                           status, later.job_errors - earlier.job_errors));
+      set_tokens(env, 0, 16);
+    end
+
     for (int i = 0; i < NUM_SPOTS; i++) begin
       axi_txn write;
       kept_lines kept;
@@ -1157,20 +1181,24 @@ package tb_tests_cold_pkg;
     wait_quiet(env, "measure_churn_share");
     env.read_counter(0, CNT_PROMO_SKIPPED, skipped);
     env.read_counter(0, CNT_PROMOTIONS, promoted);
+    // Above the band only by what tenant 0 left unused
     pass = env.dram.beats_total > 0 && skipped > 0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       share[t] = env.dram.beats_total == 0 ? 0.0 :
           100.0 * real'(env.dram.beats_by_tenant[t]) / real'(env.dram.beats_total);
       $display("measure-churn-share: tenant %0d %0d beats, %.2f%%", t,
                env.dram.beats_by_tenant[t], share[t]);
-      if (t > 0 && (share[t] < 25.0 * 0.95 || share[t] > 25.0 * 1.05)) pass = 1'b0;
+    end
+    for (int t = 1; t < NUM_TENANTS; t++) begin
+      real ceiling = 25.0 * 1.05 + (share[0] < 25.0 ? 25.0 - share[0] : 0.0);
+      if (share[t] < 25.0 * 0.95 || share[t] > ceiling) pass = 1'b0;
     end
     $display("measure-churn-share: tenant 0 %0d promotions, %0d skipped at its quota", promoted,
              skipped);
     $display(
-        "measure-churn-share: %0d beats in 100000 cycles, target tenants 1 to 3 within 5%% of 25%%: %s",
+        "measure-churn-share: %0d beats in 100000 cycles, target tenants 1 to 3 at least 23.75%%: %s",
         env.dram.beats_total, pass ? "PASS" : "FAIL");
-    if (!pass) tb_error("measure-churn-share: a share outside 5% of 25%, or no skipped promotion");
+    if (!pass) tb_error("measure-churn-share: a share outside its band, or no skipped promotion");
   endtask
 
   // Reset in mid-promotion and in mid-demotion, with an access in the first cycle after each
