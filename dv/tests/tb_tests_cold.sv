@@ -939,10 +939,16 @@ package tb_tests_cold_pkg;
         end
       end
       begin
+        int unsigned reads_before;
+        longint start;
         env.cycles(100);
+        reads_before = env.model.accepted_reads;
+        start = tb_cycle;
         epoch(env);
         wait_scan(env, "marks_during_scan, second epoch", ok);
         stop = 1'b1;
+        $display("marks_during_scan: %0d reads accepted in the %0d cycles of the scan",
+                 env.model.accepted_reads - reads_before, tb_cycle - start);
       end
     join
     env.wait_idle();
