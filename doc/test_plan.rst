@@ -259,12 +259,14 @@ demote_write_phase         Seven rounds, each with its own region and one token.
                            line write lands at the EPOCH write, at the first            case
                            background metadata read, at the first line read, 400
                            cycles into compression, at the first block write, at its
-                           B, and once every block write has its B. A write accepted
-                           before the demotion's first block B is surely before its
-                           commit, so the demotion must not commit, and from the line
-                           read on DEMO_ABANDONED must rise by 1. In every round a
-                           committed demotion must be followed by the write's
-                           promotion, and the data must read back.
+                           B, and once every block write has its B. A write still
+                           waiting when the demotion reads its first line was under its
+                           hold. If it was also accepted before the demotion's first
+                           block B, surely before its commit, the demotion must not
+                           commit, and from the line read on DEMO_ABANDONED must rise
+                           by 1. If a demotion commits with such a write, the write
+                           must park and promote the page again. The data must read
+                           back in every round.
 relayout_behind_demotion   The same seven rounds on a tight page with an eight-line     Finding 7
                            random write, which overflows it. A demotion that gives up
                            must be followed by exactly one relayout, and one that

@@ -29,6 +29,24 @@ package tb_tests_cold_pkg;
 
   // Lines
 
+  // Cycle of the first background burst of a class and direction after the watch starts
+  class burst_watch;
+    longint at = -1;
+  endclass
+
+  task automatic watch_bg_burst(tb_env env, bit write, imc_pkg::mem_class_e mclass,
+                                burst_watch watch);
+    fork
+      begin
+        longint unsigned base = env.dram.bg_bursts[write][mclass];
+        longint start = tb_cycle;
+        while (env.dram.bg_bursts[write][mclass] == base && tb_cycle - start < cold_wait_cycles)
+          env.cycles(1);
+        if (env.dram.bg_bursts[write][mclass] != base) watch.at = tb_cycle;
+      end
+    join_none
+  endtask
+
   function automatic bit [DATA_W-1:0] repeat_word(bit [63:0] word);
     bit [DATA_W-1:0] line;
     for (int j = 0; j < 8; j++) line[64*j+:64] = word;
@@ -407,14 +425,17 @@ package tb_tests_cold_pkg;
       bit ok;
       bit seen;
       bit early;
+      bit held;
       longint unsigned block_b;
       axi_txn write;
+      burst_watch line_read = new();
       env.issue(candidate_page(env, 0, hpn, kind));
       env.wait_idle();
       job_counts(env, 0, earlier);
       block_b = env.dram.bg_b_done[CLASS_MIGR];
       one_demotion_epochs(env, name, ok);
       if (!ok) return;
+      watch_bg_burst(env, 1'b0, CLASS_MIGR, line_read);
       wait_phase(env, phase, seen);
       if (!seen) begin
         tb_error($sformatf("%s: no demotion traffic %s", name, PHASE_NAME[phase]));
@@ -427,16 +448,19 @@ package tb_tests_cold_pkg;
       early = env.dram.bg_b_done[CLASS_MIGR] == block_b;
       wait_quiet(env, name);
       job_counts(env, 0, later);
+
+      // A write still waiting when the demotion read its first line was under its hold
+      held = line_read.at >= 0 && write.t_done >= line_read.at;
       $display("%s: write %s: %0d demoted, %0d gave up, %0d promoted, %0d relaid out", name,
                PHASE_NAME[phase], later.demotions - earlier.demotions,
                later.abandoned - earlier.abandoned, later.promotions - earlier.promotions,
                later.relayouts - earlier.relayouts);
       if (later.demotions - earlier.demotions + later.abandoned - earlier.abandoned > 1)
         tb_error($sformatf("%s: more than one demotion ended in one round", name));
-      if (later.demotions - earlier.demotions != later.promotions - earlier.promotions)
+      if (held && later.demotions - earlier.demotions != later.promotions - earlier.promotions)
         tb_error($sformatf("%s: write %s: a demotion committed without the write's promotion",
                            name, PHASE_NAME[phase]));
-      if (early && later.demotions != earlier.demotions)
+      if (early && held && later.demotions != earlier.demotions)
         tb_error($sformatf("%s: write %s, accepted before any block B, did not stop the demotion",
                            name, PHASE_NAME[phase]));
       if (early && phase >= 2 && phase <= 4 && later.abandoned - earlier.abandoned != 1)
