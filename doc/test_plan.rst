@@ -327,6 +327,15 @@ quota_demotion             Tenant 0 holds one raw page (4 KB) with a QUOTA of 6 
                            is demoted. One issued during the demotion may end either
                            way, and keeps its zeros if refused. One issued after the
                            demotion must end OKAY, and USAGE must read 4,096.
+promote_preloaded          Sixteen COLD pages of tenant 0 are written straight into     Cold read,
+                           DRAM, one frame of 64 B blocks, with the allocator state in  writes,
+                           the control block, and RESTORE loads them, so promotion is   findings
+                           tested without the scanner. A single-line cold read, writes  2 and 4
+                           and reads queued on a promotion, four promotions at once,
+                           FLUSH during a promotion (image checked for structure), an
+                           error on each job phase as in cold_job_error, a malformed
+                           block, and a reset during a promotion with a read valid in
+                           the first cycle after it.
 reset_mid_job              Reset during a promotion and during a demotion, each with a  Reset
                            read and a write valid in the first cycle after reset
                            (SLVERR, tenants disabled). After INIT a page is demoted

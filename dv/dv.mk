@@ -60,7 +60,8 @@ DV_COLD_TESTS := \
   marks_during_scan:1 \
   bg_window_cold:1 \
   quota_demotion:1 \
-  reset_mid_job:1
+  reset_mid_job:1 \
+  promote_preloaded:1
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 

@@ -24,6 +24,7 @@ package tb_tests_cold_pkg;
     longint unsigned relayouts;
     longint unsigned job_errors;
     longint unsigned err_memory;
+    longint unsigned err_space;
     longint unsigned cold_lines;
   } job_counts_t;
 
@@ -169,6 +170,7 @@ package tb_tests_cold_pkg;
     env.read_counter(t, CNT_RELAYOUTS, counts.relayouts);
     env.read_counter(t, CNT_JOB_ERRORS, counts.job_errors);
     env.read_counter(t, CNT_ERR_MEMORY, counts.err_memory);
+    env.read_counter(t, CNT_ERR_SPACE, counts.err_space);
     env.read_counter(t, CNT_COLD_LINE_RD, counts.cold_lines);
   endtask
 
@@ -780,9 +782,9 @@ package tb_tests_cold_pkg;
     env.dram.bg_error_class = int'(spot.mclass);
   endtask
 
-  // A job that drew the error must have aborted once and changed nothing. A metadata write may
+  // A job that drew the error must have aborted once and changed nothing. Metadata traffic may
   // be a free after the commit, which the specification does not cover, so such an error is
-  // only reported when the job committed.
+  // only reported when the job committed and failed no request.
   task automatic check_aborted(tb_env env, string what, job_counts_t earlier, job_counts_t later,
                                int unsigned fired, int unsigned host_errors,
                                bit after_commit_allowed = 1'b0);
@@ -790,11 +792,14 @@ package tb_tests_cold_pkg;
     $display("job error %s: %0d fired, JOB_ERRORS +%0d, %0d SLVERR at the port, ERR_MEMORY +%0d",
              what, fired, later.job_errors - earlier.job_errors, host_errors,
              later.err_memory - earlier.err_memory);
+    $display("job error %s: ERR_SPACE +%0d, PROMOTIONS +%0d, DEMOTIONS +%0d", what,
+             later.err_space - earlier.err_space, later.promotions - earlier.promotions,
+             later.demotions - earlier.demotions);
     if (later.err_memory - earlier.err_memory != host_errors)
       tb_error($sformatf("%s: ERR_MEMORY rose by %0d for %0d SLVERR responses", what,
                          later.err_memory - earlier.err_memory, host_errors));
     if (fired == 0) return;
-    if (after_commit_allowed && later.job_errors == earlier.job_errors &&
+    if (after_commit_allowed && host_errors == 0 && later.job_errors == earlier.job_errors &&
         later.demotions + later.promotions > earlier.demotions + earlier.promotions) begin
       $display("job error %s: landed after the commit, not checked", what);
       return;
@@ -807,14 +812,90 @@ package tb_tests_cold_pkg;
     if (!status[ST_MIG_ERR]) tb_error($sformatf("%s: STATUS.MIG_ERR clear", what));
   endtask
 
-  task automatic test_cold_job_error(tb_env env);
+  // One error spot per COLD page from page first on, each with a read and a write behind it
+  task automatic promotion_errors(tb_env env, int first);
     job_counts_t earlier;
     job_counts_t later;
     longint unsigned hpn;
     int unsigned fired;
     int unsigned host_errors;
-    bit ok;
     axi_txn round[$];
+    for (int i = 0; i < NUM_SPOTS; i++) begin
+      axi_txn write;
+      kept_lines kept;
+      hpn = env.page_of(0, first + i);
+      job_counts(env, 0, earlier);
+      fired = env.dram.bg_error_fired;
+      arm_error(env, error_spot(i));
+      write = random_line_write(env, 0, hpn, 3);
+      kept  = keep_lines(env, write);
+      round.delete();
+      round.push_back(env.new_txn(0, 1'b0, hpn, 64 * 40, 1));
+      round.push_back(write);
+      round.push_back(env.new_txn(0, 1'b0, hpn, 64 * 3, 0));
+      foreach (round[k]) env.issue(round[k]);
+      wait_quiet(env, "cold_job_error");
+      settle_lines(env, kept);
+      env.dram.bg_error_class = -1;
+      job_counts(env, 0, later);
+      host_errors = 0;
+      foreach (round[k]) if (round[k].resp_seen != RESP_OKAY) host_errors++;
+      check_aborted(env, {"promotion, ", spot_name(error_spot(i))}, earlier, later,
+                    env.dram.bg_error_fired - fired, host_errors,
+                    error_spot(i).mclass == CLASS_META);
+      foreach (round[k])
+        if (round[k].resp_seen != RESP_OKAY) $display("  SLVERR: %s", round[k].describe());
+      env.read_back(0, hpn, 1);
+      wait_quiet(env, "cold_job_error");
+    end
+  endtask
+
+  // Block 0 of a COLD page overwritten with 0xFF bytes in the DRAM model, and put back afterwards
+  task automatic malformed_block(tb_env env, longint unsigned hpn);
+    job_counts_t earlier;
+    job_counts_t later;
+    longint unsigned entry_index;
+    bit [DATA_W-1:0] beat;
+    bit [255:0] entry;
+    longint unsigned pointer;
+    int length;
+    bit [DATA_W-1:0] saved[$];
+    axi_txn read;
+    env.flush_block();
+    env.resume_jobs();
+    entry_index = ((longint'(env.map_base) << 12) + 32 * hpn) >> 6;
+    beat = env.dram.peek(entry_index);
+    entry = beat[256*int'(hpn % 2)+:256];
+    pointer = entry[100:72];
+    length = int'(entry[111:101]);
+    if (entry[1:0] != 2'd2 || length == 0 || length == 1024) begin
+      tb_error($sformatf("cold_job_error: page %0h entry %064h is not COLD with a stream in block 0",
+                         hpn, entry));
+      return;
+    end
+    for (int k = 0; k < (length + 63) / 64; k++) begin
+      saved.push_back(env.dram.peek(pointer + k));
+      env.dram.poke(pointer + k, '1, '1);
+    end
+    job_counts(env, 0, earlier);
+    read = env.new_txn(0, 1'b0, hpn, 64 * 5, 0);
+    env.issue(read);
+    wait_quiet(env, "cold_job_error");
+    job_counts(env, 0, later);
+    if (read.resp_seen != RESP_SLVERR)
+      tb_error("cold_job_error: read of a malformed block answered OKAY");
+    check_aborted(env, "malformed block", earlier, later, 1, read.resp_seen != RESP_OKAY);
+    foreach (saved[k]) env.dram.poke(pointer + k, saved[k], '1);
+    env.read_back(0, hpn, 1);
+    env.wait_idle();
+  endtask
+
+  task automatic test_cold_job_error(tb_env env);
+    job_counts_t earlier;
+    job_counts_t later;
+    longint unsigned hpn;
+    int unsigned fired;
+    bit ok;
     env.model.errors_expected = 1'b1;
     setup_cold(env, 8);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
@@ -848,32 +929,7 @@ package tb_tests_cold_pkg;
       set_tokens(env, 0, 16);
     end
 
-    for (int i = 0; i < NUM_SPOTS; i++) begin
-      axi_txn write;
-      kept_lines kept;
-      hpn = env.page_of(0, 7 * 64 + i);
-      job_counts(env, 0, earlier);
-      fired = env.dram.bg_error_fired;
-      arm_error(env, error_spot(i));
-      write = random_line_write(env, 0, hpn, 3);
-      kept  = keep_lines(env, write);
-      round.delete();
-      round.push_back(env.new_txn(0, 1'b0, hpn, 64 * 40, 1));
-      round.push_back(write);
-      round.push_back(env.new_txn(0, 1'b0, hpn, 64 * 3, 0));
-      foreach (round[k]) env.issue(round[k]);
-      wait_quiet(env, "cold_job_error");
-      settle_lines(env, kept);
-      env.dram.bg_error_class = -1;
-      job_counts(env, 0, later);
-      host_errors = 0;
-      foreach (round[k]) if (round[k].resp_seen != RESP_OKAY) host_errors++;
-      check_aborted(env, {"promotion, ", spot_name(error_spot(i))}, earlier, later,
-                    env.dram.bg_error_fired - fired, host_errors,
-                    error_spot(i).write && error_spot(i).mclass == CLASS_META);
-      env.read_back(0, hpn, 1);
-      wait_quiet(env, "cold_job_error");
-    end
+    promotion_errors(env, 7 * 64);
 
     // Demotions: one page per spot, in regions 5 down to 0, one token an epoch
     for (int i = 0; i < NUM_SPOTS; i++) begin
@@ -889,52 +945,14 @@ package tb_tests_cold_pkg;
       env.dram.bg_error_class = -1;
       job_counts(env, 0, later);
       check_aborted(env, {"demotion, ", spot_name(error_spot(i))}, earlier, later,
-                    env.dram.bg_error_fired - fired, 0,
-                    error_spot(i).write && error_spot(i).mclass == CLASS_META);
+                    env.dram.bg_error_fired - fired, 0, error_spot(i).mclass == CLASS_META);
       if (env.dram.bg_error_fired != fired && later.demotions != earlier.demotions &&
           later.job_errors != earlier.job_errors)
         tb_error($sformatf("demotion, %s: committed after an error response",
                            spot_name(error_spot(i))));
     end
 
-    // A malformed block: its stream is overwritten in the DRAM model, and put back afterwards
-    begin
-      longint unsigned entry_index;
-      bit [DATA_W-1:0] beat;
-      bit [255:0] entry;
-      longint unsigned pointer;
-      int length;
-      bit [DATA_W-1:0] saved[$];
-      axi_txn read;
-      hpn = env.page_of(0, 7 * 64 + NUM_SPOTS);
-      env.flush_block();
-      env.resume_jobs();
-      entry_index = ((longint'(env.map_base) << 12) + 32 * hpn) >> 6;
-      beat = env.dram.peek(entry_index);
-      entry = beat[256*int'(hpn % 2)+:256];
-      pointer = entry[100:72];
-      length = int'(entry[111:101]);
-      if (entry[1:0] != 2'd2 || length == 0 || length == 1024) begin
-        tb_error($sformatf("cold_job_error: page %0h entry %064h is not COLD with a stream in block 0",
-                           hpn, entry));
-        return;
-      end
-      for (int k = 0; k < (length + 63) / 64; k++) begin
-        saved.push_back(env.dram.peek(pointer + k));
-        env.dram.poke(pointer + k, '1, '1);
-      end
-      job_counts(env, 0, earlier);
-      read = env.new_txn(0, 1'b0, hpn, 64 * 5, 0);
-      env.issue(read);
-      wait_quiet(env, "cold_job_error");
-      job_counts(env, 0, later);
-      if (read.resp_seen != RESP_SLVERR)
-        tb_error("cold_job_error: read of a malformed block answered OKAY");
-      check_aborted(env, "malformed block", earlier, later, 1, read.resp_seen != RESP_OKAY);
-      foreach (saved[k]) env.dram.poke(pointer + k, saved[k], '1);
-      env.read_back(0, hpn, 1);
-      env.wait_idle();
-    end
+    malformed_block(env, env.page_of(0, 7 * 64 + NUM_SPOTS));
   endtask
 
   // Marks on every cycle during a scan are kept for the next epoch
@@ -1277,6 +1295,177 @@ package tb_tests_cold_pkg;
     expect_count(env, 0, CNT_PROMOTIONS, 1, "reset_mid_job, after reset");
   endtask
 
+  // Cold pages written straight into DRAM
+
+  // Bytes into the DRAM model, beat by beat
+  task automatic put_bytes(tb_env env, longint unsigned addr, byte unsigned data[$]);
+    foreach (data[i]) begin
+      longint unsigned byte_addr = addr + i;
+      bit [DATA_W-1:0] beat = '0;
+      bit [STRB_W-1:0] strb = '0;
+      beat[8*(byte_addr%64)+:8] = data[i];
+      strb[byte_addr%64] = 1'b1;
+      env.dram.poke(byte_addr >> 6, beat, strb);
+    end
+  endtask
+
+  task automatic put_value(tb_env env, longint unsigned addr, longint unsigned value, int bytes);
+    byte unsigned data[$];
+    for (int i = 0; i < bytes; i++) data.push_back(8'(value >> (8 * i)));
+    put_bytes(env, addr, data);
+  endtask
+
+  // An LZ4 block of a 16-byte pattern repeated to 1,024 bytes: 16 literals, a match of 996 at
+  // offset 16, and 12 literals, since the format wants the last 5 bytes and the 12 bytes after
+  // the last match start as literals
+  function automatic void pattern_stream(bit [127:0] pattern, ref byte unsigned stream[$]);
+    stream.delete();
+    stream.push_back(8'hff);
+    stream.push_back(8'h01);
+    for (int i = 0; i < 16; i++) stream.push_back(pattern[8*i+:8]);
+    stream.push_back(8'h10);
+    stream.push_back(8'h00);
+    stream.push_back(8'd255);
+    stream.push_back(8'd255);
+    stream.push_back(8'd255);
+    stream.push_back(8'd212);
+    stream.push_back(8'hc0);
+    for (int i = 4; i < 16; i++) stream.push_back(pattern[8*i+:8]);
+  endfunction
+
+  // Sixteen pages of four 64 B blocks fill frame 0. The allocator state goes into the control
+  // block and RESTORE loads it, so pages 0 to 15 of tenant 0 start COLD with no demotion.
+  localparam int PRELOADED_PAGES = 16;
+  localparam int PRELOADED_STREAM = 37;
+
+  task automatic preload_cold(tb_env env);
+    longint unsigned frame = longint'(env.data_base) << 12;
+    longint unsigned frames = longint'(env.data_limit) - longint'(env.data_base);
+    byte unsigned bytes[$];
+    bit [31:0] status;
+    env.program_tenants(64, 16'h100);
+    env.set_partition(0, 16'h1000, 16'h1000 + 64);
+
+    // Every entry of the partitions ZERO, as INIT would leave them
+    for (int t = 0; t < NUM_TENANTS; t++)
+      for (longint unsigned hpn = env.model.part_base[t]; hpn < env.model.part_limit[t]; hpn += 2)
+        env.dram.poke(((longint'(env.map_base) << 12) + 32 * hpn) >> 6, '0, '1);
+
+    for (int page = 0; page < PRELOADED_PAGES; page++) begin
+      longint unsigned hpn = env.page_of(0, page);
+      bit [255:0] entry = 256'd2;
+      for (int b = 0; b < 4; b++) begin
+        bit [127:0] pattern = {env.rng.next(), env.rng.next()};
+        longint unsigned chunk = frame + 64 * (4 * page + b);
+        pattern_stream(pattern, bytes);
+        put_bytes(env, chunk, bytes);
+        entry[72+40*b+:29] = 29'(chunk >> 6);
+        entry[101+40*b+:11] = 11'(PRELOADED_STREAM);
+        for (int i = 0; i < 16; i++)
+          env.model.line_data[env.model.line_key(0, (hpn << 12) + 64 * (16 * b + i))] =
+              repeat_pattern(pattern);
+      end
+      bytes.delete();
+      for (int i = 0; i < 32; i++) bytes.push_back(entry[8*i+:8]);
+      put_bytes(env, (longint'(env.map_base) << 12) + 32 * hpn, bytes);
+    end
+
+    // Frame 0 carved and full, no list holds a chunk
+    bytes.delete();
+    repeat (16) bytes.push_back(0);
+    bytes[15] = 8'h80;
+    put_bytes(env, longint'(env.rec_base) << 12, bytes);
+
+    bytes.delete();
+    repeat (320) bytes.push_back(0);
+    put_bytes(env, longint'(env.ctrl_base) << 12, bytes);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 0, 32'h4143_4d49, 4);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 4, 1, 4);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 8, (frames - 1) * 4096, 8);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 16, 4096, 8);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 264, 4096, 8);
+
+    env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
+    env.wait_status(ST_RESTORE_BUSY, 1'b0, "RESTORE");
+    env.read_reg(REG_STATUS, status);
+    if (!status[ST_READY])
+      tb_error($sformatf("preload_cold: RESTORE left READY clear (%08h)", status));
+    env.model.ready = 1'b1;
+    env.enable_tenants('1);
+  endtask
+
+  // Promotion of preloaded COLD pages: a cold read, writes, reads queued on a promotion, an
+  // error on every phase, a malformed block, a flush and a reset during a promotion
+  task automatic test_promote_preloaded(tb_env env);
+    longint unsigned page[PRELOADED_PAGES];
+    axi_txn first;
+    bit ok;
+    bit seen;
+    preload_cold(env);
+    foreach (page[i]) page[i] = env.page_of(0, i);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+
+    // One line, then the page hot
+    first = env.new_txn(0, 1'b0, page[0], 64 * 21, 0);
+    env.issue(first);
+    env.wait_idle();
+    wait_count(env, 0, CNT_PROMOTIONS, 1, "promote_preloaded", ok);
+    if (!ok) return;
+    wait_quiet(env, "promote_preloaded");
+    expect_count(env, 0, CNT_COLD_LINE_RD, 1, "promote_preloaded");
+    $display("promote_preloaded: single-line cold read answered %0d cycles after its AR",
+             first.t_first - first.t_accept);
+
+    // Writes with partial strobes and reads queued behind and during the promotion
+    env.id_max = 7;
+    env.narrow_percent = 30;
+    env.wrap_percent = 20;
+    env.partial_percent = 40;
+    env.issue(random_line_write(env, 0, page[1], 50));
+    for (int i = 0; i < 12; i++) begin
+      env.issue(env.random_txn(0, i % 3 == 0, page[1], 8));
+      env.cycles(int'(env.rng.range(0, 40)));
+    end
+    env.wait_idle();
+    wait_quiet(env, "promote_preloaded");
+    expect_count(env, 0, CNT_PROMOTIONS, 2, "promote_preloaded, one promotion per page");
+
+    // Both buffers busy: four pages promoted at once
+    for (int i = 2; i < 6; i++) env.issue(env.new_txn(0, 1'b0, page[i], 64 * 16 * (i % 4), 15));
+    env.wait_idle();
+    wait_quiet(env, "promote_preloaded");
+    expect_count(env, 0, CNT_PROMOTIONS, 6, "promote_preloaded, four at once");
+
+    // FLUSH while a page is promoted
+    env.issue(env.new_txn(0, 1'b0, page[6], 0, 63));
+    wait_bg_burst(env, 1'b0, CLASS_MIGR, 1, seen);
+    env.flush_block();
+    env.dram.dump({env.out_dir, "/dram_flush0.img"});
+    env.resume_jobs();
+    wait_quiet(env, "promote_preloaded");
+    env.read_back(0, page[0], 7);
+    env.wait_idle();
+    wait_quiet(env, "promote_preloaded");
+
+    // Errors and a malformed block
+    env.model.errors_expected = 1'b1;
+    promotion_errors(env, 7);
+    malformed_block(env, page[13]);
+    env.read_back(0, page[7], 7);
+    env.wait_idle();
+    wait_quiet(env, "promote_preloaded");
+
+    // Reset while a page is promoted, a read valid in the first cycle after it, then INIT
+    env.issue(env.new_txn(0, 1'b0, page[14], 0, 63));
+    wait_bg_burst(env, 1'b0, CLASS_MIGR, 1, seen);
+    if (!seen) tb_error("promote_preloaded: the promotion read no block");
+    reset_now(env, "in mid-promotion");
+    setup_cold(env, 1);
+    env.issue(random_line_write(env, 0, page[0], 3));
+    env.read_back(0, page[0], 2);
+    env.wait_idle();
+  endtask
+
   task automatic run_cold_test(tb_env env, output bit found);
     found = 1'b1;
     case (env.test_name)
@@ -1297,6 +1486,7 @@ package tb_tests_cold_pkg;
       "quota_demotion": test_quota_demotion(env);
       "measure_churn_share": test_measure_churn_share(env);
       "reset_mid_job": test_reset_mid_job(env);
+      "promote_preloaded": test_promote_preloaded(env);
       default: found = 1'b0;
     endcase
   endtask
