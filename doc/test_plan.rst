@@ -219,8 +219,9 @@ model_back_to_back_jobs    A job releases its hold and the next job on the page 
                            OKAY with the model's data, and the watchdog must not fire.
 model_repeated_parking     A request parks, replays and parks again before the rewrite starts.
                            Twelve writes and twelve reads of lines 5 to 7 of one COLD page back
-                           to back, with BG_SHARE written 0 (16 beats). All must end OKAY in
-                           acceptance order, and PROMOTIONS must read 1.
+                           to back, with BG_SHARE written 0 (16 beats). The page is loaded by
+                           RESTORE as in promote_preloaded (see Cold pages). All must end OKAY
+                           in acceptance order, and PROMOTIONS must read 1.
 ========================== ======================================================================
 
 Cold pages

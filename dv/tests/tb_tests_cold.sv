@@ -298,6 +298,105 @@ package tb_tests_cold_pkg;
   endtask
 
 
+  // Cold pages written straight into DRAM
+
+  // Bytes into the DRAM model, beat by beat
+  task automatic put_bytes(tb_env env, longint unsigned addr, byte unsigned data[$]);
+    foreach (data[i]) begin
+      longint unsigned byte_addr = addr + i;
+      bit [DATA_W-1:0] beat = '0;
+      bit [STRB_W-1:0] strb = '0;
+      beat[8*(byte_addr%64)+:8] = data[i];
+      strb[byte_addr%64] = 1'b1;
+      env.dram.poke(byte_addr >> 6, beat, strb);
+    end
+  endtask
+
+  task automatic put_value(tb_env env, longint unsigned addr, longint unsigned value, int bytes);
+    byte unsigned data[$];
+    for (int i = 0; i < bytes; i++) data.push_back(8'(value >> (8 * i)));
+    put_bytes(env, addr, data);
+  endtask
+
+  // An LZ4 block of a 16-byte pattern repeated to 1,024 bytes: 16 literals, a match of 996 at
+  // offset 16, and 12 literals, since the format wants the last 5 bytes and the 12 bytes after
+  // the last match start as literals
+  function automatic void pattern_stream(bit [127:0] pattern, ref byte unsigned stream[$]);
+    stream.delete();
+    stream.push_back(8'hff);
+    stream.push_back(8'h01);
+    for (int i = 0; i < 16; i++) stream.push_back(pattern[8*i+:8]);
+    stream.push_back(8'h10);
+    stream.push_back(8'h00);
+    stream.push_back(8'd255);
+    stream.push_back(8'd255);
+    stream.push_back(8'd255);
+    stream.push_back(8'd212);
+    stream.push_back(8'hc0);
+    for (int i = 4; i < 16; i++) stream.push_back(pattern[8*i+:8]);
+  endfunction
+
+  // Sixteen pages of four 64 B blocks fill frame 0. The allocator state goes into the control
+  // block and RESTORE loads it, so pages 0 to 15 of tenant 0 start COLD with no demotion.
+  localparam int PRELOADED_PAGES = 16;
+  localparam int PRELOADED_STREAM = 37;
+
+  task automatic preload_cold(tb_env env);
+    longint unsigned frame = longint'(env.data_base) << 12;
+    longint unsigned frames = longint'(env.data_limit) - longint'(env.data_base);
+    byte unsigned bytes[$];
+    bit [31:0] status;
+    env.program_tenants(64, 16'h100);
+    env.set_partition(0, 16'h1000, 16'h1000 + 64);
+
+    // Every entry of the partitions ZERO, as INIT would leave them
+    for (int t = 0; t < NUM_TENANTS; t++)
+      for (longint unsigned hpn = env.model.part_base[t]; hpn < env.model.part_limit[t]; hpn += 2)
+        env.dram.poke(((longint'(env.map_base) << 12) + 32 * hpn) >> 6, '0, '1);
+
+    for (int page = 0; page < PRELOADED_PAGES; page++) begin
+      longint unsigned hpn = env.page_of(0, page);
+      bit [255:0] entry = 256'd2;
+      for (int b = 0; b < 4; b++) begin
+        bit [127:0] pattern = {env.rng.next(), env.rng.next()};
+        longint unsigned chunk = frame + 64 * (4 * page + b);
+        pattern_stream(pattern, bytes);
+        put_bytes(env, chunk, bytes);
+        entry[72+40*b+:29] = 29'(chunk >> 6);
+        entry[101+40*b+:11] = 11'(PRELOADED_STREAM);
+        for (int i = 0; i < 16; i++)
+          env.model.line_data[env.model.line_key(0, (hpn << 12) + 64 * (16 * b + i))] =
+              repeat_pattern(pattern);
+      end
+      bytes.delete();
+      for (int i = 0; i < 32; i++) bytes.push_back(entry[8*i+:8]);
+      put_bytes(env, (longint'(env.map_base) << 12) + 32 * hpn, bytes);
+    end
+
+    // Frame 0 carved and full, no list holds a chunk
+    bytes.delete();
+    repeat (16) bytes.push_back(0);
+    bytes[15] = 8'h80;
+    put_bytes(env, longint'(env.rec_base) << 12, bytes);
+
+    bytes.delete();
+    repeat (320) bytes.push_back(0);
+    put_bytes(env, longint'(env.ctrl_base) << 12, bytes);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 0, 32'h4143_4d49, 4);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 4, 1, 4);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 8, (frames - 1) * 4096, 8);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 16, 4096, 8);
+    put_value(env, (longint'(env.ctrl_base) << 12) + 264, 4096, 8);
+
+    env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
+    env.wait_status(ST_RESTORE_BUSY, 1'b0, "RESTORE");
+    env.read_reg(REG_STATUS, status);
+    if (!status[ST_READY])
+      tb_error($sformatf("preload_cold: RESTORE left READY clear (%08h)", status));
+    env.model.ready = 1'b1;
+    env.enable_tenants('1);
+  endtask
+
   // Cold read, then promotion
   task automatic test_cold_read(tb_env env);
     longint unsigned hpn[4];
@@ -1102,17 +1201,14 @@ package tb_tests_cold_pkg;
 
   // Page lock model, message model: a request that parks, replays and parks again before the
   // rewrite starts. Reads and writes of one line of a COLD page back to back, jobs at the
-  // smallest background share.
+  // smallest background share. The page is loaded by RESTORE, so no demotion is needed.
   task automatic test_model_repeated_parking(tb_env env);
     longint unsigned hpn;
     bit ok;
     env.watchdog_cycles = 100000;
-    setup_cold(env, 1);
-    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    preload_cold(env);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     hpn = env.page_of(0, 0);
-    env.issue(candidate_page(env, 0, hpn, CANDIDATE_TIGHT));
-    demote_pages(env, 0, 1, "model_repeated_parking", ok);
-    if (!ok) return;
     env.write_reg(REG_BG_SHARE, 0);
     env.dram.bg_share = 16;
     env.id_max = 3;
@@ -1293,105 +1389,6 @@ package tb_tests_cold_pkg;
     env.wait_idle();
     wait_quiet(env, "reset_mid_job");
     expect_count(env, 0, CNT_PROMOTIONS, 1, "reset_mid_job, after reset");
-  endtask
-
-  // Cold pages written straight into DRAM
-
-  // Bytes into the DRAM model, beat by beat
-  task automatic put_bytes(tb_env env, longint unsigned addr, byte unsigned data[$]);
-    foreach (data[i]) begin
-      longint unsigned byte_addr = addr + i;
-      bit [DATA_W-1:0] beat = '0;
-      bit [STRB_W-1:0] strb = '0;
-      beat[8*(byte_addr%64)+:8] = data[i];
-      strb[byte_addr%64] = 1'b1;
-      env.dram.poke(byte_addr >> 6, beat, strb);
-    end
-  endtask
-
-  task automatic put_value(tb_env env, longint unsigned addr, longint unsigned value, int bytes);
-    byte unsigned data[$];
-    for (int i = 0; i < bytes; i++) data.push_back(8'(value >> (8 * i)));
-    put_bytes(env, addr, data);
-  endtask
-
-  // An LZ4 block of a 16-byte pattern repeated to 1,024 bytes: 16 literals, a match of 996 at
-  // offset 16, and 12 literals, since the format wants the last 5 bytes and the 12 bytes after
-  // the last match start as literals
-  function automatic void pattern_stream(bit [127:0] pattern, ref byte unsigned stream[$]);
-    stream.delete();
-    stream.push_back(8'hff);
-    stream.push_back(8'h01);
-    for (int i = 0; i < 16; i++) stream.push_back(pattern[8*i+:8]);
-    stream.push_back(8'h10);
-    stream.push_back(8'h00);
-    stream.push_back(8'd255);
-    stream.push_back(8'd255);
-    stream.push_back(8'd255);
-    stream.push_back(8'd212);
-    stream.push_back(8'hc0);
-    for (int i = 4; i < 16; i++) stream.push_back(pattern[8*i+:8]);
-  endfunction
-
-  // Sixteen pages of four 64 B blocks fill frame 0. The allocator state goes into the control
-  // block and RESTORE loads it, so pages 0 to 15 of tenant 0 start COLD with no demotion.
-  localparam int PRELOADED_PAGES = 16;
-  localparam int PRELOADED_STREAM = 37;
-
-  task automatic preload_cold(tb_env env);
-    longint unsigned frame = longint'(env.data_base) << 12;
-    longint unsigned frames = longint'(env.data_limit) - longint'(env.data_base);
-    byte unsigned bytes[$];
-    bit [31:0] status;
-    env.program_tenants(64, 16'h100);
-    env.set_partition(0, 16'h1000, 16'h1000 + 64);
-
-    // Every entry of the partitions ZERO, as INIT would leave them
-    for (int t = 0; t < NUM_TENANTS; t++)
-      for (longint unsigned hpn = env.model.part_base[t]; hpn < env.model.part_limit[t]; hpn += 2)
-        env.dram.poke(((longint'(env.map_base) << 12) + 32 * hpn) >> 6, '0, '1);
-
-    for (int page = 0; page < PRELOADED_PAGES; page++) begin
-      longint unsigned hpn = env.page_of(0, page);
-      bit [255:0] entry = 256'd2;
-      for (int b = 0; b < 4; b++) begin
-        bit [127:0] pattern = {env.rng.next(), env.rng.next()};
-        longint unsigned chunk = frame + 64 * (4 * page + b);
-        pattern_stream(pattern, bytes);
-        put_bytes(env, chunk, bytes);
-        entry[72+40*b+:29] = 29'(chunk >> 6);
-        entry[101+40*b+:11] = 11'(PRELOADED_STREAM);
-        for (int i = 0; i < 16; i++)
-          env.model.line_data[env.model.line_key(0, (hpn << 12) + 64 * (16 * b + i))] =
-              repeat_pattern(pattern);
-      end
-      bytes.delete();
-      for (int i = 0; i < 32; i++) bytes.push_back(entry[8*i+:8]);
-      put_bytes(env, (longint'(env.map_base) << 12) + 32 * hpn, bytes);
-    end
-
-    // Frame 0 carved and full, no list holds a chunk
-    bytes.delete();
-    repeat (16) bytes.push_back(0);
-    bytes[15] = 8'h80;
-    put_bytes(env, longint'(env.rec_base) << 12, bytes);
-
-    bytes.delete();
-    repeat (320) bytes.push_back(0);
-    put_bytes(env, longint'(env.ctrl_base) << 12, bytes);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 0, 32'h4143_4d49, 4);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 4, 1, 4);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 8, (frames - 1) * 4096, 8);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 16, 4096, 8);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 264, 4096, 8);
-
-    env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
-    env.wait_status(ST_RESTORE_BUSY, 1'b0, "RESTORE");
-    env.read_reg(REG_STATUS, status);
-    if (!status[ST_READY])
-      tb_error($sformatf("preload_cold: RESTORE left READY clear (%08h)", status));
-    env.model.ready = 1'b1;
-    env.enable_tenants('1);
   endtask
 
   // Promotion of preloaded COLD pages: a cold read, writes, reads queued on a promotion, an
