@@ -337,6 +337,14 @@ promote_preloaded          Sixteen COLD pages of tenant 0 are written straight i
                            error on each job phase as in cold_job_error, a malformed
                            block, and a reset during a promotion with a read valid in
                            the first cycle after it.
+promotion_skipped          Preloaded COLD pages with QUOTA at USAGE, so promotions need Skipped
+                           a frame the quota refuses. A read of one line, a write and a promotion
+                           whole-page read of one page: the reads must end OKAY with
+                           the page's data, the write SLVERR with its old data,
+                           PROMO_SKIPPED and QUOTA_REFUSALS must count alike and
+                           PROMOTIONS stay 0. Then 300 reads over 14 COLD pages, all
+                           OKAY, and with QUOTA lifted a read promotes a page. The
+                           first page must stay COLD in the image.
 reset_mid_job              Reset during a promotion and during a demotion, each with a  Reset
                            read and a write valid in the first cycle after reset
                            (SLVERR, tenants disabled). After INIT a page is demoted
@@ -356,9 +364,10 @@ Target                        Test                  Figure
 ``make measure-share``        measure_share         All ports read 32 hot pages each at random,
                                                     equal weights. Each tenant's share of port
                                                     beats over 100,000 cycles. Target 25% +/- 3%.
-``make measure-churn-share``  measure_churn_share   The same, with tenant 0 reading 16 COLD and 16
-                                                    HOT pages at a QUOTA equal to its USAGE, so
-                                                    its promotions are skipped. Shares of tenants
+``make measure-churn-share``  measure_churn_share   The same, with tenant 0 reading 16 COLD pages
+                                                    (loaded by RESTORE) and 16 HOT pages at a
+                                                    QUOTA equal to its USAGE, so its promotions
+                                                    are skipped. Shares of tenants
                                                     1 to 3 over 100,000 cycles. Target: each
                                                     within 5% of 25% (23.75% to 26.25%), and
                                                     above that only by what tenant 0 got below

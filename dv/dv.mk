@@ -61,7 +61,8 @@ DV_COLD_TESTS := \
   bg_window_cold:1 \
   quota_demotion:1 \
   reset_mid_job:1 \
-  promote_preloaded:1
+  promote_preloaded:1 \
+  promotion_skipped:1
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 

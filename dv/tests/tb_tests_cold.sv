@@ -1289,21 +1289,15 @@ package tb_tests_cold_pkg;
     real share[NUM_TENANTS];
     bit pass;
     bit stop = 1'b0;
-    bit ok;
     longint unsigned usage;
     longint unsigned skipped;
     longint unsigned promoted;
-    setup_cold(env, 1);
-    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
-    for (int i = 0; i < 16; i++)
-      env.issue(candidate_page(env, 0, env.page_of(0, i), CANDIDATE_TIGHT));
-    for (int t = 1; t < NUM_TENANTS; t++)
-      for (int i = 0; i < 32; i++)
+    // Sixteen COLD pages loaded by RESTORE, whose promotions each need a new 4 KB frame
+    preload_cold(env);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    for (int t = 0; t < NUM_TENANTS; t++)
+      for (int i = t == 0 ? 16 : 0; i < 32; i++)
         env.issue(candidate_page(env, t, env.page_of(t, i), CANDIDATE_TIGHT));
-    demote_pages(env, 0, 16, "measure_churn_share", ok);
-    if (!ok) return;
-    for (int i = 16; i < 32; i++)
-      env.issue(candidate_page(env, 0, env.page_of(0, i), CANDIDATE_TIGHT));
     env.wait_idle();
     read_figure(env, env.tenant_reg(0, TREG_USAGE_LO), usage);
     env.set_quota(0, usage);
@@ -1463,6 +1457,56 @@ package tb_tests_cold_pkg;
     env.wait_idle();
   endtask
 
+  // A promotion refused by the quota is skipped: reads answered OKAY, writes SLVERR with their
+  // old data, the page still COLD
+  task automatic test_promotion_skipped(tb_env env);
+    longint unsigned usage;
+    longint unsigned hpn;
+    longint unsigned skipped;
+    longint unsigned refusals;
+    axi_txn write;
+    bit ok;
+    preload_cold(env);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    hpn = env.page_of(0, 0);
+    read_figure(env, env.tenant_reg(0, TREG_USAGE_LO), usage);
+    env.set_quota(0, usage);
+
+    env.issue(env.new_txn(0, 1'b0, hpn, 64 * 10, 0));
+    write = random_line_write(env, 0, hpn, 3);
+    write.refusal_expected = 1'b1;
+    env.issue(write);
+    env.issue(env.new_txn(0, 1'b0, hpn, 0, 63));
+    env.wait_idle();
+    wait_quiet(env, "promotion_skipped");
+    env.read_counter(0, CNT_PROMO_SKIPPED, skipped);
+    env.read_counter(0, CNT_QUOTA_REFUSALS, refusals);
+    $display("promotion_skipped: %0d promotions skipped, %0d quota refusals", skipped, refusals);
+    if (skipped == 0) tb_error("promotion_skipped: PROMO_SKIPPED reads 0");
+    if (refusals != skipped)
+      tb_error($sformatf("promotion_skipped: QUOTA_REFUSALS %0d for %0d skipped promotions",
+                         refusals, skipped));
+    expect_count(env, 0, CNT_PROMOTIONS, 0, "promotion_skipped");
+    expect_count(env, 0, CNT_JOB_ERRORS, 0, "promotion_skipped");
+
+    // Reads spread over fourteen COLD pages, so skipped promotions follow each other
+    env.max_outstanding = 32;
+    env.id_max = 3;
+    for (int i = 0; i < 300; i++)
+      env.issue(env.new_txn(0, 1'b0, env.page_of(0, 2 + int'(env.rng.range(0, 13))),
+                            64 * int'(env.rng.range(0, 63)), 0));
+    env.wait_idle();
+    wait_quiet(env, "promotion_skipped");
+    expect_count(env, 0, CNT_PROMOTIONS, 0, "promotion_skipped, many pages");
+
+    // With the quota lifted the next read promotes the page
+    env.set_quota(0, 0);
+    env.read_back(0, env.page_of(0, 1), 1);
+    env.wait_idle();
+    wait_count(env, 0, CNT_PROMOTIONS, 1, "promotion_skipped, quota lifted", ok);
+    env.expect_layout(0, hpn, "cold");
+  endtask
+
   task automatic run_cold_test(tb_env env, output bit found);
     found = 1'b1;
     case (env.test_name)
@@ -1484,6 +1528,7 @@ package tb_tests_cold_pkg;
       "measure_churn_share": test_measure_churn_share(env);
       "reset_mid_job": test_reset_mid_job(env);
       "promote_preloaded": test_promote_preloaded(env);
+      "promotion_skipped": test_promotion_skipped(env);
       default: found = 1'b0;
     endcase
   endtask
