@@ -338,8 +338,8 @@ promote_preloaded          Sixteen COLD pages of tenant 0 are written straight i
                            block, and a reset during a promotion with a read valid in
                            the first cycle after it.
 promotion_skipped          Preloaded COLD pages with QUOTA at USAGE, so promotions need Skipped
-                           a frame the quota refuses. A read of one line, a write and a promotion
-                           whole-page read of one page: the reads must end OKAY with
+                           a frame the quota refuses. A read of one line, a write and   promotion
+                           a whole-page read of one page: the reads must end OKAY with
                            the page's data, the write SLVERR with its old data,
                            PROMO_SKIPPED and QUOTA_REFUSALS must count alike and
                            PROMOTIONS stay 0. Then 300 reads over 14 COLD pages, all
