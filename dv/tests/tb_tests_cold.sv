@@ -1130,25 +1130,30 @@ package tb_tests_cold_pkg;
     env.dram.ar_ready_percent = 60;
     env.dram.bg_share = share;
     env.watchdog_cycles = 200000;
-    setup_cold(env, 1);
+    preload_cold(env);
     env.write_reg(REG_BG_SHARE, 32'(share));
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     for (int i = 0; i < 6; i++)
-      env.issue(candidate_page(env, 0, env.page_of(0, i), candidate_e'(i % 4)));
+      env.issue(candidate_page(env, 0, env.page_of(0, 20 + i), candidate_e'(i % 4)));
     for (int t = 1; t < NUM_TENANTS; t++)
       for (int i = 0; i < 16; i++)
         env.issue(candidate_page(env, t, env.page_of(t, i), CANDIDATE_TIGHT));
     env.wait_idle();
     env.max_outstanding = 32;
+
+    // Eight preloaded COLD pages promoted, then six pages demoted and promoted again
     fork
       reader(env, 1, 0, 16, stop);
       reader(env, 2, 0, 16, stop);
       reader(env, 3, 0, 16, stop);
       begin
-        demote_pages(env, 0, 6, "bg_window_cold", ok, 1'b0);
+        for (int i = 0; i < 8; i++) env.issue(env.new_txn(0, 1'b0, env.page_of(0, i), 0, 63));
+        wait_count(env, 0, CNT_PROMOTIONS, 8, "bg_window_cold", ok);
+        if (ok) demote_pages(env, 0, 6, "bg_window_cold", ok, 1'b0);
         if (ok) begin
-          for (int i = 0; i < 6; i++) env.issue(env.new_txn(0, 1'b0, env.page_of(0, i), 0, 63));
-          wait_count(env, 0, CNT_PROMOTIONS, 6, "bg_window_cold", ok);
+          for (int i = 0; i < 6; i++)
+            env.issue(env.new_txn(0, 1'b0, env.page_of(0, 20 + i), 0, 63));
+          wait_count(env, 0, CNT_PROMOTIONS, 14, "bg_window_cold", ok);
         end
         stop = 1'b1;
       end
