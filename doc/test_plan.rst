@@ -438,10 +438,11 @@ and CHUNK_BYTES read 0 (every image check).
 Not covered yet
 ---------------
 
-* Cold pages, promotion and demotion have their tests (above), but the block does not demote
-  yet, so every one of them fails and is a listed known issue. They ran once, on the tree without
-  cold pages, and each failed at its first wait for a demotion or a scan. ``make
-  measure-churn-share`` has no figure for the same reason.
+* Cold pages, promotion and demotion have their tests (above), but the block does not promote or
+  demote yet, so every one of them fails and is a listed known issue. They ran on seed 1 in the
+  simulator on the tree without cold pages, and each failed at its first wait for a demotion, a
+  scan or a promotion. Three of them also ran in Verilator with the same outcome, and the whole
+  list has not run there. ``make measure-churn-share`` has no figure for the same reason.
 * A malformed block is made by overwriting a stored stream in the DRAM model, because no host
   stimulus can make one.
 * marks_during_scan keeps marking until the scan has ended, so a mark lost between the
