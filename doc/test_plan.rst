@@ -396,6 +396,8 @@ point of ``dv/tests/cover_points.txt`` that no test reached. The points are:
 * A memory error reaching a host port.
 * Reset with requests in flight, and a request valid in the first cycle after reset.
 * A background window at three quarters of its share or more, and 32 memory reads in flight.
+* A write that made a demotion give up, a promotion queued right behind a demotion's commit, an
+  epoch skipped while a scan runs, and a job aborted by an error response.
 
 Covering an overflow with reads waiting, a first write to a ZERO page and a page under relayout
 with withheld W data would need the block's internal state. Those cases are set up by their
