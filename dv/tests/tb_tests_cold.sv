@@ -550,8 +550,10 @@ package tb_tests_cold_pkg;
       wait_quiet(env, name);
       job_counts(env, 0, later);
 
-      // A write still waiting when the demotion read its first line was under its hold
-      held = line_read.at >= 0 && write.t_done >= line_read.at;
+      // A write that ends more than 200 cycles after the demotion's first line read waited
+      // under its hold. One that had finished its access before the hold can still see its B
+      // a few cycles after that read.
+      held = line_read.at >= 0 && write.t_done > line_read.at + 200;
       $display("%s: write %s: %0d demoted, %0d gave up, %0d promoted, %0d relaid out", name,
                PHASE_NAME[phase], later.demotions - earlier.demotions,
                later.abandoned - earlier.abandoned, later.promotions - earlier.promotions,
