@@ -260,14 +260,14 @@ demote_write_phase         Seven rounds, each with its own region and one token.
                            line write lands at the EPOCH write, at the first            case
                            background metadata read, at the first line read, 400
                            cycles into compression, at the first block write, at its
-                           B, and once every block write has its B. A write still
-                           waiting when the demotion reads its first line was under its
-                           hold. If it was also accepted before the demotion's first
-                           block B, surely before its commit, the demotion must not
-                           commit, and from the line read on DEMO_ABANDONED must rise
-                           by 1. If a demotion commits with such a write, the write
-                           must park and promote the page again. The data must read
-                           back in every round.
+                           B, and once every block write has its B. A write that ends
+                           more than 200 cycles after the demotion's first line read
+                           waited under its hold. If it was also accepted before the
+                           demotion's first block B, surely before its commit, the
+                           demotion must not commit, and from the line read on
+                           DEMO_ABANDONED must rise by 1. If a demotion commits with
+                           such a write, the write must park and promote the page
+                           again. The data must read back in every round.
 relayout_behind_demotion   The same seven rounds on a tight page with an eight-line     Finding 7
                            random write, which overflows it. A demotion that gives up
                            must be followed by exactly one relayout, and one that
