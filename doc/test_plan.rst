@@ -53,10 +53,10 @@ Stimulus uses a xorshift generator seeded from ``+seed``, so a seed repeats a ru
 simulator. The simulator and Verilator order concurrent threads differently, so the same seed
 gives different traffic in the two. The testbench checks itself with ``make test-dv-selftest``: port 0
 against an in-order memory with its own burst arithmetic, port 1 straight into the DRAM model,
-one run with a corrupted read beat that must fail, seven of the tests against a behavioural
-stand-in of imc_top (``dv/tb/tb_stand_in.sv``, host side only, with no DRAM image), and cases of
-the image checker built by hand (``dv/scripts/test_check_image.py``). ``make lint-dv`` lints the
-testbench with Verilator and slang, with the waivers explained in ``dv/dv.mk``.
+one run with a corrupted read beat that must fail, and cases of the image checker built by hand
+(``dv/scripts/test_check_image.py``). ``make lint-dv`` lints the testbench together with the
+design in Verilator and slang. Its waivers are in ``dv/tb/lint_waivers.vlt``, each with its
+reason.
 
 DRAM image checker
 ------------------
@@ -257,14 +257,14 @@ directed tests, and we do not count them yet.
 Results
 -------
 
-These are the results of the last runs on the integrated RTL (``rtl/imc.f``). Every test also ran
-against the behavioural stand-in before the RTL existed.
+These are the results of the last runs on the integrated RTL (``rtl/imc.f``).
 
 =========================== ======================================================================
 Target                      Result
 =========================== ======================================================================
-``make test-dv-selftest``   10 simulations and 12 checker cases pass.
-``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/dv.mk`` and slang: clean.
+``make test-dv-selftest``   3 simulations and 12 checker cases pass.
+``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
+                            slang: clean.
 ``make test-top``           34 runs pass, including every image check. The two known issues
                             (model cases 3 and 4) fail as listed. All 42 cover points are
                             reached. The five space, quota and watermark tests also pass on

@@ -74,18 +74,11 @@ measure-latency:
 measure-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_share:1
 
-# The testbench against itself: an in-order memory on port 0, the DRAM model on port 1, a
-# corrupted read beat that the checks must catch, and the tests' host side against a behavioural
-# stand-in of the block (its DRAM image is empty, so only the simulation result counts)
+# The testbench against itself: an in-order memory on port 0, the DRAM model on port 1, and a
+# corrupted read beat that the checks must catch
 DV_SELFTEST_DIR := $(DV_BUILD)/selftest
-DV_STAND_IN_TESTS := smoke partition fixed_exclusive wrap_narrow random back_to_back reset_traffic
 test-dv-selftest:
 	mkdir -p $(DV_SELFTEST_DIR)
-	for test in $(DV_STAND_IN_TESTS); do \
-	  $(SIM) $(SIM_FLAGS) -f dv/tb/stand_in.f $(call SIM_TOP,tb_top) +test=$$test +seed=1 \
-	    +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/stand_in_$$test.log 2>&1 && \
-	  grep -q "RESULT: PASS" $(DV_SELFTEST_DIR)/stand_in_$$test.log || exit 1; \
-	done
 	$(SIM) $(SIM_FLAGS) -f dv/tb/selftest.f $(call SIM_TOP,tb_selftest) +test=loop +seed=1 \
 	  +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/loop.log 2>&1
 	$(SIM) $(SIM_FLAGS) -f dv/tb/selftest.f $(call SIM_TOP,tb_selftest) +test=dram +seed=1 \
@@ -94,18 +87,13 @@ test-dv-selftest:
 	  +corrupt=50 +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/corrupt.log 2>&1
 	grep -q "RESULT: FAIL" $(DV_SELFTEST_DIR)/corrupt.log
 	cd dv/scripts && python3 test_check_image.py
-	@echo "dv self-test simulations: $(words $(DV_STAND_IN_TESTS) loop dram corrupt) passed, 0 failed"
+	@echo "dv self-test simulations: 3 passed, 0 failed"
 
-# Lint of the testbench. The waivers hold for testbench code only: WIDTH because its arithmetic
-# mixes 32- and 64-bit integers with bus fields on purpose, UNUSED and UNDRIVEN because Verilator
-# does not see signals that classes drive and read through virtual interfaces, DECLFILENAME
-# because each file holds one package named after the class it carries, and PROCASSINIT because
-# the edge count starts at 0 even under a random start state and the top advances it.
-DV_LINT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-  -Wno-UNDRIVEN -Wno-DECLFILENAME -Wno-PROCASSINIT
+# Lint of the testbench with the whole design, each waiver with its reason in its file
+DV_LINT_WAIVERS := rtl/lint_waivers.vlt dv/tb/lint_waivers.vlt
 lint-dv:
-	$(VERILATOR) --lint-only -Wall --timing $(DV_LINT_WAIVERS) --top-module tb_top -f dv/tb/stand_in.f
+	$(VERILATOR) --lint-only -Wall --timing $(DV_LINT_WAIVERS) --top-module tb_top -f $(DV_FILES)
 	$(VERILATOR) --lint-only -Wall --timing $(DV_LINT_WAIVERS) --top-module tb_selftest \
 	  -f dv/tb/selftest.f
-	$(SLANG) --top tb_top -f dv/tb/stand_in.f
+	$(SLANG) --top tb_top -f $(DV_FILES)
 	$(SLANG) --top tb_selftest -f dv/tb/selftest.f

@@ -188,7 +188,7 @@ package tb_pkg;
     longint unsigned first = beat_addr(t, k);
     longint unsigned last = (first & ~(bytes - 1)) + bytes - 1;
     bit [STRB_W-1:0] lanes = '0;
-    for (longint unsigned a = first; a <= last; a++) lanes[a%STRB_W] = 1'b1;
+    for (longint unsigned a = first; a <= last; a++) lanes[int'(a % STRB_W)] = 1'b1;
     return lanes;
   endfunction
 

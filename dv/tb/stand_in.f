@@ -1,13 +1,0 @@
-rtl/imc_pkg.sv
-dv/tb/tb_stand_in.sv
-dv/tb/tb_pkg.sv
-dv/tb/tb_ctl_if.sv
-dv/tb/tb_host_if.sv
-dv/tb/tb_mem_if.sv
-dv/tb/tb_apb_if.sv
-dv/tb/tb_axi_master.sv
-dv/tb/tb_apb.sv
-dv/tb/tb_dram.sv
-dv/tb/tb_env.sv
-dv/tests/tb_tests.sv
-dv/tb/tb_top.sv
