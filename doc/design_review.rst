@@ -73,8 +73,7 @@ test does not exist yet says so.
      - Check the committed charge plus reserved growth, reserved atomically per job. With quotas
        charged by whole frames (row 13), a job states the bytes it allocates and the allocator
        reserves the frames they may carve.
-     - ``tb_alloc`` reservation cases (unit), ``quota_refusal`` (top level). Two rewrites racing
-       for the last bytes at the top level: not built yet.
+     - ``tb_alloc`` reservation cases (unit), ``quota_refusal`` and ``quota_race`` (top level)
    * - 9
      - Translation misses were served first come first served, so a missing tenant took more than
        its share and the deficit round robin never acted.

@@ -226,10 +226,83 @@ Target                    Test              Figure
 ``make measure-share``    measure_share     All ports read 32 hot pages each at random, equal
                                             weights. Each tenant's share of port beats over
                                             100,000 cycles. Target 25% +/- 3%.
+``make measure-job-rate`` measure_job_rate  A write of 64 random lines overflows a 1 KB all-REP8
+                                            page, which a rewrite job lays out again as a raw
+                                            4 KB page, at the default BG_SHARE with no other
+                                            traffic and a fixed 64-cycle DRAM read latency. The
+                                            figure is the write's AW-to-B time minus that of the
+                                            same write on a raw page, which needs no job, over
+                                            four pages. The test also prints the job's
+                                            background traffic from its first request to its
+                                            last beat, its R and W beats, and the cycles its W
+                                            beats spread over. No target.
 ========================= ================= ====================================================
 
-Each prints its figure and PASS or FAIL against the target. The figures from the integrated
-design are under Results below.
+Each prints its figure, and the first two print PASS or FAIL against their target. The figures
+from the integrated design are under Results below.
+
+Isolation, error and quota tests
+--------------------------------
+
+The service bounds F\ :sub:`t` (fill of a translation miss) and B\ :sub:`t` (B of a write to a
+HOT page) come from the interface specification (Tenant isolation). The testbench computes them
+from the weights, with R and W taken as the longest read and write latency of the tenant's own
+accesses that the DRAM model gave in the run. At equal weights F\ :sub:`t` is 11,166 cycles and
+B\ :sub:`t` about 26,600.
+
+====================== ============================================================ ==========
+Test                   Stimulus and checks                                          Covers
+====================== ============================================================ ==========
+fg_behind_bg           BG_SHARE of 16. Tenant 0 keeps both job buffers busy with    Isolation
+                       four overflow relayouts and four first writes to ZERO
+                       pages, while every tenant reads single lines at random over
+                       8,192 pages, three reads in flight each (one per miss
+                       register). Over 30,000 cycles each tenant must get 25% +/-
+                       5% of the port's beats, the fairness target while one
+                       tenant churns. A fill is matched to its read by tenant and
+                       mapping-table beat, and every fill of tenants 1 to 3 must
+                       reach AR within F\ :sub:`t` + R of the read's AR.
+update_hol             Tenant 0 may allocate into one cache way and writes lines 0  Isolation
+                       and 1 of 256 pages (S = 0, 128 B), each write flipping its
+                       line between zero and nonzero so that each changes a zero
+                       bit, with eight writes in flight. The DRAM model answers
+                       tenant 0's reads 40,000 cycles late, so its miss registers
+                       stay busy. Tenants 1 to 3 do the same on four pages each,
+                       one write at a time. For 60,000 cycles every write of
+                       tenants 1 to 3 must get its B within B\ :sub:`t` of its AW
+                       or last W beat, whichever is later.
+err_memory_two_paths   Tenant 0 reads a hot page with 16 reads in flight while 24   Counters
+                       overflow writes start jobs. Every tenant-data read and every
+                       migration read and write gets an error response, and the
+                       DRAM model answers in 4 cycles, so a host read fails nearly
+                       every cycle while the jobs fail. ERR_MEMORY of tenant 0
+                       must equal the SLVERR responses on port 0, and the other
+                       tenants' must read 0.
+alloc_error_exact      Three jobs of tenant 0, each started from INIT: a first      Allocator
+                       write that carves a frame, a first write whose 64 B chunk    errors
+                       is split from a free 1 KB, and a relayout into 4 KB whose
+                       free merges the old 1 KB back into a whole frame. Each runs
+                       once without errors, which counts its allocator accesses,
+                       then once per access with an error response on that access
+                       alone. A job that fails must leave free bytes (from the
+                       control block after FLUSH), USAGE and CHUNK_BYTES as they
+                       were and count ERR_SPACE. A failed write must change no
+                       figure of the clean run. A failed read in a free may leave
+                       USAGE up to 4 KB higher. After each failed read the flushed
+                       image must account for every chunk, with the unmerged
+                       chunks that the allocator specification allows.
+quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frames   Finding 8
+                       and two 1 KB pages in one frame. Both pages get nine random
+                       lines, 0, 20 or 40 cycles apart, so each relayout needs a
+                       new 4 KB frame and only one fits. Exactly one write must
+                       end OKAY and the other SLVERR with its page's old data.
+                       USAGE, read throughout, must never pass QUOTA and must end
+                       at it, and QUOTA_REFUSALS and ERR_SPACE must count one per
+                       round.
+====================== ============================================================ ==========
+
+fg_behind_bg checks the fill bound on tenants 1 to 3 only, because tenant 0 has job writes
+waiting at the memory port, which the bound excludes. Its share is checked all the same.
 
 Cover points
 ------------
@@ -282,7 +355,17 @@ Target                      Result
 ``make measure-latency``    15 cycles added to a 64-cycle memory read (target 16): PASS.
 ``make measure-share``      25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
                             (target 25% +/- 3%): PASS.
+``make measure-job-rate``   426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
+                            job's background traffic spans 547 cycles for 17 R and 65 W beats,
+                            and its W beats spread over 147 cycles.
 =========================== ======================================================================
+
+The five isolation, error and quota tests were run alone in the simulator on seed 1, not yet as
+part of the whole list or in Verilator. quota_race passes. The other four fail on this tree and
+are listed in ``dv/tests/known_issues.txt``: fg_behind_bg because tenant 0 gets about 3% of the
+beats, update_hol because writes of tenants 1 to 3 wait about 40,000 cycles for their B,
+err_memory_two_paths because ERR_MEMORY misses 9 of 5,005 errors, and alloc_error_exact because
+failed writes fail the job and a failed read loses a chunk.
 
 Earlier builds showed three faults that the later ones no longer have: FLUSH stayed busy while
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
@@ -296,14 +379,15 @@ Not covered yet
 * Space coming free again after exhaustion. Zeros written to a hot page only set its zero bits,
   and the page release command is not built, so no host stimulus can hand a frame back.
   space_exhausted checks that a zero write frees nothing.
-* A quota refusal of a relayout after an overflow, and of two jobs whose reservations meet.
 * Page release (second review of the plan, case 16), planned as ``page_release``: a tenant at its
   quota releases a range of hot and cold pages, every page then reads zero, its chunks are back
   on the lists, the charge drops, and a refused write succeeds afterwards. It needs the release
   command, which is not built.
 * Cases 3 and 4 of the page lock models, which need a COLD page.
-* WAY_MASK, SHARED_TRK_CAP other than its reset value, and weights other than 1.
-* The counters other than the three port error counters, ERR_SPACE and QUOTA_REFUSALS.
+* SHARED_TRK_CAP other than its reset value, weights other than 1, and WAY_MASK other than in
+  update_hol.
+* The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
+  QUOTA_REFUSALS.
 
 Known weaknesses
 ----------------

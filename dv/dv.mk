@@ -42,7 +42,12 @@ DV_REGRESSION := \
   quota_refusal:1 \
   space_exhausted:1 \
   low_space_irq:1 \
-  class_empty:1
+  class_empty:1 \
+  fg_behind_bg:1 \
+  update_hol:1 \
+  err_memory_two_paths:1 \
+  alloc_error_exact:1 \
+  quota_race:1
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
@@ -52,7 +57,8 @@ DV_VERILATOR_FLAGS := --binary --timing --assert --coverage -Wno-fatal -Wno-lint
   --x-initial unique --x-assign unique -j 0
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 
-.PHONY: test-top test-top-verilator measure-latency measure-share test-dv-selftest lint-dv
+.PHONY: test-top test-top-verilator measure-latency measure-share measure-job-rate test-dv-selftest \
+  lint-dv
 
 test-top:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" --random-state "$(call SIM_RANDOM_STATE,{seed},imc_top)" \
@@ -73,6 +79,9 @@ measure-latency:
 
 measure-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_share:1
+
+measure-job-rate:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_job_rate:1
 
 # The testbench against itself: an in-order memory on port 0, the DRAM model on port 1, and a
 # corrupted read beat that the checks must catch

@@ -173,6 +173,7 @@ class Checker:
         self.lines_checked = 0
         self.pages = {"zero": 0, "hot": 0, "cold": 0}
         self.line_checks = True
+        self.after_errors = False
         self.free_chunks = 0
 
     def chunk(self, addr, size, owner, what):
@@ -433,12 +434,15 @@ def check_allocator(dram, checker, report):
             report.fail(f"record of frame {frame}: carved bit clear below the frontier")
         bits = {n for n in range(127) if (record >> n) & 1}
         wanted = expected_bits.get(frame, set())
+        # A free whose record read failed lists its chunk without the chunk's bit
+        if checker.after_errors and bits <= wanted:
+            continue
         if bits != wanted:
             report.fail(f"record of frame {frame}: free nodes {sorted(bits)}, lists hold "
                         f"{sorted(wanted)}")
 
-    # A free chunk whose buddy is free too should have merged with it
-    for frame, bits in sorted(expected_bits.items()):
+    # A free chunk whose buddy is free too should have merged with it, unless a header read failed
+    for frame, bits in sorted(expected_bits.items() if not checker.after_errors else []):
         for node in range(63):
             if node * 2 + 2 in bits and node * 2 + 1 in bits:
                 report.fail(f"frame {frame}: free buddies {2 * node + 1} and {2 * node + 2} "
@@ -492,6 +496,8 @@ def main():
     parser.add_argument("--model", required=True, help="reference model image")
     parser.add_argument("--no-data", action="store_true",
                         help="check structure only, for images flushed with requests in flight")
+    parser.add_argument("--after-errors", action="store_true",
+                        help="allow the unmerged chunks that failed allocator reads leave")
     parser.add_argument("--limit", type=int, default=30, help="problems printed in detail")
     args = parser.parse_args()
 
@@ -505,6 +511,7 @@ def main():
 
     checker = Checker(dram, model, report)
     checker.line_checks = not args.no_data
+    checker.after_errors = args.after_errors
     for tenant, (first, limit) in sorted(model.partitions.items()):
         for hpn in range(first, limit):
             checker.page(tenant, hpn)

@@ -67,6 +67,8 @@ def run_one(args, test, seed, random_state):
         for name in sorted(os.listdir(out)):
             if name.startswith("dram_flush") and name.endswith(".img"):
                 checks.append(([os.path.join(out, name), model], ["--no-data"]))
+            if name.startswith("dram_error") and name.endswith(".img"):
+                checks.append(([os.path.join(out, name), model], ["--no-data", "--after-errors"]))
     else:
         passed = False
         notes.append("no DRAM or model image")

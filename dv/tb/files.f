@@ -9,5 +9,6 @@ dv/tb/tb_axi_master.sv
 dv/tb/tb_apb.sv
 dv/tb/tb_dram.sv
 dv/tb/tb_env.sv
+dv/tests/tb_tests_isolation.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv

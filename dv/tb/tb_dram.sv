@@ -51,6 +51,20 @@ package tb_dram_pkg;
     bit error_on_write[$];
     int bg_share;
     int data_read_delays[$];
+    int migr_read_extra;
+    int tenant_read_extra[NUM_TENANTS];
+
+    // One armed error on the n-th background metadata access (AR or AW) inside an address range
+    int armed_index = -1;
+    int armed_seen;
+    longint unsigned armed_low;
+    longint unsigned armed_high;
+    longint armed_hit = -1;
+    bit armed_hit_write;
+
+    // Every accepted AR, for monitors in the tests
+    bit log_ar;
+    tb_dram_burst ar_log[$];
 
     // Requests in flight
     tb_dram_burst reads[$];
@@ -78,6 +92,16 @@ package tb_dram_pkg;
     int bg_window_peak;
     longint last_read_latency;
     longint last_read_accept;
+    longint max_read_latency[NUM_TENANTS];
+    longint max_write_latency[NUM_TENANTS];
+
+    // Background traffic span, from the first request to the last beat, and the W beats alone
+    longint bg_first_request = -1;
+    longint bg_last_beat = -1;
+    longint bg_first_w = -1;
+    longint bg_last_w = -1;
+    int bg_w_beats;
+    int bg_r_beats;
 
     function new(virtual tb_mem_if mem_vif, longint unsigned seed);
       vif = mem_vif;
@@ -113,6 +137,16 @@ package tb_dram_pkg;
     function bit inject(longint unsigned addr, int beats, bit is_write, bit [MEM_USER_W-1:0] user);
       int rate = is_write ? write_error_rate : read_error_rate;
       int mclass = int'(user[4:3]);
+      if (armed_index >= 0 && mclass == int'(CLASS_META) && user[2] && addr >= armed_low &&
+          addr < armed_high) begin
+        if (armed_seen == armed_index) begin
+          armed_index = -1;
+          armed_hit = tb_cycle;
+          armed_hit_write = is_write;
+          return 1'b1;
+        end
+        armed_seen++;
+      end
       if (mclass < 3) begin
         int class_rate = is_write ? class_write_error_rate[mclass] : class_read_error_rate[mclass];
         if (class_rate > 0 && int'(rng.next() % 10000) < class_rate) return 1'b1;
@@ -133,11 +167,33 @@ package tb_dram_pkg;
       error_on_write.push_back(on_write);
     endfunction
 
+    function void arm_error(int index, longint unsigned low, longint unsigned high);
+      armed_index = index;
+      armed_seen = 0;
+      armed_low = low;
+      armed_high = high;
+      armed_hit = -1;
+    endfunction
+
+    function void clear_bg_span();
+      bg_first_request = -1;
+      bg_last_beat = -1;
+      bg_first_w = -1;
+      bg_last_w = -1;
+      bg_w_beats = 0;
+      bg_r_beats = 0;
+    endfunction
+
+    function void note_bg_request(bit [MEM_USER_W-1:0] user);
+      if (user[2] && bg_first_request < 0) bg_first_request = tb_cycle;
+    endfunction
+
     function void clear_errors();
       error_low.delete();
       error_high.delete();
       error_on_read.delete();
       error_on_write.delete();
+      armed_index = -1;
       read_error_rate = 0;
       write_error_rate = 0;
       class_read_error_rate = '{default: 0};
@@ -190,6 +246,7 @@ package tb_dram_pkg;
       end
       if (burst.background()) begin
         bg_beats++;
+        bg_last_beat = when;
         if (tb_cycle - when < BG_WINDOW) begin
           bg_window[int'(when%BG_WINDOW)]++;
           bg_window_sum++;
@@ -233,11 +290,15 @@ package tb_dram_pkg;
           burst.ready_at = tb_cycle + base_latency + rng.range(0, extra_latency);
           if (vif.aruser[4:3] == CLASS_DATA && data_read_delays.size() > 0)
             burst.ready_at = tb_cycle + base_latency + data_read_delays.pop_front();
+          if (vif.aruser[4:3] == CLASS_MIGR) burst.ready_at += migr_read_extra;
+          burst.ready_at += tenant_read_extra[burst.tenant()];
           burst.error = inject(vif.araddr, int'(vif.arlen) + 1, 1'b0, vif.aruser);
           if (burst.error) errors_injected++;
           for (int k = 0; k <= int'(vif.arlen); k++)
           burst.data.push_back(peek((longint'(vif.araddr) >> 6) + k));
           reads.push_back(burst);
+          if (log_ar) ar_log.push_back(burst);
+          note_bg_request(vif.aruser);
           read_bursts++;
           if (reads.size() > max_reads_in_flight) max_reads_in_flight = reads.size();
         end
@@ -259,6 +320,7 @@ package tb_dram_pkg;
           burst.error = inject(vif.awaddr, int'(vif.awlen) + 1, 1'b1, vif.awuser);
           if (burst.error) errors_injected++;
           writes_waiting_data.push_back(burst);
+          note_bg_request(vif.awuser);
           write_bursts++;
           while (early_data.size() > 0 && writes_waiting_data.size() > 0)
           void'(add_w_beat(
@@ -298,6 +360,11 @@ package tb_dram_pkg;
       burst.strb.push_back(strb);
       burst.w_cycles.push_back(when);
       count_beat(burst, when);
+      if (burst.background()) begin
+        if (bg_first_w < 0) bg_first_w = when;
+        bg_last_w = when;
+        bg_w_beats++;
+      end
       if (last != (burst.data.size() == int'(burst.len) + 1))
         tb_error($sformatf(
                  "memory port: WLAST %0d on beat %0d of a %0d-beat write to %09h",
@@ -375,8 +442,11 @@ package tb_dram_pkg;
             last_read_accept  = r_current.t_accept;
           end
           count_beat(r_current, tb_cycle);
+          if (r_current.background()) bg_r_beats++;
           r_current.beat++;
           if (r_current.beat > int'(r_current.len)) begin
+            if (tb_cycle - r_current.t_accept > max_read_latency[r_current.tenant()])
+              max_read_latency[r_current.tenant()] = tb_cycle - r_current.t_accept;
             foreach (reads[i]) begin
               if (reads[i] == r_current) begin
                 reads.delete(i);
@@ -412,6 +482,8 @@ package tb_dram_pkg;
         end
         @(posedge vif.clk);
         if (vif.rst_n && vif.bvalid && vif.bready) begin
+          if (tb_cycle - b_current.t_accept > max_write_latency[b_current.tenant()])
+            max_write_latency[b_current.tenant()] = tb_cycle - b_current.t_accept;
           if (!b_current.error)
             for (int k = 0; k <= int'(b_current.len); k++)
             poke((longint'(b_current.addr) >> 6) + k, b_current.data[k], b_current.strb[k]);

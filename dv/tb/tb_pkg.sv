@@ -48,6 +48,7 @@ package tb_pkg;
   localparam int ST_META_ERR = 5;
   localparam int ST_MIG_ERR = 6;
   localparam int ST_RESTORE_ERR = 7;
+  localparam int ST_IDLE = 8;
   localparam int WMARK_LOW_SPACE = 0;
   localparam int WMARK_USAGE_OVER = 4;
   localparam int IRQ_META_ERR = 0;

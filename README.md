@@ -65,6 +65,7 @@ and token budgets), the page release command, formal proofs, coverage figures an
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.01, 25.01, 25.01, 24.98 % | 25 % +/- 3 % each | `make measure-share` |
+| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 426 cycles per page; its background traffic spans 547 cycles for 17 R and 65 W beats, with the W beats over 147 cycles | none | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page (seeds 1 to 3) | mean 1,024.1 to 1,025.0, worst 1,028 | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
@@ -91,6 +92,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A request still in a port's queue is not seen as waiting by a job's hold | Only matters for demotion, which is not built yet |
 | A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
+| A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (`err_memory_two_paths`, found while building it); not measured at the normal DRAM latency |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 | CI takes about 12 minutes, over its ten-minute aim | Both simulators run the whole top-level regression |
@@ -124,4 +126,4 @@ tool listed in tools/README.rst, Verilator 5.052, slang and Python 3 with the `l
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
-| `make measure-latency`, `make measure-share` | The latency and fairness figures above |
+| `make measure-latency`, `make measure-share`, `make measure-job-rate` | The latency, fairness and job rate figures above |
