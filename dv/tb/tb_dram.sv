@@ -175,6 +175,13 @@ package tb_dram_pkg;
       armed_hit = -1;
     endfunction
 
+    // Reads of a tenant still waiting answer after the base latency from now, at the latest
+    function void release_reads(int tenant);
+      foreach (reads[i])
+        if (reads[i].tenant() == tenant && reads[i].ready_at > tb_cycle + base_latency)
+          reads[i].ready_at = tb_cycle + base_latency;
+    endfunction
+
     function void clear_bg_span();
       bg_first_request = -1;
       bg_last_beat = -1;

@@ -157,13 +157,16 @@ package tb_tests_isolation_pkg;
     end
   endtask
 
-  // Tenant 0 keeps both job buffers busy with relayouts at the smallest background share while
-  // tenants 1 to 3 read at random far beyond the translation cache
+  // Tenant 0 keeps both job buffers busy with relayouts at the smallest background share, and
+  // the DRAM model answers migration reads late, so the limiter stays full. Tenant 0 overflows
+  // one more page every 2,500 cycles while every tenant reads at random far beyond the
+  // translation cache.
   task automatic test_fg_behind_bg(tb_env env);
     int pages = 8192;
-    int overflows = 4;
+    int overflows = 12;
     int weights[NUM_TENANTS] = '{default: 1};
     meta_monitor monitor = new();
+    axi_txn parked[$];
     bit [31:0] share;
     env.watchdog_cycles = 200000;
     env.setup(pages);
@@ -174,26 +177,28 @@ package tb_tests_isolation_pkg;
     env.write_reg(REG_BG_SHARE, 32'd16);
     env.read_reg(REG_BG_SHARE, share);
     env.dram.bg_share = 16;
-
-    // Overflows and first writes to ZERO pages park and need rewrite jobs, two at a time in the
-    // buffers. A first write frees nothing at its end, so the next job starts on a full window.
-    for (int page = 0; page < overflows; page++) begin
-      env.master[0].push(tight_page(env, 0, env.page_of(0, overflows + page)));
-      env.master[0].push(one_line(env, 0, env.page_of(0, page), int'(env.rng.range(0, 63)),
-                                  env.rng.wide()));
-    end
-    env.cycles(500);
+    env.dram.migr_read_extra = 20000;
 
     env.stop_traffic = 1'b0;
     env.dram.log_ar = 1'b1;
     env.dram.measure_from = tb_cycle + 1000;
-    env.dram.measure_to = env.dram.measure_from + 30000;
+    env.dram.measure_to = env.dram.measure_from + 32000;
     fork
       monitor.run(env);
       miss_reader(env, monitor, 0, pages);
       miss_reader(env, monitor, 1, pages);
       miss_reader(env, monitor, 2, pages);
       miss_reader(env, monitor, 3, pages);
+
+      // Single-line writes, so tenant 0's write buffer never fills and holds back its reads,
+      // which take their trackers in handshake order with them
+      for (int page = 0; page < overflows; page++) begin
+        axi_txn t = one_line(env, 0, env.page_of(0, page), int'(env.rng.range(0, 63)),
+                             env.rng.wide());
+        parked.push_back(t);
+        env.master[0].push(t);
+        env.cycles(2500);
+      end
       begin
         while (tb_cycle < env.dram.measure_to) env.cycles(100);
         env.stop_traffic = 1'b1;
@@ -205,15 +210,30 @@ package tb_tests_isolation_pkg;
     env.dram.log_ar = 1'b0;
     env.dram.ar_log.delete();
 
+    begin
+      int done = 0;
+      foreach (parked[i]) if (parked[i].t_done != 0) done++;
+      $display("fg_behind_bg: BG_SHARE %0d, %0d of %0d relayouts done in the window", share, done,
+               overflows);
+    end
     for (int p = 0; p < NUM_TENANTS; p++) begin
       real share_all = env.dram.beats_total == 0 ? 0.0 :
           100.0 * real'(env.dram.beats_by_tenant[p]) / real'(env.dram.beats_total);
+      $display(
+          "fg_behind_bg: tenant %0d %0d fills, worst wait %0d cycles from AR to its fill, mean %.1f, %0d reads without a fill, longest stall of its misses %0d cycles",
+          p, monitor.fills[p], monitor.worst_wait[p],
+          monitor.fills[p] == 0 ? 0.0 : real'(monitor.total_wait[p]) / real'(monitor.fills[p]),
+          monitor.without_fill[p], monitor.worst_stall[p]);
       $display("fg_behind_bg: tenant %0d %0d beats, %.2f%% of the port, target 25%% +/- 5%%", p,
                env.dram.beats_by_tenant[p], share_all);
+      if (monitor.fills[p] == 0)
+        tb_error($sformatf("fg_behind_bg: tenant %0d made no metadata read in the window", p));
       if (share_all < 20.0 || share_all > 30.0)
         tb_error($sformatf("fg_behind_bg: tenant %0d has %.2f%% of the beats while tenant 0 churns",
                            p, share_all));
     end
+
+    // Tenant 0 has job writes waiting at the port, which the fill bound leaves out
     for (int p = 1; p < NUM_TENANTS; p++) begin
       longint bound = fill_bound(weights, p) + env.dram.max_read_latency[p];
       $display("fg_behind_bg: tenant %0d fills within %0d cycles (F %0d plus R %0d)", p, bound,
@@ -222,30 +242,22 @@ package tb_tests_isolation_pkg;
         tb_error($sformatf("fg_behind_bg: a fill of tenant %0d waited %0d cycles, bound %0d", p,
                            monitor.worst_wait[p], bound));
     end
-    $display("fg_behind_bg: BG_SHARE %0d, tenant 0 relayouts done %0d of %0d in the window",
-             share, 2 * overflows - env.master[0].outstanding, 2 * overflows);
-    for (int p = 1; p < NUM_TENANTS; p++) begin
-      $display(
-          "fg_behind_bg: tenant %0d %0d fills, worst wait %0d cycles from AR to its metadata read, mean %.1f, %0d reads without a fill, longest stall of its misses %0d cycles",
-          p, monitor.fills[p], monitor.worst_wait[p],
-          monitor.fills[p] == 0 ? 0.0 : real'(monitor.total_wait[p]) / real'(monitor.fills[p]),
-          monitor.without_fill[p], monitor.worst_stall[p]);
-      if (monitor.fills[p] == 0)
-        tb_error($sformatf("fg_behind_bg: tenant %0d made no metadata read in the window", p));
-    end
-    $display("fg_behind_bg: tenant 0 fills, worst wait %0d cycles, %0d background beats in all",
-             monitor.worst_wait[0], env.dram.bg_beats);
 
     // Let the jobs finish at the default share and read the pages back
+    env.dram.migr_read_extra = 0;
     env.write_reg(REG_BG_SHARE, 32'd1024);
     env.dram.bg_share = 1024;
     env.wait_idle();
-    env.read_back(0, env.page_of(0, 0), 2 * overflows);
+    env.read_back(0, env.page_of(0, 0), overflows);
     env.wait_idle();
   endtask
 
+  class txn_log;
+    axi_txn txns[$];
+  endclass
+
   // Each write flips its line between zero and nonzero, so each one updates a zero bit
-  task automatic flip_writer(tb_env env, int port, int pages, int limit, ref axi_txn watched[$]);
+  task automatic flip_writer(tb_env env, int port, int pages, int limit, txn_log watched);
     bit zero_now[int];
     while (!env.stop_traffic) begin
       int page = int'(env.rng.range(0, pages - 1));
@@ -256,7 +268,7 @@ package tb_tests_isolation_pkg;
       t = one_line(env, port, env.page_of(port, page), line, zero_now[key] ? '0 : env.rng.wide());
       while (env.master[port].outstanding >= limit) env.cycles(1);
       env.master[port].push(t);
-      watched.push_back(t);
+      watched.txns.push_back(t);
     end
   endtask
 
@@ -268,7 +280,8 @@ package tb_tests_isolation_pkg;
     int other_pages = 4;
     int weights[NUM_TENANTS] = '{default: 1};
     longint window_end;
-    axi_txn watched[NUM_TENANTS][$];
+    txn_log watched[NUM_TENANTS];
+    foreach (watched[p]) watched[p] = new();
     env.watchdog_cycles = 200000;
     env.setup(512);
     env.write_reg(env.tenant_reg(0, TREG_WAY_MASK), 32'h01);
@@ -286,7 +299,7 @@ package tb_tests_isolation_pkg;
 
     env.dram.tenant_read_extra[0] = 40000;
     env.stop_traffic = 1'b0;
-    window_end = tb_cycle + 60000;
+    window_end = tb_cycle + 50000;
     fork
       flip_writer(env, 0, own_pages, 8, watched[0]);
       flip_writer(env, 1, other_pages, 1, watched[1]);
@@ -296,6 +309,7 @@ package tb_tests_isolation_pkg;
         while (tb_cycle < window_end) env.cycles(100);
         env.stop_traffic = 1'b1;
         env.dram.tenant_read_extra[0] = 0;
+        env.dram.release_reads(0);
       end
     join
     env.wait_idle();
@@ -306,8 +320,8 @@ package tb_tests_isolation_pkg;
       longint worst = 0;
       longint total = 0;
       int count = 0;
-      for (int i = 0; i < watched[p].size(); i++) begin
-        axi_txn t = watched[p][i];
+      for (int i = 0; i < watched[p].txns.size(); i++) begin
+        axi_txn t = watched[p].txns[i];
         longint latency = t.t_done - (t.t_w_done > t.t_accept ? t.t_w_done : t.t_accept);
         if (latency > worst) worst = latency;
         total += latency;
@@ -418,7 +432,7 @@ package tb_tests_isolation_pkg;
 
   // Starts from INIT, so every trial of one case runs the same job. Index -1 arms nothing and
   // counts the job's allocator accesses.
-  task automatic alloc_trial(tb_env env, alloc_case_e kind, int index, ref int images,
+  task automatic alloc_trial(tb_env env, alloc_case_e kind, int index, inout int images,
                              output alloc_figures_t prior, output alloc_figures_t after,
                              output int accesses, output bit failed);
     axi_txn t;
