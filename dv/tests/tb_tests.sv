@@ -1067,10 +1067,8 @@ package tb_tests_pkg;
   task automatic run_test(tb_env env);
     env.cycles(20);
     env.set_reset(1'b0);
-    if (tb_tests_isolation_pkg::has_test(env.test_name)) begin
-      tb_tests_isolation_pkg::run_test(env);
-      env.finish();
-    end
+    if (tb_tests_isolation_pkg::has_test(env.test_name)) tb_tests_isolation_pkg::run_test(env);
+    else
     case (env.test_name)
       "smoke": test_smoke(env);
       "partition": test_partition(env);
