@@ -340,8 +340,9 @@ Target                      Result
 ``make test-dv-selftest``   3 simulations and 12 checker cases pass.
 ``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
                             slang: clean.
-``make test-top``           34 runs pass, including every image check. The two known issues
-                            (model cases 3 and 4) fail as listed. All 42 cover points are
+``make test-top``           36 of the 41 runs pass, including every image check. The five known
+                            issues (model cases 3 and 4, update_hol, err_memory_two_paths and
+                            alloc_error_exact) fail as listed. All 42 cover points are
                             reached. The five space, quota and watermark tests also pass on
                             seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
                             of 54 further runs on seeds 6 to 17 of the random, hot_spot,
@@ -362,8 +363,8 @@ Target                      Result
                             and its W beats spread over 147 cycles.
 =========================== ======================================================================
 
-The five isolation, error and quota tests were run alone in the simulator on seed 1. quota_race
-and fg_behind_bg pass. The other three fail on this tree and are listed in
+The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
+quota_race and fg_behind_bg pass. The other three fail on this tree and are listed in
 ``dv/tests/known_issues.txt``: update_hol because writes of tenants 1 to 3 wait about 40,000
 cycles for their B, err_memory_two_paths because ERR_MEMORY misses 9 of 5,005 errors, and
 alloc_error_exact because failed allocator writes fail the job and a failed read loses a chunk.
