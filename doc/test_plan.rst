@@ -234,8 +234,9 @@ Target                    Test              Figure
                                             same write on a raw page, which needs no job, over
                                             four pages. The test also prints the job's
                                             background traffic from its first request to its
-                                            last beat, its R and W beats, and the cycles its W
-                                            beats spread over. No target.
+                                            last beat, its R and W beats, and the cycles that
+                                            the W beats of the new chunk (migration class)
+                                            spread over. No target.
 ========================= ================= ====================================================
 
 Each prints its figure, and the first two print PASS or FAIL against their target. The figures
@@ -360,7 +361,7 @@ Target                      Result
                             (target 25% +/- 3%): PASS.
 ``make measure-job-rate``   426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
                             job's background traffic spans 547 cycles for 17 R and 65 W beats,
-                            and its W beats spread over 147 cycles.
+                            and the 64 W beats of the new chunk spread over 121 cycles.
 =========================== ======================================================================
 
 The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.

@@ -102,6 +102,9 @@ package tb_dram_pkg;
     longint bg_last_w = -1;
     int bg_w_beats;
     int bg_r_beats;
+    longint migr_first_w = -1;
+    longint migr_last_w = -1;
+    int migr_w_beats;
 
     function new(virtual tb_mem_if mem_vif, longint unsigned seed);
       vif = mem_vif;
@@ -189,6 +192,9 @@ package tb_dram_pkg;
       bg_last_w = -1;
       bg_w_beats = 0;
       bg_r_beats = 0;
+      migr_first_w = -1;
+      migr_last_w = -1;
+      migr_w_beats = 0;
     endfunction
 
     function void note_bg_request(bit [MEM_USER_W-1:0] user);
@@ -371,6 +377,11 @@ package tb_dram_pkg;
         if (bg_first_w < 0) bg_first_w = when;
         bg_last_w = when;
         bg_w_beats++;
+      end
+      if (burst.user[4:3] == CLASS_MIGR) begin
+        if (migr_first_w < 0) migr_first_w = when;
+        migr_last_w = when;
+        migr_w_beats++;
       end
       if (last != (burst.data.size() == int'(burst.len) + 1))
         tb_error($sformatf(

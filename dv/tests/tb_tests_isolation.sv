@@ -597,6 +597,7 @@ package tb_tests_isolation_pkg;
     longint without_job = 0;
     int read_beats = 0;
     int write_beats = 0;
+    int data_beats = 0;
     env.dram.extra_latency = 0;
     env.dram.write_extra = 0;
     env.setup(64);
@@ -621,20 +622,22 @@ package tb_tests_isolation_pkg;
       with_job += overflow.t_done - overflow.t_accept;
       without_job += plain.t_done - plain.t_accept;
       job_span += env.dram.bg_last_beat - env.dram.bg_first_request + 1;
-      write_span += env.dram.bg_last_w - env.dram.bg_first_w + 1;
+      write_span += env.dram.migr_last_w - env.dram.migr_first_w + 1;
       read_beats += env.dram.bg_r_beats;
       write_beats += env.dram.bg_w_beats;
-      $display("measure-job-rate: page %0d AW to B %0d with the job, %0d without, background %0d cycles, %0d R and %0d W beats, W beats over %0d cycles",
+      data_beats += env.dram.migr_w_beats;
+      $display("measure-job-rate: page %0d AW to B %0d with the job, %0d without, background %0d cycles, %0d R and %0d W beats, %0d chunk W beats over %0d cycles",
                i, overflow.t_done - overflow.t_accept, plain.t_done - plain.t_accept,
                env.dram.bg_last_beat - env.dram.bg_first_request + 1, env.dram.bg_r_beats,
-               env.dram.bg_w_beats, env.dram.bg_last_w - env.dram.bg_first_w + 1);
+               env.dram.bg_w_beats, env.dram.migr_w_beats,
+               env.dram.migr_last_w - env.dram.migr_first_w + 1);
     end
     $display("measure-job-rate: rewrite job %.1f cycles per 4 KB page (AW to B %.1f minus %.1f without the job), BG_SHARE 1024, no host traffic",
              real'(with_job - without_job) / pages, real'(with_job) / pages,
              real'(without_job) / pages);
-    $display("measure-job-rate: background traffic %.1f cycles per page from its first request to its last beat, for %.1f R and %.1f W beats; W beats spread over %.1f cycles",
+    $display("measure-job-rate: background traffic %.1f cycles per page from its first request to its last beat, for %.1f R and %.1f W beats; the %.1f W beats of the chunk spread over %.1f cycles",
              real'(job_span) / pages, real'(read_beats) / pages, real'(write_beats) / pages,
-             real'(write_span) / pages);
+             real'(data_beats) / pages, real'(write_span) / pages);
     env.read_back(0, env.page_of(0, 0), 2 * pages);
     env.wait_idle();
   endtask

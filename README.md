@@ -65,7 +65,7 @@ and token budgets), the page release command, formal proofs, coverage figures an
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.01, 25.01, 25.01, 24.98 % | 25 % +/- 3 % each | `make measure-share` |
-| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 426 cycles per page; its background traffic spans 547 cycles for 17 R and 65 W beats, with the W beats over 147 cycles | none | `make measure-job-rate` |
+| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 426 cycles per page; its background traffic spans 547 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk spread over 121 cycles | none | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page (seeds 1 to 3) | mean 1,024.1 to 1,025.0, worst 1,028 | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
@@ -91,7 +91,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A request still in a port's queue is not seen as waiting by a job's hold | Only matters for demotion, which is not built yet |
-| A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
+| A job's write channel drops valid between bursts and may lose deficit | The 64 W beats of a rewrite job's 4 KB chunk spread over 121 cycles with no other traffic (`make measure-job-rate`) |
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (`err_memory_two_paths`, found while building it); not measured at the normal DRAM latency |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
