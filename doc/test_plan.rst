@@ -407,6 +407,12 @@ Known weaknesses
 * The chooser's layout is checked only on pages that a test leaves untouched after their last
   rewrite (zero_page and the warmed pages of fair_miss and measure_share).
 * The cover points are counted by the testbench, not collected as covergroups.
+* fg_behind_bg measures a fill's wait from its read's AR handshake, so the wait includes the
+  ingress pipeline ahead of the miss, where F\ :sub:`t` counts from the miss. update_hol takes R
+  and W of B\ :sub:`t` from the tenant's own accesses, while the DRAM model answers tenant 0's
+  reads 40,000 cycles late on purpose.
+* alloc_error_exact checks no image after an error on an allocator write, because the header or
+  record that the write carried may be stale in DRAM, as the allocator specification allows.
 * The reference model keeps no account of space or charges. A directed test marks each write
   that must be refused for space or quota, and the model then expects SLVERR and unchanged
   lines. Random traffic therefore runs with no quota and far from the data limit.
