@@ -249,7 +249,7 @@ The service bounds F\ :sub:`t` (fill of a translation miss) and B\ :sub:`t` (B o
 HOT page) come from the interface specification (Tenant isolation). The testbench computes them
 from the weights, with R and W taken as the longest read and write latency of the tenant's own
 accesses that the DRAM model gave in the run. At equal weights F\ :sub:`t` is 11,166 cycles and
-B\ :sub:`t` about 26,600.
+B\ :sub:`t` is 69,020 + 2R + W.
 
 ====================== ============================================================ ==========
 Test                   Stimulus and checks                                          Covers
@@ -269,9 +269,9 @@ update_hol             Tenant 0 may allocate into one cache way and writes lines
                        and 1 of 256 pages (S = 0, 128 B), each write flipping its
                        line between zero and nonzero so that each changes a zero
                        bit, with eight writes in flight. The DRAM model answers
-                       tenant 0's reads 40,000 cycles late, so its miss registers
+                       tenant 0's reads 80,000 cycles late, so its miss registers
                        stay busy. Tenants 1 to 3 do the same on four pages each,
-                       one write at a time. For 60,000 cycles every write of
+                       one write at a time. For 90,000 cycles every write of
                        tenants 1 to 3 must get its B within B\ :sub:`t` of its AW
                        or last W beat, whichever is later.
 err_memory_two_paths   Tenant 0 reads a hot page with 16 reads in flight while 24   Counters
@@ -366,8 +366,8 @@ Target                      Result
 
 The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
 quota_race and fg_behind_bg pass. The other three fail on this tree and are listed in
-``dv/tests/known_issues.txt``: update_hol because writes of tenants 1 to 3 wait about 40,000
-cycles for their B, err_memory_two_paths because ERR_MEMORY misses 9 of 5,005 errors, and
+``dv/tests/known_issues.txt``: update_hol because writes of tenants 1 to 3 wait about 80,000
+cycles for their B (bound about 69,250), err_memory_two_paths because ERR_MEMORY misses 9 of 5,005 errors, and
 alloc_error_exact because failed allocator writes fail the job and a failed read loses a chunk.
 fg_behind_bg passes here because no job's fill waited at the limiter in its run (every fill of
 tenants 1 to 3 reached AR within 184 cycles), so the old head-of-line block of the translation
@@ -410,7 +410,7 @@ Known weaknesses
 * fg_behind_bg measures a fill's wait from its read's AR handshake, so the wait includes the
   ingress pipeline ahead of the miss, where F\ :sub:`t` counts from the miss. update_hol takes R
   and W of B\ :sub:`t` from the tenant's own accesses, while the DRAM model answers tenant 0's
-  reads 40,000 cycles late on purpose.
+  reads 80,000 cycles late on purpose.
 * alloc_error_exact checks no image after an error on an allocator write, because the header or
   record that the write carried may be stale in DRAM, as the allocator specification allows.
 * The reference model keeps no account of space or charges. A directed test marks each write

@@ -29,10 +29,14 @@ package tb_tests_isolation_pkg;
     return 3 * (grant_bound(weights, t) + 1) + 3;
   endfunction
 
+  // For a write of up to 16 full lines, with N_o the largest grant bound of the other tenants
   function automatic longint write_bound(int weights[NUM_TENANTS], int t, longint read_latency,
                                          longint write_latency);
-    return 320 + 2 * (fill_bound(weights, t) + read_latency) + grant_bound(weights, t) +
-        write_latency;
+    longint others = 0;
+    for (int v = 0; v < NUM_TENANTS; v++)
+      if (v != t && grant_bound(weights, v) > others) others = grant_bound(weights, v);
+    return 2048 + 2 * (fill_bound(weights, t) + read_latency) +
+        4 * (grant_bound(weights, t) + 2 * others) + write_latency;
   endfunction
 
   // Stimulus helpers
@@ -273,8 +277,8 @@ package tb_tests_isolation_pkg;
   endtask
 
   // Tenant 0 fills its miss registers with writes that change mapping fields, on pages that
-  // thrash its one cache way and whose fills the DRAM answers slowly, while tenants 1 to 3 write
-  // lines that change fields too, one write at a time
+  // thrash its one cache way and whose fills the DRAM answers 80,000 cycles late, while tenants
+  // 1 to 3 write lines that change fields too, one write at a time
   task automatic test_update_hol(tb_env env);
     int own_pages = 256;
     int other_pages = 4;
@@ -297,9 +301,9 @@ package tb_tests_isolation_pkg;
     end
     env.wait_idle();
 
-    env.dram.tenant_read_extra[0] = 40000;
+    env.dram.tenant_read_extra[0] = 80000;
     env.stop_traffic = 1'b0;
-    window_end = tb_cycle + 50000;
+    window_end = tb_cycle + 90000;
     fork
       flip_writer(env, 0, own_pages, 8, watched[0]);
       flip_writer(env, 1, other_pages, 1, watched[1]);
