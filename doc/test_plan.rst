@@ -259,8 +259,8 @@ fg_behind_bg           BG_SHARE of 16, and the DRAM model answers migration read
                        Tenant 0 overflows one of twelve 1 KB all-REP8 pages every
                        2,500 cycles with a single random line, which keeps both job
                        buffers busy with relayouts, while every tenant reads single
-                       lines at random over 8,192 pages, three reads in flight each
-                       (one per miss register). Over 32,000 cycles each tenant must
+                       lines at random over 8,192 pages (tenant 0 not its twelve),
+                       three reads in flight each (one per miss register). Over 32,000 cycles each tenant must
                        get 25% +/- 5% of the port's beats, the fairness target
                        while one tenant churns. A fill is matched to its read by
                        tenant and mapping-table beat, and every fill of tenants 1

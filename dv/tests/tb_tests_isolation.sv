@@ -151,9 +151,10 @@ package tb_tests_isolation_pkg;
 
   // Three reads in flight match the tenant's three miss registers, so a read's wait for its fill
   // is the block's and not its own queue's
-  task automatic miss_reader(tb_env env, meta_monitor monitor, int port, int pages);
+  task automatic miss_reader(tb_env env, meta_monitor monitor, int port, int pages,
+                             int first = 0);
     while (!env.stop_traffic) begin
-      longint unsigned hpn = env.page_of(port, int'(env.rng.range(0, pages - 1)));
+      longint unsigned hpn = env.page_of(port, int'(env.rng.range(first, pages - 1)));
       axi_txn t = env.new_txn(port, 1'b0, hpn, 64 * int'(env.rng.range(0, 63)), 0);
       while (env.master[port].ar_queue.size() + env.master[port].reads.size() >= 3) env.cycles(1);
       monitor.reads[port].push_back(t);
@@ -189,13 +190,14 @@ package tb_tests_isolation_pkg;
     env.dram.measure_to = env.dram.measure_from + 32000;
     fork
       monitor.run(env);
-      miss_reader(env, monitor, 0, pages);
+      miss_reader(env, monitor, 0, pages, overflows);
       miss_reader(env, monitor, 1, pages);
       miss_reader(env, monitor, 2, pages);
       miss_reader(env, monitor, 3, pages);
 
       // Single-line writes, so tenant 0's write buffer never fills and holds back its reads,
-      // which take their trackers in handshake order with them
+      // which take their trackers in handshake order with them. Its reads keep off these pages,
+      // because a read of a page under a relayout waits for the job.
       for (int page = 0; page < overflows; page++) begin
         axi_txn t = one_line(env, 0, env.page_of(0, page), int'(env.rng.range(0, 63)),
                              env.rng.wide());
