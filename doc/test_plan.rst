@@ -53,10 +53,10 @@ Stimulus uses a xorshift generator seeded from ``+seed``, so a seed repeats a ru
 simulator. The simulator and Verilator order concurrent threads differently, so the same seed
 gives different traffic in the two. The testbench checks itself with ``make test-dv-selftest``: port 0
 against an in-order memory with its own burst arithmetic, port 1 straight into the DRAM model,
-one run with a corrupted read beat that must fail, seven of the tests against a behavioural
-stand-in of imc_top (``dv/tb/tb_stand_in.sv``, host side only, with no DRAM image), and cases of
-the image checker built by hand (``dv/scripts/test_check_image.py``). ``make lint-dv`` lints the
-testbench with Verilator and slang, with the waivers explained in ``dv/dv.mk``.
+one run with a corrupted read beat that must fail, and cases of the image checker built by hand
+(``dv/scripts/test_check_image.py``). ``make lint-dv`` lints the testbench together with the
+design in Verilator and slang. Its waivers are in ``dv/tb/lint_waivers.vlt``, each with its
+reason.
 
 DRAM image checker
 ------------------
@@ -373,10 +373,87 @@ Target                        Test                  Figure
                                                     within 5% of 25% (23.75% to 26.25%), and
                                                     above that only by what tenant 0 got below
                                                     25%, with at least one promotion skipped.
+``make measure-job-rate``     measure_job_rate      A write of 64 random lines overflows a 1 KB
+                                                    all-REP8 page, which a rewrite job lays out again as
+                                                    a raw 4 KB page, at the default BG_SHARE with no
+                                                    other traffic and a fixed 64-cycle DRAM read
+                                                    latency. The figure is the write's AW-to-B time
+                                                    minus that of the same write on a raw page,
+                                                    which needs no job, over four pages. The test
+                                                    also prints the job's background traffic from
+                                                    its first request to its last beat, its R and W
+                                                    beats, and the cycles that the W beats of the
+                                                    new chunk (migration class) spread over. No
+                                                    target.
 ============================= ===================== ================================================
 
-Each prints its figure and PASS or FAIL against the target. The figures from the integrated
-design are under Results below.
+Each prints its figure, and the first two print PASS or FAIL against their target. The figures
+from the integrated design are under Results below.
+
+Isolation, error and quota tests
+--------------------------------
+
+The service bounds F\ :sub:`t` (fill of a translation miss) and B\ :sub:`t` (B of a write to a
+HOT page) come from the interface specification (Tenant isolation). The testbench computes them
+from the weights, with R and W taken as the longest read and write latency of the tenant's own
+accesses that the DRAM model gave in the run. At equal weights F\ :sub:`t` is 11,166 cycles and
+B\ :sub:`t` is 69,020 + 2R + W.
+
+====================== ============================================================ ==========
+Test                   Stimulus and checks                                          Covers
+====================== ============================================================ ==========
+fg_behind_bg           BG_SHARE of 16, and the DRAM model answers migration reads   Isolation
+                       20,000 cycles late, so the background limiter stays full.
+                       Tenant 0 overflows one of twelve 1 KB all-REP8 pages every
+                       2,500 cycles with a single random line, which keeps both job
+                       buffers busy with relayouts, while every tenant reads single
+                       lines at random over 8,192 pages (tenant 0 not its twelve),
+                       three reads in flight each (one per miss register). Over 32,000 cycles each tenant must
+                       get 25% +/- 5% of the port's beats, the fairness target
+                       while one tenant churns. A fill is matched to its read by
+                       tenant and mapping-table beat, and every fill of tenants 1
+                       to 3 must reach AR within F\ :sub:`t` + R of the read's AR.
+update_hol             Tenant 0 may allocate into one cache way and writes lines 0  Isolation
+                       and 1 of 256 pages (S = 0, 128 B), each write flipping its
+                       line between zero and nonzero so that each changes a zero
+                       bit, with eight writes in flight. The DRAM model answers
+                       tenant 0's reads 80,000 cycles late, so its miss registers
+                       stay busy. Tenants 1 to 3 do the same on four pages each,
+                       one write at a time. For 90,000 cycles every write of
+                       tenants 1 to 3 must get its B within B\ :sub:`t` of its AW
+                       or last W beat, whichever is later.
+err_memory_two_paths   Tenant 0 reads a hot page with 16 reads in flight while 24   Counters
+                       overflow writes start jobs. Every tenant-data read and every
+                       migration read and write gets an error response, and the
+                       DRAM model answers in 4 cycles, so a host read fails nearly
+                       every cycle while the jobs fail. ERR_MEMORY of tenant 0
+                       must equal the SLVERR responses on port 0, and the other
+                       tenants' must read 0.
+alloc_error_exact      Three jobs of tenant 0, each started from INIT: a first      Allocator
+                       write that carves a frame, a first write whose 64 B chunk    errors
+                       is split from a free 1 KB, and a relayout into 4 KB whose
+                       free merges the old 1 KB back into a whole frame. Each runs
+                       once without errors, which counts its allocator accesses,
+                       then once per access with an error response on that access
+                       alone. A job that fails must leave free bytes (from the
+                       control block after FLUSH), USAGE and CHUNK_BYTES as they
+                       were and count ERR_SPACE. A failed write must change no
+                       figure of the clean run. A failed read in a free may leave
+                       USAGE up to 4 KB higher. After each failed read the flushed
+                       image must account for every chunk, with the unmerged
+                       chunks that the allocator specification allows.
+quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frames   Finding 8
+                       and two 1 KB pages in one frame. Both pages get nine random
+                       lines, 0, 20 or 40 cycles apart, so each relayout needs a
+                       new 4 KB frame and only one fits. Exactly one write must
+                       end OKAY and the other SLVERR with its page's old data.
+                       USAGE, read throughout, must never pass QUOTA and must end
+                       at it, and QUOTA_REFUSALS and ERR_SPACE must count one per
+                       round.
+====================== ============================================================ ==========
+
+fg_behind_bg checks the fill bound on tenants 1 to 3 only, because tenant 0 has job writes
+waiting at the memory port, which the bound excludes. Its share is checked all the same.
 
 Cover points
 ------------
@@ -406,16 +483,17 @@ directed tests, and we do not count them yet.
 Results
 -------
 
-These are the results of the last runs on the integrated RTL (``rtl/imc.f``). Every test also ran
-against the behavioural stand-in before the RTL existed.
+These are the results of the last runs on the integrated RTL (``rtl/imc.f``).
 
 =========================== ======================================================================
 Target                      Result
 =========================== ======================================================================
-``make test-dv-selftest``   10 simulations and 12 checker cases pass.
-``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/dv.mk`` and slang: clean.
-``make test-top``           34 runs pass, including every image check. The two known issues
-                            (model cases 3 and 4) fail as listed. All 42 cover points are
+``make test-dv-selftest``   3 simulations and 12 checker cases pass.
+``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
+                            slang: clean.
+``make test-top``           36 of the 41 runs pass, including every image check. The five known
+                            issues (model cases 3 and 4, update_hol, err_memory_two_paths and
+                            alloc_error_exact) fail as listed. All 42 cover points are
                             reached. The five space, quota and watermark tests also pass on
                             seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
                             of 54 further runs on seeds 6 to 17 of the random, hot_spot,
@@ -431,7 +509,20 @@ Target                      Result
 ``make measure-latency``    15 cycles added to a 64-cycle memory read (target 16): PASS.
 ``make measure-share``      25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
                             (target 25% +/- 3%): PASS.
+``make measure-job-rate``   426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
+                            job's background traffic spans 547 cycles for 17 R and 65 W beats,
+                            and the 64 W beats of the new chunk spread over 121 cycles.
 =========================== ======================================================================
+
+The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
+quota_race and fg_behind_bg pass. The other three fail on this tree and are listed in
+``dv/tests/known_issues.txt``: update_hol because writes of tenants 1 to 3 wait about 80,000
+cycles for their B (bound about 69,250), err_memory_two_paths because ERR_MEMORY misses 9 of 5,005 errors, and
+alloc_error_exact because failed allocator writes fail the job and a failed read loses a chunk.
+fg_behind_bg passes here because no job's fill waited at the limiter in its run (every fill of
+tenants 1 to 3 reached AR within 184 cycles), so the old head-of-line block of the translation
+cache's requester never formed. It guards the bound and the shares, but it does not show that
+block.
 
 Earlier builds showed three faults that the later ones no longer have: FLUSH stayed busy while
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
@@ -453,13 +544,15 @@ Not covered yet
 * Space coming free again after exhaustion. Zeros written to a hot page only set its zero bits,
   and the page release command is not built, so no host stimulus can hand a frame back.
   space_exhausted checks that a zero write frees nothing.
-* A quota refusal of a relayout after an overflow, and of two jobs whose reservations meet.
 * Page release (second review of the plan, case 16), planned as ``page_release``: a tenant at its
   quota releases a range of hot and cold pages, every page then reads zero, its chunks are back
   on the lists, the charge drops, and a refused write succeeds afterwards. It needs the release
   command, which is not built.
-* WAY_MASK, SHARED_TRK_CAP other than its reset value, and weights other than 1.
-* The counters other than the three port error counters, ERR_SPACE and QUOTA_REFUSALS.
+* Cases 3 and 4 of the page lock models, which need a COLD page.
+* SHARED_TRK_CAP other than its reset value, weights other than 1, and WAY_MASK other than in
+  update_hol.
+* The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
+  QUOTA_REFUSALS.
 
 Known weaknesses
 ----------------
@@ -472,6 +565,12 @@ Known weaknesses
 * The chooser's layout is checked only on pages that a test leaves untouched after their last
   rewrite (zero_page and the warmed pages of fair_miss and measure_share).
 * The cover points are counted by the testbench, not collected as covergroups.
+* fg_behind_bg measures a fill's wait from its read's AR handshake, so the wait includes the
+  ingress pipeline ahead of the miss, where F\ :sub:`t` counts from the miss. update_hol takes R
+  and W of B\ :sub:`t` from the tenant's own accesses, while the DRAM model answers tenant 0's
+  reads 80,000 cycles late on purpose.
+* alloc_error_exact checks no image after an error on an allocator write, because the header or
+  record that the write carried may be stale in DRAM, as the allocator specification allows.
 * The reference model keeps no account of space or charges. A directed test marks each write
   that must be refused for space or quota, and the model then expects SLVERR and unchanged
   lines. Random traffic therefore runs with no quota and far from the data limit.

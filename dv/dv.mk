@@ -5,6 +5,25 @@ DV_FILES := dv/tb/files.f
 DV_RUN := python3 dv/scripts/run_tests.py --out $(DV_BUILD) --known dv/tests/known_issues.txt \
   --cover dv/tests/cover_points.txt
 
+# Cold pages, demotion, promotion and the epoch scanner
+DV_COLD_TESTS := \
+  cold_read:1 \
+  cold_write:1 \
+  cold_queued_reads:1 \
+  demote_write_phase:1 \
+  relayout_behind_demotion:1 \
+  demote_tokens:1 \
+  epoch_skip:1 \
+  both_buffers:1 \
+  flush_cold:1 \
+  cold_job_error:1 \
+  marks_during_scan:1 \
+  bg_window_cold:1 \
+  quota_demotion:1 \
+  reset_mid_job:1 \
+  promote_preloaded:1 \
+  promotion_skipped:1
+
 # Regression list, NAME:SEED, with :random for a random start state
 DV_REGRESSION := \
   smoke:1 \
@@ -43,26 +62,12 @@ DV_REGRESSION := \
   space_exhausted:1 \
   low_space_irq:1 \
   class_empty:1 \
+  fg_behind_bg:1 \
+  update_hol:1 \
+  err_memory_two_paths:1 \
+  alloc_error_exact:1 \
+  quota_race:1 \
   $(DV_COLD_TESTS)
-
-# Cold pages, demotion, promotion and the epoch scanner
-DV_COLD_TESTS := \
-  cold_read:1 \
-  cold_write:1 \
-  cold_queued_reads:1 \
-  demote_write_phase:1 \
-  relayout_behind_demotion:1 \
-  demote_tokens:1 \
-  epoch_skip:1 \
-  both_buffers:1 \
-  flush_cold:1 \
-  cold_job_error:1 \
-  marks_during_scan:1 \
-  bg_window_cold:1 \
-  quota_demotion:1 \
-  reset_mid_job:1 \
-  promote_preloaded:1 \
-  promotion_skipped:1
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
@@ -73,7 +78,7 @@ DV_VERILATOR_FLAGS := --binary --timing --assert --coverage -Wno-fatal -Wno-lint
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 
 .PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
-  test-dv-selftest lint-dv
+  measure-job-rate test-dv-selftest lint-dv
 
 test-top:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" --random-state "$(call SIM_RANDOM_STATE,{seed},imc_top)" \
@@ -98,18 +103,14 @@ measure-share:
 measure-churn-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_churn_share:1
 
-# The testbench against itself: an in-order memory on port 0, the DRAM model on port 1, a
-# corrupted read beat that the checks must catch, and the tests' host side against a behavioural
-# stand-in of the block (its DRAM image is empty, so only the simulation result counts)
+measure-job-rate:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_job_rate:1
+
+# The testbench against itself: an in-order memory on port 0, the DRAM model on port 1, and a
+# corrupted read beat that the checks must catch
 DV_SELFTEST_DIR := $(DV_BUILD)/selftest
-DV_STAND_IN_TESTS := smoke partition fixed_exclusive wrap_narrow random back_to_back reset_traffic
 test-dv-selftest:
 	mkdir -p $(DV_SELFTEST_DIR)
-	for test in $(DV_STAND_IN_TESTS); do \
-	  $(SIM) $(SIM_FLAGS) -f dv/tb/stand_in.f $(call SIM_TOP,tb_top) +test=$$test +seed=1 \
-	    +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/stand_in_$$test.log 2>&1 && \
-	  grep -q "RESULT: PASS" $(DV_SELFTEST_DIR)/stand_in_$$test.log || exit 1; \
-	done
 	$(SIM) $(SIM_FLAGS) -f dv/tb/selftest.f $(call SIM_TOP,tb_selftest) +test=loop +seed=1 \
 	  +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/loop.log 2>&1
 	$(SIM) $(SIM_FLAGS) -f dv/tb/selftest.f $(call SIM_TOP,tb_selftest) +test=dram +seed=1 \
@@ -118,18 +119,13 @@ test-dv-selftest:
 	  +corrupt=50 +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/corrupt.log 2>&1
 	grep -q "RESULT: FAIL" $(DV_SELFTEST_DIR)/corrupt.log
 	cd dv/scripts && python3 test_check_image.py
-	@echo "dv self-test simulations: $(words $(DV_STAND_IN_TESTS) loop dram corrupt) passed, 0 failed"
+	@echo "dv self-test simulations: 3 passed, 0 failed"
 
-# Lint of the testbench. The waivers hold for testbench code only: WIDTH because its arithmetic
-# mixes 32- and 64-bit integers with bus fields on purpose, UNUSED and UNDRIVEN because Verilator
-# does not see signals that classes drive and read through virtual interfaces, DECLFILENAME
-# because each file holds one package named after the class it carries, and PROCASSINIT because
-# the edge count starts at 0 even under a random start state and the top advances it.
-DV_LINT_WAIVERS := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-  -Wno-UNDRIVEN -Wno-DECLFILENAME -Wno-PROCASSINIT
+# Lint of the testbench with the whole design, each waiver with its reason in its file
+DV_LINT_WAIVERS := rtl/lint_waivers.vlt dv/tb/lint_waivers.vlt
 lint-dv:
-	$(VERILATOR) --lint-only -Wall --timing $(DV_LINT_WAIVERS) --top-module tb_top -f dv/tb/stand_in.f
+	$(VERILATOR) --lint-only -Wall --timing $(DV_LINT_WAIVERS) --top-module tb_top -f $(DV_FILES)
 	$(VERILATOR) --lint-only -Wall --timing $(DV_LINT_WAIVERS) --top-module tb_selftest \
 	  -f dv/tb/selftest.f
-	$(SLANG) --top tb_top -f dv/tb/stand_in.f
+	$(SLANG) --top tb_top -f $(DV_FILES)
 	$(SLANG) --top tb_selftest -f dv/tb/selftest.f

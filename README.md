@@ -75,6 +75,7 @@ route.
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.32, 25.02, 24.94, 24.72 % | 25 % +/- 3 % each | `make measure-share` |
+| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 426 cycles per page; its background traffic spans 547 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk spread over 121 cycles | none | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
@@ -107,7 +108,8 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | The epoch scanner keeps one lookup in flight, so a page it looks up costs a lookup's round trip | Answers carry no page number and the scanner has one lookup id (doc/migrate.rst, Epoch scanner) |
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
-| A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
+| A job's write channel drops valid between bursts and may lose deficit | The 64 W beats of a rewrite job's 4 KB chunk spread over 121 cycles with no other traffic (`make measure-job-rate`) |
+| A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (`err_memory_two_paths`, found while building it); not measured at the normal DRAM latency |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 | CI takes about 12 minutes, over its ten-minute aim | Both simulators run the whole top-level regression |
@@ -141,4 +143,4 @@ tool listed in tools/README.rst, Verilator 5.052, slang and Python 3 with the `l
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
-| `make measure-latency`, `make measure-share` | The latency and fairness figures above |
+| `make measure-latency`, `make measure-share`, `make measure-job-rate` | The latency, fairness and job rate figures above |
