@@ -306,8 +306,9 @@ package tb_tests_cold_pkg;
       longint unsigned byte_addr = addr + i;
       bit [DATA_W-1:0] beat = '0;
       bit [STRB_W-1:0] strb = '0;
-      beat[8*(byte_addr%64)+:8] = data[i];
-      strb[byte_addr%64] = 1'b1;
+      bit [5:0] lane = 6'(byte_addr % 64);
+      beat[8*lane+:8] = data[i];
+      strb[lane] = 1'b1;
       env.dram.poke(byte_addr >> 6, beat, strb);
     end
   endtask
