@@ -4,7 +4,10 @@
 // per-tenant buffers, and migration jobs take holds on pages through the same table.
 module imc_ingress
   import imc_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRACKERS,
+    parameter int RESERVED = RSVD_TRACKERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -126,12 +129,12 @@ module imc_ingress
   burst_t [NUM_TENANTS-1:0] w_next_burst;
 
   // Tracker table
-  logic [NUM_TRACKERS-1:0] trk_busy;
-  trk_info_t [NUM_TRACKERS-1:0] trk_info;
+  logic [TRACKERS-1:0] trk_busy;
+  trk_info_t [TRACKERS-1:0] trk_info;
   trk_info_t [TRK_SLOTS-1:0] trk_info_pad;
-  axi_resp_e [NUM_TRACKERS-1:0] trk_resp;
-  logic [NUM_TENANTS-1:0][NUM_TRACKERS-1:0] rd_ready;
-  logic [NUM_TENANTS-1:0][NUM_TRACKERS-1:0] wr_ready;
+  axi_resp_e [TRACKERS-1:0] trk_resp;
+  logic [NUM_TENANTS-1:0][TRACKERS-1:0] rd_ready;
+  logic [NUM_TENANTS-1:0][TRACKERS-1:0] wr_ready;
   logic [NUM_TENANTS-1:0] fast_rd;
   logic [NUM_TENANTS-1:0] fast_wr;
   logic [TRK_W-1:0] fast_tag;
@@ -139,16 +142,16 @@ module imc_ingress
   trk_info_t fast_info;
   logic fast_succ_valid;
   logic [TRK_W-1:0] fast_succ;
-  logic [NUM_TRACKERS-1:0] rd_done;
-  logic [NUM_TRACKERS-1:0] wr_done;
-  logic [NUM_TRACKERS-1:0] succ_valid;
-  logic [NUM_TRACKERS-1:0][TRK_W-1:0] succ;
-  logic [NUM_TRACKERS-1:0] lock_live;
-  logic [NUM_TRACKERS-1:0] active;
-  logic [NUM_TRACKERS-1:0] waiting;
-  logic [NUM_TRACKERS-1:0] finish;
-  logic [NUM_TRACKERS-1:0] row_clear;
-  logic [NUM_TRACKERS-1:0] page_held;
+  logic [TRACKERS-1:0] rd_done;
+  logic [TRACKERS-1:0] wr_done;
+  logic [TRACKERS-1:0] succ_valid;
+  logic [TRACKERS-1:0][TRK_W-1:0] succ;
+  logic [TRACKERS-1:0] lock_live;
+  logic [TRACKERS-1:0] active;
+  logic [TRACKERS-1:0] waiting;
+  logic [TRACKERS-1:0] finish;
+  logic [TRACKERS-1:0] row_clear;
+  logic [TRACKERS-1:0] page_held;
   logic s2_clear;
   logic s2_held;
 
@@ -202,7 +205,10 @@ module imc_ingress
       .o_req       (req)
   );
 
-  imc_ingress_accept u_accept (
+  imc_ingress_accept #(
+      .TRACKERS(TRACKERS),
+      .RESERVED(RESERVED)
+  ) u_accept (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_req_valid         (req_valid),
@@ -234,7 +240,9 @@ module imc_ingress
       .o_cnt_err_burst     (o_cnt_err_burst)
   );
 
-  imc_ingress_trackers u_trackers (
+  imc_ingress_trackers #(
+      .TRACKERS(TRACKERS)
+  ) u_trackers (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_alloc_valid    (alloc_valid),
@@ -283,7 +291,9 @@ module imc_ingress
       .o_busy           (trk_busy)
   );
 
-  imc_ingress_lock u_lock (
+  imc_ingress_lock #(
+      .TRACKERS(TRACKERS)
+  ) u_lock (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_alloc_valid   (alloc_valid),
@@ -306,14 +316,16 @@ module imc_ingress
       .i_hold_release  (i_hold_release)
   );
 
-  assign trk_info_pad[NUM_TRACKERS-1:0]         = trk_info;
-  assign trk_info_pad[TRK_SLOTS-1:NUM_TRACKERS] = '0;
+  assign trk_info_pad[TRACKERS-1:0]         = trk_info;
+  assign trk_info_pad[TRK_SLOTS-1:TRACKERS] = '0;
 
   for (genvar port = 0; port < NUM_TENANTS; port++) begin : g_port
     assign w_head_info[port]  = trk_info_pad[w_head_tag[port]];
     assign w_next_burst[port] = trk_info_pad[w_next_tag[port]].burst;
 
-    imc_ingress_wdata u_wdata (
+    imc_ingress_wdata #(
+        .BURSTS(TRACKERS - (NUM_TENANTS - 1) * RESERVED)
+    ) u_wdata (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_push      (wq_push[port]),
@@ -338,7 +350,9 @@ module imc_ingress
         .o_wdone_tag (wdone_tag[port])
     );
 
-    imc_ingress_rsp u_rsp (
+    imc_ingress_rsp #(
+        .TRACKERS(TRACKERS)
+    ) u_rsp (
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
         .i_info              (trk_info),

@@ -5,7 +5,10 @@
 module imc_ingress_accept
   import imc_pkg::*;
   import imc_ingress_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRACKERS,
+    parameter int RESERVED = RSVD_TRACKERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -17,9 +20,9 @@ module imc_ingress_accept
     input logic [NUM_TENANTS-1:0][5:0] i_shared_trk_cap,
 
     // Trackers in use and trackers freed by the response paths
-    input logic [NUM_TRACKERS-1:0] i_trk_busy,
-    input logic [ NUM_TENANTS-1:0] i_trk_free_rd,
-    input logic [ NUM_TENANTS-1:0] i_trk_free_wr,
+    input logic [TRACKERS-1:0] i_trk_busy,
+    input logic [NUM_TENANTS-1:0] i_trk_free_rd,
+    input logic [NUM_TENANTS-1:0] i_trk_free_wr,
 
     // Buffer lines handed back
     input logic [NUM_TENANTS-1:0]              i_rbuf_release,
@@ -48,7 +51,8 @@ module imc_ingress_accept
     output logic [NUM_TENANTS-1:0] o_cnt_err_burst
 );
 
-  localparam int SHARED_W = $clog2(SHARED_TRACKERS + 1);
+  localparam int SHARED = TRACKERS - NUM_TENANTS * RESERVED;
+  localparam int SHARED_W = $clog2(SHARED + 1);
 
   logic [NUM_TENANTS-1:0][CNT_TRK_W-1:0] trk_count_r;
   logic [NUM_TENANTS-1:0][SHARED_W-1:0] shared_used;
@@ -73,17 +77,17 @@ module imc_ingress_accept
   always_comb begin
     shared_total = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      if (trk_count_r[t] > CNT_TRK_W'(RSVD_TRACKERS)) begin
-        shared_used[t] = SHARED_W'(trk_count_r[t] - CNT_TRK_W'(RSVD_TRACKERS));
+      if (trk_count_r[t] > CNT_TRK_W'(RESERVED)) begin
+        shared_used[t] = SHARED_W'(trk_count_r[t] - CNT_TRK_W'(RESERVED));
       end else begin
         shared_used[t] = '0;
       end
       shared_total = shared_total + shared_used[t];
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      trk_ok[t] = (trk_count_r[t] < CNT_TRK_W'(RSVD_TRACKERS)) ||
+      trk_ok[t] = (trk_count_r[t] < CNT_TRK_W'(RESERVED)) ||
           ((shared_used[t] < SHARED_W'(i_shared_trk_cap[t])) &&
-           (shared_total < SHARED_W'(SHARED_TRACKERS)));
+           (shared_total < SHARED_W'(SHARED)));
     end
   end
 
@@ -116,7 +120,7 @@ module imc_ingress_accept
   always_comb begin
     free_found = 1'b0;
     free_idx   = '0;
-    for (int k = NUM_TRACKERS - 1; k >= 0; k--) begin
+    for (int k = TRACKERS - 1; k >= 0; k--) begin
       if (!i_trk_busy[k]) begin
         free_found = 1'b1;
         free_idx   = TRK_W'(k);
@@ -226,10 +230,9 @@ module imc_ingress_accept
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_count_check
     a_count_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trk_count_r[t] <= CNT_TRK_W'(RSVD_TRACKERS + SHARED_TRACKERS));
+      trk_count_r[t] <= CNT_TRK_W'(RESERVED + SHARED));
   end
   a_shared_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    shared_total <= SHARED_W'(SHARED_TRACKERS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_total <= SHARED_W'(SHARED));
 
 endmodule

@@ -5,23 +5,25 @@
 module imc_ingress_lock
   import imc_pkg::*;
   import imc_ingress_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRACKERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                         i_alloc_valid,
-    input logic      [       TRK_W-1:0] i_alloc_idx,
-    input trk_info_t                    i_alloc_info,
-    input trk_info_t [NUM_TRACKERS-1:0] i_info,
-    input logic      [NUM_TRACKERS-1:0] i_lock_live,
-    input logic      [NUM_TRACKERS-1:0] i_active,
-    input logic      [NUM_TRACKERS-1:0] i_waiting,
-    input logic      [NUM_TRACKERS-1:0] i_finish,
+    input logic                     i_alloc_valid,
+    input logic      [   TRK_W-1:0] i_alloc_idx,
+    input trk_info_t                i_alloc_info,
+    input trk_info_t [TRACKERS-1:0] i_info,
+    input logic      [TRACKERS-1:0] i_lock_live,
+    input logic      [TRACKERS-1:0] i_active,
+    input logic      [TRACKERS-1:0] i_waiting,
+    input logic      [TRACKERS-1:0] i_finish,
 
-    output logic [NUM_TRACKERS-1:0] o_row_clear,
-    output logic [NUM_TRACKERS-1:0] o_page_held,
-    output logic                    o_s2_clear,
-    output logic                    o_s2_held,
+    output logic [TRACKERS-1:0] o_row_clear,
+    output logic [TRACKERS-1:0] o_page_held,
+    output logic                o_s2_clear,
+    output logic                o_s2_held,
 
     // Holds
     input  logic                     i_hold_req_valid,
@@ -34,15 +36,15 @@ module imc_ingress_lock
 
   trk_info_t [TRK_SLOTS-1:0] info_pad;
 
-  assign info_pad[NUM_TRACKERS-1:0]         = i_info;
-  assign info_pad[TRK_SLOTS-1:NUM_TRACKERS] = '0;
+  assign info_pad[TRACKERS-1:0]         = i_info;
+  assign info_pad[TRK_SLOTS-1:TRACKERS] = '0;
 
-  logic [NUM_TRACKERS-1:0][NUM_TRACKERS-1:0] row_r;
+  logic [TRACKERS-1:0][TRACKERS-1:0] row_r;
   logic s2_valid_r;
   logic [TRK_W-1:0] s2_idx_r;
-  logic [NUM_TRACKERS-1:0] s2_match_r;
-  logic [NUM_TRACKERS-1:0] s1_match;
-  logic [NUM_TRACKERS-1:0] s2_row;
+  logic [TRACKERS-1:0] s2_match_r;
+  logic [TRACKERS-1:0] s1_match;
+  logic [TRACKERS-1:0] s2_row;
   logic s1_err;
   logic s1_write;
   logic [HPN_W-1:0] s1_hpn;
@@ -56,7 +58,7 @@ module imc_ingress_lock
   logic [NUM_JOBS-1:0] hold_granted_r;
   logic [NUM_JOBS-1:0][HPN_W-1:0] hold_hpn_r;
   logic hold0_older_r;
-  logic [NUM_JOBS-1:0][NUM_TRACKERS-1:0] on_page;
+  logic [NUM_JOBS-1:0][TRACKERS-1:0] on_page;
   logic [NUM_JOBS-1:0] active_on_page;
   logic [NUM_JOBS-1:0] grant;
   logic hold_take;
@@ -76,7 +78,7 @@ module imc_ingress_lock
   // Compare at acceptance with every tracker. The table already holds every older request,
   // including the one in the search stage, because trackers are written when accepted.
   always_comb begin
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       s1_match[k] = i_lock_live[k] && !s1_err &&
           (i_info[k].hpn == s1_hpn) && (i_info[k].first_line <= s1_last) &&
           (i_info[k].last_line >= s1_first) && (i_info[k].write || s1_write);
@@ -104,11 +106,11 @@ module imc_ingress_lock
   // Conflict matrix
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         row_r[k] <= '0;
       end
     end else begin
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         if (s2_valid_r && (s2_idx_r == TRK_W'(k))) begin
           row_r[k] <= s2_row;
         end else begin
@@ -119,7 +121,7 @@ module imc_ingress_lock
   end
 
   always_comb begin
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       o_row_clear[k] = (row_r[k] == '0);
     end
   end
@@ -127,7 +129,7 @@ module imc_ingress_lock
   // Holds
   always_comb begin
     for (int j = 0; j < NUM_JOBS; j++) begin
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         on_page[j][k] = hold_valid_r[j] && (i_info[k].hpn == hold_hpn_r[j]);
       end
       active_on_page[j] = (on_page[j] & i_active) != '0;

@@ -6,14 +6,16 @@
 module imc_ingress_rsp
   import imc_pkg::*;
   import imc_ingress_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRACKERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input trk_info_t [NUM_TRACKERS-1:0] i_info,
-    input axi_resp_e [NUM_TRACKERS-1:0] i_resp,
-    input logic      [NUM_TRACKERS-1:0] i_rd_ready,
-    input logic      [NUM_TRACKERS-1:0] i_wr_ready,
+    input trk_info_t [TRACKERS-1:0] i_info,
+    input axi_resp_e [TRACKERS-1:0] i_resp,
+    input logic      [TRACKERS-1:0] i_rd_ready,
+    input logic      [TRACKERS-1:0] i_wr_ready,
 
     // Request completed by the hot path in this cycle
     input logic                  i_fast_rd,
@@ -25,10 +27,10 @@ module imc_ingress_rsp
     input logic      [TRK_W-1:0] i_fast_succ,
 
     // Finished trackers and same-ID links, for the successor of a burst that ends
-    input logic [NUM_TRACKERS-1:0]            i_rd_done,
-    input logic [NUM_TRACKERS-1:0]            i_wr_done,
-    input logic [NUM_TRACKERS-1:0]            i_succ_valid,
-    input logic [NUM_TRACKERS-1:0][TRK_W-1:0] i_succ,
+    input logic [TRACKERS-1:0]            i_rd_done,
+    input logic [TRACKERS-1:0]            i_wr_done,
+    input logic [TRACKERS-1:0]            i_succ_valid,
+    input logic [TRACKERS-1:0][TRK_W-1:0] i_succ,
 
     // Read buffer of this tenant
     output logic              o_rbuf_rd_en,
@@ -66,18 +68,18 @@ module imc_ingress_rsp
   logic [TRK_SLOTS-1:0] succ_valid_pad;
   logic [TRK_SLOTS-1:0][TRK_W-1:0] succ_pad;
 
-  assign info_pad[NUM_TRACKERS-1:0]               = i_info;
-  assign info_pad[TRK_SLOTS-1:NUM_TRACKERS]       = '0;
-  assign resp_pad[NUM_TRACKERS-1:0]               = i_resp;
-  assign resp_pad[TRK_SLOTS-1:NUM_TRACKERS]       = {(TRK_SLOTS - NUM_TRACKERS) {RESP_OKAY}};
-  assign rd_done_pad[NUM_TRACKERS-1:0]            = i_rd_done;
-  assign rd_done_pad[TRK_SLOTS-1:NUM_TRACKERS]    = '0;
-  assign wr_done_pad[NUM_TRACKERS-1:0]            = i_wr_done;
-  assign wr_done_pad[TRK_SLOTS-1:NUM_TRACKERS]    = '0;
-  assign succ_valid_pad[NUM_TRACKERS-1:0]         = i_succ_valid;
-  assign succ_valid_pad[TRK_SLOTS-1:NUM_TRACKERS] = '0;
-  assign succ_pad[NUM_TRACKERS-1:0]               = i_succ;
-  assign succ_pad[TRK_SLOTS-1:NUM_TRACKERS]       = '0;
+  assign info_pad[TRACKERS-1:0]               = i_info;
+  assign info_pad[TRK_SLOTS-1:TRACKERS]       = '0;
+  assign resp_pad[TRACKERS-1:0]               = i_resp;
+  assign resp_pad[TRK_SLOTS-1:TRACKERS]       = {(TRK_SLOTS - TRACKERS) {RESP_OKAY}};
+  assign rd_done_pad[TRACKERS-1:0]            = i_rd_done;
+  assign rd_done_pad[TRK_SLOTS-1:TRACKERS]    = '0;
+  assign wr_done_pad[TRACKERS-1:0]            = i_wr_done;
+  assign wr_done_pad[TRK_SLOTS-1:TRACKERS]    = '0;
+  assign succ_valid_pad[TRACKERS-1:0]         = i_succ_valid;
+  assign succ_valid_pad[TRK_SLOTS-1:TRACKERS] = '0;
+  assign succ_pad[TRACKERS-1:0]               = i_succ;
+  assign succ_pad[TRK_SLOTS-1:TRACKERS]       = '0;
 
   // Burst in progress, holding the beat that was read last
   logic active_r;
@@ -165,7 +167,7 @@ module imc_ingress_rsp
 
   // Ready trackers of each direction, round robin
   imc_ingress_pick #(
-      .N(NUM_TRACKERS)
+      .N(TRACKERS)
   ) u_rd_pick (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -176,7 +178,7 @@ module imc_ingress_rsp
   );
 
   imc_ingress_pick #(
-      .N(NUM_TRACKERS)
+      .N(TRACKERS)
   ) u_wr_pick (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -5,7 +5,9 @@
 module imc_ingress_trackers
   import imc_pkg::*;
   import imc_ingress_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRACKERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -19,14 +21,14 @@ module imc_ingress_trackers
     input logic [NUM_TENANTS-1:0][TRK_W-1:0] i_wdone_tag,
 
     // Lock table
-    input  logic [NUM_TRACKERS-1:0] i_row_clear,
-    input  logic [NUM_TRACKERS-1:0] i_page_held,
-    input  logic                    i_s2_clear,
-    input  logic                    i_s2_held,
-    output logic [NUM_TRACKERS-1:0] o_lock_live,
-    output logic [NUM_TRACKERS-1:0] o_active,
-    output logic [NUM_TRACKERS-1:0] o_waiting,
-    output logic [NUM_TRACKERS-1:0] o_finish,
+    input  logic [TRACKERS-1:0] i_row_clear,
+    input  logic [TRACKERS-1:0] i_page_held,
+    input  logic                i_s2_clear,
+    input  logic                i_s2_held,
+    output logic [TRACKERS-1:0] o_lock_live,
+    output logic [TRACKERS-1:0] o_active,
+    output logic [TRACKERS-1:0] o_waiting,
+    output logic [TRACKERS-1:0] o_finish,
 
     // Dispatch
     output logic      o_disp_valid,
@@ -46,54 +48,54 @@ module imc_ingress_trackers
     output park_req_t o_park,
 
     // Response paths
-    output trk_info_t [NUM_TRACKERS-1:0]                   o_info,
-    output axi_resp_e [NUM_TRACKERS-1:0]                   o_resp,
-    output logic      [ NUM_TENANTS-1:0][NUM_TRACKERS-1:0] o_rd_ready,
-    output logic      [ NUM_TENANTS-1:0][NUM_TRACKERS-1:0] o_wr_ready,
-    output logic      [ NUM_TENANTS-1:0]                   o_fast_rd,
-    output logic      [ NUM_TENANTS-1:0]                   o_fast_wr,
-    output logic      [       TRK_W-1:0]                   o_fast_tag,
-    output axi_resp_e                                      o_fast_resp,
-    output trk_info_t                                      o_fast_info,
-    output logic                                           o_fast_succ_valid,
-    output logic      [       TRK_W-1:0]                   o_fast_succ,
-    output logic      [NUM_TRACKERS-1:0]                   o_rd_done,
-    output logic      [NUM_TRACKERS-1:0]                   o_wr_done,
-    output logic      [NUM_TRACKERS-1:0]                   o_succ_valid,
-    output logic      [NUM_TRACKERS-1:0][       TRK_W-1:0] o_succ,
-    input  logic      [ NUM_TENANTS-1:0]                   i_free_rd,
-    input  logic      [ NUM_TENANTS-1:0][       TRK_W-1:0] i_free_rd_tag,
-    input  logic      [ NUM_TENANTS-1:0]                   i_free_wr,
-    input  logic      [ NUM_TENANTS-1:0][       TRK_W-1:0] i_free_wr_tag,
+    output trk_info_t [   TRACKERS-1:0]               o_info,
+    output axi_resp_e [   TRACKERS-1:0]               o_resp,
+    output logic      [NUM_TENANTS-1:0][TRACKERS-1:0] o_rd_ready,
+    output logic      [NUM_TENANTS-1:0][TRACKERS-1:0] o_wr_ready,
+    output logic      [NUM_TENANTS-1:0]               o_fast_rd,
+    output logic      [NUM_TENANTS-1:0]               o_fast_wr,
+    output logic      [      TRK_W-1:0]               o_fast_tag,
+    output axi_resp_e                                 o_fast_resp,
+    output trk_info_t                                 o_fast_info,
+    output logic                                      o_fast_succ_valid,
+    output logic      [      TRK_W-1:0]               o_fast_succ,
+    output logic      [   TRACKERS-1:0]               o_rd_done,
+    output logic      [   TRACKERS-1:0]               o_wr_done,
+    output logic      [   TRACKERS-1:0]               o_succ_valid,
+    output logic      [   TRACKERS-1:0][   TRK_W-1:0] o_succ,
+    input  logic      [NUM_TENANTS-1:0]               i_free_rd,
+    input  logic      [NUM_TENANTS-1:0][   TRK_W-1:0] i_free_rd_tag,
+    input  logic      [NUM_TENANTS-1:0]               i_free_wr,
+    input  logic      [NUM_TENANTS-1:0][   TRK_W-1:0] i_free_wr_tag,
 
-    output logic [NUM_TRACKERS-1:0] o_busy
+    output logic [TRACKERS-1:0] o_busy
 );
 
-  localparam int PARK_DEPTH = NUM_TRACKERS;
+  localparam int PARK_DEPTH = TRACKERS;
 
   // Table
-  trk_info_t [NUM_TRACKERS-1:0] info_r;
-  trk_state_e [NUM_TRACKERS-1:0] state_r;
-  axi_resp_e [NUM_TRACKERS-1:0] resp_r;
-  logic [NUM_TRACKERS-1:0] valid_r;
-  logic [NUM_TRACKERS-1:0] wdone_r;
-  logic [NUM_TRACKERS-1:0] searched_r;
-  logic [NUM_TRACKERS-1:0] wait_prev_r;
-  logic [NUM_TRACKERS-1:0] tail_r;
-  logic [NUM_TRACKERS-1:0] succ_valid_r;
-  logic [NUM_TRACKERS-1:0][TRK_W-1:0] succ_r;
-  logic [NUM_TRACKERS-1:0] disp_pend_r;
-  logic [NUM_TRACKERS-1:0][LINE_W-1:0] park_line_r;
-  park_reason_e [NUM_TRACKERS-1:0] park_reason_r;
+  trk_info_t [TRACKERS-1:0] info_r;
+  trk_state_e [TRACKERS-1:0] state_r;
+  axi_resp_e [TRACKERS-1:0] resp_r;
+  logic [TRACKERS-1:0] valid_r;
+  logic [TRACKERS-1:0] wdone_r;
+  logic [TRACKERS-1:0] searched_r;
+  logic [TRACKERS-1:0] wait_prev_r;
+  logic [TRACKERS-1:0] tail_r;
+  logic [TRACKERS-1:0] succ_valid_r;
+  logic [TRACKERS-1:0][TRK_W-1:0] succ_r;
+  logic [TRACKERS-1:0] disp_pend_r;
+  logic [TRACKERS-1:0][LINE_W-1:0] park_line_r;
+  park_reason_e [TRACKERS-1:0] park_reason_r;
 
   // Search stage
   logic s2_valid_r;
   logic [TRK_W-1:0] s2_idx_r;
-  logic [NUM_TRACKERS-1:0] s2_match_r;
+  logic [TRACKERS-1:0] s2_match_r;
   logic s2_bypass_r;
   logic [TRK_W-1:0] s2_bypass_idx_r;
 
-  logic [NUM_TRACKERS-1:0] s1_match;
+  logic [TRACKERS-1:0] s1_match;
   logic s1_bypass;
   logic [TENANT_W-1:0] s1_tenant;
   logic s1_write;
@@ -110,7 +112,7 @@ module imc_ingress_trackers
   logic s2_go;
 
   // Events of this cycle
-  logic [NUM_TRACKERS-1:0] free_now;
+  logic [TRACKERS-1:0] free_now;
 
   // Tables widened to every tag value for the reads below
   trk_info_t [TRK_SLOTS-1:0] info_pad;
@@ -122,8 +124,8 @@ module imc_ingress_trackers
   logic [TRK_SLOTS-1:0][TRK_W-1:0] succ_pad;
   park_reason_e [TRK_SLOTS-1:0] park_reason_pad;
   logic [TRK_SLOTS-1:0][LINE_W-1:0] park_line_pad;
-  logic [NUM_TRACKERS-1:0] wake_now;
-  logic [NUM_TRACKERS-1:0] eligible;
+  logic [TRACKERS-1:0] wake_now;
+  logic [TRACKERS-1:0] eligible;
   logic hot_complete;
   logic hot_park;
   logic job_complete;
@@ -161,42 +163,42 @@ module imc_ingress_trackers
   logic park_valid_r;
   park_req_t park_r;
 
-  assign o_busy                                    = valid_r;
-  assign o_info                                    = info_r;
-  assign s1_tenant                                 = i_alloc_info.tenant;
-  assign s1_write                                  = i_alloc_info.write;
-  assign s1_id                                     = i_alloc_info.id;
-  assign info_pad[NUM_TRACKERS-1:0]                = info_r;
-  assign info_pad[TRK_SLOTS-1:NUM_TRACKERS]        = '0;
-  assign valid_pad[NUM_TRACKERS-1:0]               = valid_r;
-  assign valid_pad[TRK_SLOTS-1:NUM_TRACKERS]       = '0;
-  assign free_pad[NUM_TRACKERS-1:0]                = free_now;
-  assign free_pad[TRK_SLOTS-1:NUM_TRACKERS]        = '0;
-  assign wdone_pad[NUM_TRACKERS-1:0]               = wdone_r;
-  assign wdone_pad[TRK_SLOTS-1:NUM_TRACKERS]       = '0;
-  assign head_pad[NUM_TRACKERS-1:0]                = valid_r & searched_r & ~wait_prev_r;
-  assign head_pad[TRK_SLOTS-1:NUM_TRACKERS]        = '0;
-  assign succ_valid_pad[NUM_TRACKERS-1:0]          = succ_valid_r;
-  assign succ_valid_pad[TRK_SLOTS-1:NUM_TRACKERS]  = '0;
-  assign succ_pad[NUM_TRACKERS-1:0]                = succ_r;
-  assign succ_pad[TRK_SLOTS-1:NUM_TRACKERS]        = '0;
-  assign park_reason_pad[NUM_TRACKERS-1:0]         = park_reason_r;
-  assign park_reason_pad[TRK_SLOTS-1:NUM_TRACKERS] = {(TRK_SLOTS - NUM_TRACKERS) {PARK_NONE}};
-  assign park_line_pad[NUM_TRACKERS-1:0]           = park_line_r;
-  assign park_line_pad[TRK_SLOTS-1:NUM_TRACKERS]   = '0;
+  assign o_busy                                = valid_r;
+  assign o_info                                = info_r;
+  assign s1_tenant                             = i_alloc_info.tenant;
+  assign s1_write                              = i_alloc_info.write;
+  assign s1_id                                 = i_alloc_info.id;
+  assign info_pad[TRACKERS-1:0]                = info_r;
+  assign info_pad[TRK_SLOTS-1:TRACKERS]        = '0;
+  assign valid_pad[TRACKERS-1:0]               = valid_r;
+  assign valid_pad[TRK_SLOTS-1:TRACKERS]       = '0;
+  assign free_pad[TRACKERS-1:0]                = free_now;
+  assign free_pad[TRK_SLOTS-1:TRACKERS]        = '0;
+  assign wdone_pad[TRACKERS-1:0]               = wdone_r;
+  assign wdone_pad[TRK_SLOTS-1:TRACKERS]       = '0;
+  assign head_pad[TRACKERS-1:0]                = valid_r & searched_r & ~wait_prev_r;
+  assign head_pad[TRK_SLOTS-1:TRACKERS]        = '0;
+  assign succ_valid_pad[TRACKERS-1:0]          = succ_valid_r;
+  assign succ_valid_pad[TRK_SLOTS-1:TRACKERS]  = '0;
+  assign succ_pad[TRACKERS-1:0]                = succ_r;
+  assign succ_pad[TRK_SLOTS-1:TRACKERS]        = '0;
+  assign park_reason_pad[TRACKERS-1:0]         = park_reason_r;
+  assign park_reason_pad[TRK_SLOTS-1:TRACKERS] = {(TRK_SLOTS - TRACKERS) {PARK_NONE}};
+  assign park_line_pad[TRACKERS-1:0]           = park_line_r;
+  assign park_line_pad[TRK_SLOTS-1:TRACKERS]   = '0;
 
-  assign s2_info                                   = info_pad[s2_idx_r];
-  assign s2_tenant                                 = s2_info.tenant;
-  assign s2_write                                  = s2_info.write;
-  assign s2_id                                     = s2_info.id;
-  assign s2_err                                    = s2_info.err;
+  assign s2_info                               = info_pad[s2_idx_r];
+  assign s2_tenant                             = s2_info.tenant;
+  assign s2_write                              = s2_info.write;
+  assign s2_id                                 = s2_info.id;
+  assign s2_err                                = s2_info.err;
 
   // A parked request is never parked again by its job
-  assign unused_job_done                           = ^{i_job_done.park, i_job_done.park_line};
+  assign unused_job_done                       = ^{i_job_done.park, i_job_done.park_line};
 
   // Tracker classes for the lock table
   always_comb begin
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       o_lock_live[k] = valid_r[k] && !info_r[k].err && (state_r[k] != TRK_DONE);
       o_active[k] = valid_r[k] && (state_r[k] == TRK_ACTIVE);
       o_waiting[k]   = valid_r[k] && !info_r[k].err &&
@@ -207,7 +209,7 @@ module imc_ingress_trackers
   // Same-ID compare at acceptance. The request accepted one cycle earlier is not a tail yet, so
   // it is matched from the search stage instead.
   always_comb begin
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       s1_match[k] = valid_r[k] && tail_r[k] &&
           (info_r[k].tenant == s1_tenant) && (info_r[k].write == s1_write) &&
           (info_r[k].id == s1_id);
@@ -220,7 +222,7 @@ module imc_ingress_trackers
   always_comb begin
     s2_pred_found = 1'b0;
     s2_pred       = '0;
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       if (s2_match_r[k]) begin
         s2_pred_found = 1'b1;
         s2_pred       = s2_pred | TRK_W'(k);
@@ -265,7 +267,7 @@ module imc_ingress_trackers
         free_now[i_free_wr_tag[t]] = 1'b1;
       end
     end
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       if (free_now[k] && succ_valid_r[k]) begin
         wake_now[succ_r[k]] = 1'b1;
       end
@@ -274,7 +276,7 @@ module imc_ingress_trackers
 
   // Waiting requests whose conflicts have cleared
   always_comb begin
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       eligible[k] = valid_r[k] && (state_r[k] == TRK_WAIT) && searched_r[k] && i_row_clear[k] &&
           !i_page_held[k] && (!info_r[k].write || wdone_r[k]);
     end
@@ -286,13 +288,13 @@ module imc_ingress_trackers
     o_resp = resp_r;
     o_succ_valid = succ_valid_r;
     o_succ = succ_r;
-    for (int k = 0; k < NUM_TRACKERS; k++) begin
+    for (int k = 0; k < TRACKERS; k++) begin
       o_rd_done[k] = valid_r[k] && (state_r[k] == TRK_DONE) && searched_r[k] && !info_r[k].write;
       o_wr_done[k] = valid_r[k] && (state_r[k] == TRK_DONE) && searched_r[k] && info_r[k].write &&
           wdone_r[k];
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         logic ready;
         ready = valid_r[k] && (state_r[k] == TRK_DONE) && searched_r[k] && !wait_prev_r[k] &&
             (info_r[k].tenant == TENANT_W'(t));
@@ -324,16 +326,16 @@ module imc_ingress_trackers
 
   // Dispatch, round robin over tenants and over each tenant's trackers
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_disp_pick
-    logic [NUM_TRACKERS-1:0] pending;
+    logic [TRACKERS-1:0] pending;
 
     always_comb begin
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         pending[k] = disp_pend_r[k] && (info_r[k].tenant == TENANT_W'(t));
       end
     end
 
     imc_ingress_pick #(
-        .N(NUM_TRACKERS)
+        .N(TRACKERS)
     ) u_pick (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -545,7 +547,7 @@ module imc_ingress_trackers
       end
 
       // Waiting requests go ACTIVE
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         if (eligible[k]) begin
           state_r[k]     <= TRK_ACTIVE;
           disp_pend_r[k] <= 1'b1;
@@ -586,7 +588,7 @@ module imc_ingress_trackers
       end
 
       // Responses sent
-      for (int k = 0; k < NUM_TRACKERS; k++) begin
+      for (int k = 0; k < TRACKERS; k++) begin
         if (free_now[k]) begin
           valid_r[k]      <= 1'b0;
           state_r[k]      <= TRK_FREE;

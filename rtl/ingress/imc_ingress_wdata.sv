@@ -6,7 +6,9 @@
 module imc_ingress_wdata
   import imc_pkg::*;
   import imc_ingress_pkg::*;
-(
+#(
+    parameter int BURSTS = WFIFO_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -41,7 +43,7 @@ module imc_ingress_wdata
     output logic [TRK_W-1:0] o_wdone_tag
 );
 
-  logic [$clog2(WFIFO_DEPTH+1)-1:0] burst_count;
+  logic [$clog2(BURSTS+1)-1:0] burst_count;
   logic queue_valid;
   logic queue_push;
   logic queue_pop;
@@ -80,7 +82,7 @@ module imc_ingress_wdata
 
   imc_fifo #(
       .WIDTH(TRK_W),
-      .DEPTH(WFIFO_DEPTH)
+      .DEPTH(BURSTS)
   ) u_burst_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
