@@ -7,7 +7,10 @@
 module imc_memport_drr
   import imc_pkg::*;
   import imc_memport_pkg::*;
-(
+#(
+  parameter int QUANTUM_UNIT_LOG2 = QUANTUM_SHIFT,
+  parameter int DEBT_LIMIT = DEBT_MAX
+) (
   input  logic i_clk,
   input  logic i_rst_n,
 
@@ -71,7 +74,8 @@ module imc_memport_drr
       deficit_t refilled;
       value = deficit_r[tenant];
       refilled = '0;
-      quantum_value = deficit_t'({1'b0, quantum(i_weight[tenant])});
+      quantum_value = deficit_t'({1'b0, (i_weight[tenant] == '0) ? WEIGHT_W'(1) : i_weight[tenant]})
+          <<< QUANTUM_UNIT_LOG2;
       if (rd_charge_r && rd_tenant_r == TENANT_W'(tenant)) begin
         value = value - deficit_t'({1'b0, rd_beats_r});
       end
@@ -92,7 +96,7 @@ module imc_memport_drr
   always_comb begin
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       positive[tenant] = deficit_r[tenant] > 0;
-      can_borrow[tenant] = deficit_r[tenant] > -deficit_t'(DEBT_MAX);
+      can_borrow[tenant] = deficit_r[tenant] > -deficit_t'(DEBT_LIMIT);
     end
   end
 
