@@ -101,9 +101,9 @@ module imc_alloc_quota
   // One chunk below 4 KB, and a free chunk at least that large on the tenant's own lists
   assign single_chunk = (request_r.alloc_bytes[USAGE_W-1:12] == '0) &&
                         (request_r.alloc_bytes[5:0] == '0) &&
-                        $onehot(
-      request_r.alloc_bytes[11:6]
-  );
+                        (request_r.alloc_bytes[11:6] != '0) &&
+                        ((request_r.alloc_bytes[11:6] &
+                          (request_r.alloc_bytes[11:6] - 6'd1)) == '0);
 
   always_comb begin
     logic larger;
