@@ -11,3 +11,4 @@ dv/tb/tb_dram.sv
 dv/tb/tb_env.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv
+-f formal/sva/props.f
