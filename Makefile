@@ -14,6 +14,7 @@ SLANG       ?= slang
 -include dv/unit/*/*.mk
 -include dv/dv.mk
 -include dv/mutants/mutants.mk
+-include formal/formal.mk
 
 .PHONY: all lint test elab ci
 
@@ -42,7 +43,7 @@ MUTANT_UNITS := alloc cold hot ingress memport migrate regs xlat
 test: test-top test-top-verilator test-dv-selftest
 lint: lint-dv
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # Synthesis read of the whole design and of the codec, which joins the top later
 elab:

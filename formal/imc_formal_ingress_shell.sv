@@ -1,0 +1,251 @@
+// Small imc_ingress for the proofs, with its struct ports taken apart into plain fields
+module imc_formal_ingress_shell
+  import imc_pkg::*;
+#(
+    parameter int TRACKERS = 6,
+    parameter int RESERVED = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Host ports
+    input  logic [NUM_TENANTS-1:0]                  i_s_awvalid,
+    output logic [NUM_TENANTS-1:0]                  o_s_awready,
+    input  logic [NUM_TENANTS-1:0][  HOST_ID_W-1:0] i_s_awid,
+    input  logic [NUM_TENANTS-1:0][HOST_ADDR_W-1:0] i_s_awaddr,
+    input  logic [NUM_TENANTS-1:0][            7:0] i_s_awlen,
+    input  logic [NUM_TENANTS-1:0][            2:0] i_s_awsize,
+    input  logic [NUM_TENANTS-1:0][            1:0] i_s_awburst,
+    input  logic [NUM_TENANTS-1:0]                  i_s_wvalid,
+    output logic [NUM_TENANTS-1:0]                  o_s_wready,
+    input  logic [NUM_TENANTS-1:0]                  i_s_wlast,
+    output logic [NUM_TENANTS-1:0]                  o_s_bvalid,
+    input  logic [NUM_TENANTS-1:0]                  i_s_bready,
+    output logic [NUM_TENANTS-1:0][  HOST_ID_W-1:0] o_s_bid,
+    output logic [NUM_TENANTS-1:0][            1:0] o_s_bresp,
+    input  logic [NUM_TENANTS-1:0]                  i_s_arvalid,
+    output logic [NUM_TENANTS-1:0]                  o_s_arready,
+    input  logic [NUM_TENANTS-1:0][  HOST_ID_W-1:0] i_s_arid,
+    input  logic [NUM_TENANTS-1:0][HOST_ADDR_W-1:0] i_s_araddr,
+    input  logic [NUM_TENANTS-1:0][            7:0] i_s_arlen,
+    input  logic [NUM_TENANTS-1:0][            2:0] i_s_arsize,
+    input  logic [NUM_TENANTS-1:0][            1:0] i_s_arburst,
+    output logic [NUM_TENANTS-1:0]                  o_s_rvalid,
+    input  logic [NUM_TENANTS-1:0]                  i_s_rready,
+    output logic [NUM_TENANTS-1:0][  HOST_ID_W-1:0] o_s_rid,
+    output logic [NUM_TENANTS-1:0][            1:0] o_s_rresp,
+    output logic [NUM_TENANTS-1:0]                  o_s_rlast,
+
+    input logic [NUM_TENANTS-1:0]            i_tenant_en,
+    input logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_base,
+    input logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_limit,
+    input logic [NUM_TENANTS-1:0][      5:0] i_shared_trk_cap,
+
+    // Dispatch
+    output logic                o_disp_valid,
+    input  logic                i_disp_ready,
+    output logic [   TRK_W-1:0] o_disp_tag,
+    output logic [TENANT_W-1:0] o_disp_tenant,
+    output logic                o_disp_write,
+    output logic [   HPN_W-1:0] o_disp_hpn,
+    output logic [  LINE_W-1:0] o_disp_first_line,
+    output logic [  LINE_W-1:0] o_disp_last_line,
+
+    // Completions
+    input logic              i_hot_done_valid,
+    input logic [ TRK_W-1:0] i_hot_done_tag,
+    input logic [       1:0] i_hot_done_resp,
+    input logic              i_hot_done_replay,
+    input logic [       1:0] i_hot_done_park,
+    input logic [LINE_W-1:0] i_hot_done_park_line,
+
+    input  logic             i_job_done_valid,
+    output logic             o_job_done_ready,
+    input  logic [TRK_W-1:0] i_job_done_tag,
+    input  logic [      1:0] i_job_done_resp,
+    input  logic             i_job_done_replay,
+
+    // Parks
+    output logic             o_park_valid,
+    input  logic             i_park_ready,
+    output logic [TRK_W-1:0] o_park_tag,
+    output logic [HPN_W-1:0] o_park_hpn,
+
+    // Holds
+    input  logic                i_hold_req_valid,
+    output logic                o_hold_req_ready,
+    input  logic [   JOB_W-1:0] i_hold_req_job,
+    input  logic [   HPN_W-1:0] i_hold_req_hpn,
+    output logic [NUM_JOBS-1:0] o_hold_granted,
+    output logic [NUM_JOBS-1:0] o_hold_waiting,
+    input  logic [NUM_JOBS-1:0] i_hold_release,
+
+    output logic o_idle,
+
+    // Internal state that the page-lock harness checks its invariants against
+    output logic [   TRACKERS-1:0]            o_trk_valid,
+    output logic [   TRACKERS-1:0][      2:0] o_trk_state,
+    output logic [   TRACKERS-1:0][HPN_W-1:0] o_trk_hpn,
+    output logic [   TRACKERS-1:0]            o_trk_disp_pend,
+    output logic [   NUM_JOBS-1:0]            o_hold_valid,
+    output logic [   NUM_JOBS-1:0][HPN_W-1:0] o_hold_hpn,
+    output logic                              o_search_valid,
+    output logic [      TRK_W-1:0]            o_search_tag,
+    output logic                              o_search_agree,
+    output logic [NUM_TENANTS-1:0]            o_burst_active,
+    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_burst_tag,
+    output logic [NUM_TENANTS-1:0]            o_free_rd,
+    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_free_rd_tag,
+    output logic [NUM_TENANTS-1:0]            o_free_wr,
+    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_free_wr_tag,
+    output logic [NUM_TENANTS-1:0]            o_chain_clear,
+    output logic [   TRACKERS-1:0]            o_succ_clear
+);
+
+  host_req_t disp;
+  req_done_t hot_done;
+  req_done_t job_done;
+  park_req_t park;
+  hold_req_t hold_req;
+
+  assign o_disp_tag = disp.tag;
+  assign o_disp_tenant = disp.tenant;
+  assign o_disp_write = disp.write;
+  assign o_disp_hpn = disp.hpn;
+  assign o_disp_first_line = disp.first_line;
+  assign o_disp_last_line = disp.last_line;
+
+  assign hot_done = '{
+          tag: i_hot_done_tag,
+          resp: axi_resp_e'(i_hot_done_resp),
+          replay: i_hot_done_replay,
+          park: park_reason_e'(i_hot_done_park),
+          park_line: i_hot_done_park_line
+      };
+  assign job_done = '{
+          tag: i_job_done_tag,
+          resp: axi_resp_e'(i_job_done_resp),
+          replay: i_job_done_replay,
+          park: PARK_NONE,
+          park_line: '0
+      };
+  assign hold_req = '{job: i_hold_req_job, tenant: '0, hpn: i_hold_req_hpn};
+
+  assign o_park_tag = park.tag;
+  assign o_park_hpn = park.hpn;
+
+  assign o_trk_valid = u_ingress.u_trackers.valid_r;
+  assign o_trk_disp_pend = u_ingress.u_trackers.disp_pend_r;
+  assign o_hold_valid = u_ingress.u_lock.hold_valid_r;
+  assign o_hold_hpn = u_ingress.u_lock.hold_hpn_r;
+
+  assign o_search_valid = u_ingress.u_trackers.s2_valid_r;
+  assign o_search_tag = u_ingress.u_trackers.s2_idx_r;
+  assign o_search_agree = (u_ingress.u_lock.s2_valid_r == u_ingress.u_trackers.s2_valid_r) &&
+      (u_ingress.u_lock.s2_idx_r == u_ingress.u_trackers.s2_idx_r);
+
+  for (genvar port = 0; port < NUM_TENANTS; port++) begin : g_port
+    assign o_burst_active[port] = u_ingress.g_port[port].u_rsp.active_r;
+    assign o_burst_tag[port] = u_ingress.g_port[port].u_rsp.tag_r;
+    assign o_free_rd[port] = u_ingress.g_port[port].u_rsp.free_rd_r;
+    assign o_free_rd_tag[port] = u_ingress.g_port[port].u_rsp.free_rd_tag_r;
+    assign o_free_wr[port] = u_ingress.g_port[port].u_rsp.free_wr_r;
+    assign o_free_wr_tag[port] = u_ingress.g_port[port].u_rsp.free_wr_tag_r;
+
+    // A successor kept for the next burst or B is never the tracker being freed
+    assign o_chain_clear[port] =
+        !(u_ingress.g_port[port].u_rsp.chain_valid_r && u_ingress.g_port[port].u_rsp.free_rd_r &&
+          u_ingress.g_port[port].u_rsp.chain_tag_r == u_ingress.g_port[port].u_rsp.free_rd_tag_r) &&
+        !(u_ingress.g_port[port].u_rsp.wchain_valid_r && u_ingress.g_port[port].u_rsp.free_wr_r &&
+          u_ingress.g_port[port].u_rsp.wchain_tag_r == u_ingress.g_port[port].u_rsp.free_wr_tag_r);
+  end
+
+  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker
+    assign o_succ_clear[k] = !u_ingress.u_trackers.succ_valid_r[k] ||
+        (u_ingress.u_trackers.succ_r[k] != TRK_W'(k));
+    assign o_trk_state[k] = u_ingress.u_trackers.state_r[k];
+    assign o_trk_hpn[k] = u_ingress.u_trackers.info_r[k].hpn;
+  end
+
+  // Data is not part of these proofs, so the buffer ports are idle
+  imc_ingress #(
+      .TRACKERS(TRACKERS),
+      .RESERVED(RESERVED)
+  ) u_ingress (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_s_awvalid        (i_s_awvalid),
+      .o_s_awready        (o_s_awready),
+      .i_s_awid           (i_s_awid),
+      .i_s_awaddr         (i_s_awaddr),
+      .i_s_awlen          (i_s_awlen),
+      .i_s_awsize         (i_s_awsize),
+      .i_s_awburst        (i_s_awburst),
+      .i_s_awlock         ('0),
+      .i_s_wvalid         (i_s_wvalid),
+      .o_s_wready         (o_s_wready),
+      .i_s_wdata          ('0),
+      .i_s_wstrb          ('1),
+      .i_s_wlast          (i_s_wlast),
+      .o_s_bvalid         (o_s_bvalid),
+      .i_s_bready         (i_s_bready),
+      .o_s_bid            (o_s_bid),
+      .o_s_bresp          (o_s_bresp),
+      .i_s_arvalid        (i_s_arvalid),
+      .o_s_arready        (o_s_arready),
+      .i_s_arid           (i_s_arid),
+      .i_s_araddr         (i_s_araddr),
+      .i_s_arlen          (i_s_arlen),
+      .i_s_arsize         (i_s_arsize),
+      .i_s_arburst        (i_s_arburst),
+      .i_s_arlock         ('0),
+      .o_s_rvalid         (o_s_rvalid),
+      .i_s_rready         (i_s_rready),
+      .o_s_rid            (o_s_rid),
+      .o_s_rdata          (),
+      .o_s_rresp          (o_s_rresp),
+      .o_s_rlast          (o_s_rlast),
+      .i_tenant_en        (i_tenant_en),
+      .i_part_base        (i_part_base),
+      .i_part_limit       (i_part_limit),
+      .i_shared_trk_cap   (i_shared_trk_cap),
+      .o_disp_valid       (o_disp_valid),
+      .i_disp_ready       (i_disp_ready),
+      .o_disp             (disp),
+      .i_hot_done_valid   (i_hot_done_valid),
+      .i_hot_done         (hot_done),
+      .i_job_done_valid   (i_job_done_valid),
+      .o_job_done_ready   (o_job_done_ready),
+      .i_job_done         (job_done),
+      .o_park_valid       (o_park_valid),
+      .i_park_ready       (i_park_ready),
+      .o_park             (park),
+      .i_hold_req_valid   (i_hold_req_valid),
+      .o_hold_req_ready   (o_hold_req_ready),
+      .i_hold_req         (hold_req),
+      .o_hold_granted     (o_hold_granted),
+      .o_hold_waiting     (o_hold_waiting),
+      .i_hold_release     (i_hold_release),
+      .i_wbuf_rd_valid    ('0),
+      .o_wbuf_rd_ready    (),
+      .i_wbuf_rd_tenant   ('0),
+      .i_wbuf_rd_idx      ('0),
+      .o_wbuf_rsp_valid   (),
+      .o_wbuf_rsp_data    (),
+      .o_wbuf_rsp_mask    (),
+      .i_rbuf_wr_valid    ('0),
+      .o_rbuf_wr_ready    (),
+      .i_rbuf_wr_tenant   ('0),
+      .i_rbuf_wr_idx      ('0),
+      .i_rbuf_wr_data     ('0),
+      .o_mark_valid       (),
+      .o_mark_hpn         (),
+      .o_idle             (o_idle),
+      .o_cnt_host_rd      (),
+      .o_cnt_host_wr      (),
+      .o_cnt_err_partition(),
+      .o_cnt_err_disabled (),
+      .o_cnt_err_burst    ()
+  );
+
+endmodule
