@@ -38,7 +38,8 @@ test does not exist yet says so.
      - H
      - A job commits only after all its writes have B, and the allocator hands out a chunk only
        after its own header writes into it have B.
-     - ``slow_writes_reuse`` (top level), ``tb_alloc`` with delayed writes (unit)
+     - ``slow_writes_reuse`` (top level), ``tb_alloc`` with delayed writes (unit), the chunk
+       ownership proof and ``a_handout_clear`` (``make formal``, doc/formal.rst)
    * - 4
      - A demotion reads a line that returns SLVERR, compresses the bad data and commits.
      - H
@@ -58,7 +59,8 @@ test does not exist yet says so.
        consecutive cycles missed each other in the searches.
      - H
      - The conflict and same-ID searches include requests still in the acceptance pipeline.
-     - ``back_to_back`` (top level), the pipeline model (``make model``)
+     - ``back_to_back`` (top level), the pipeline model (``make model``), the responses proof
+       with its deliberate test bug F1 (``make formal``, doc/formal.rst)
    * - 7
      - A relayout queued behind a demotion of the same page treated the new COLD entry as HOT.
      - H
@@ -81,7 +83,8 @@ test does not exist yet says so.
      - H
      - Three miss registers per tenant and four for jobs, fills round robin, two metadata slots
        per tenant, and every request of every class waits for its tenant's turn.
-     - ``make measure-share`` and ``fair_miss`` (top level)
+     - ``make measure-share`` and ``fair_miss`` (top level), ``a_grant_bound`` in the top-level
+       tests. The grant bound proof (``make formal``, doc/formal.rst) is not decided yet.
    * - 10
      - One compressor lane per page could not reach 4 B per cycle on one-port macros.
      - H

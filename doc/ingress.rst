@@ -250,7 +250,9 @@ After each test it checks the request and error counters, the access marks and `
 model cases are run at unit level, with the hot path and the migration engine as models, so they
 do not cover the DRAM side of the cases.
 
-No make target runs coverage or formal proofs for this unit yet.
+``make formal`` proves the responses property (bounded) and the page locks (by induction) on a
+six-tracker build of the unit, and the top-level tests run both as bound assertions (see
+doc/formal.rst). No make target measures coverage of this unit yet.
 
 Timing
 ------

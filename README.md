@@ -57,7 +57,7 @@ ASAP7 as the reference flow.
   reading the LZ4 block format.
 
 Not built yet: cold pages in the top level (promotion, demotion, the epoch scanner, access bits
-and token budgets), the page release command, formal proofs, coverage figures and place and route.
+and token budgets), the page release command, coverage figures and place and route.
 
 ## Measured results
 
@@ -94,6 +94,10 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 | CI takes about 12 minutes, over its ten-minute aim | Both simulators run the whole top-level regression |
+| The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried (`make formal`) |
+| The responses, page-lock and chunk-ownership proofs are bounded at 9, 12 and 20 cycles | Deeper runs did not finish on the shared machine; doc/formal.rst says what each depth holds (`make formal`) |
+| `make formal` takes 27 minutes on the shared machine | Two runs sit at their 1,200 s limits (`make formal`) |
+| The proofs' concurrent assertions have not run in Verilator | No Verilator build of the testbench finished in this release; they elaborate there and pass in the simulator |
 
 ## Documents
 
@@ -104,6 +108,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | doc/allocator.rst | Allocator DRAM formats, charging and reservations |
 | doc/architecture.rst | Microarchitecture |
 | doc/page_lock_model.rst | Murphi models of the page lock protocol, their decisions and findings |
+| doc/formal.rst | Formal proofs, their sizes, depths, assumptions and results |
 | doc/design_review.rst | Findings of the design reviews and the tests that cover them |
 | doc/test_plan.rst | Top-level tests and cover points |
 | doc/synthesis.rst | Synthesis flow, constraints and timing results |
@@ -112,9 +117,10 @@ state counts are in doc/page_lock_model.rst (`make model`).
 
 ## Build and test
 
-The test command is `make -j 4 --output-sync=target ci`, which runs `lint`, `test`, `elab` and
-`mutants`. CI calls it through `.ci/run` on a clean clone. It needs the simulator and synthesis
-tool listed in tools/README.rst, Verilator 5.052, slang and Python 3 with the `lz4` package.
+The test command is `make -j 4 --output-sync=target ci`, which runs `lint`, `test`, `elab`,
+`mutants` and `formal`. CI calls it through `.ci/run` on a clean clone. It needs the simulator and
+synthesis tool listed in tools/README.rst, Verilator 5.052, slang, SymbiYosys with Yosys (and its
+`read_slang`), ABC and Yices, and Python 3 with the `lz4` package.
 
 | Target | What it does |
 | --- | --- |
@@ -122,6 +128,7 @@ tool listed in tools/README.rst, Verilator 5.052, slang and Python 3 with the `l
 | `make test` | Unit testbenches and top-level tests, in the simulator and in Verilator |
 | `make elab` | Synthesis read of each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
+| `make formal` | The four SymbiYosys proofs at small sizes and their deliberate test bugs (doc/formal.rst) |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
 | `make measure-latency`, `make measure-share` | The latency and fairness figures above |
