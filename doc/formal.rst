@@ -9,6 +9,10 @@ assertion sections left out, since those use implications. A small shell module
 (``imc_formal_*_shell.sv``), read together with the RTL, sets the small sizes and takes the struct
 ports apart into plain fields for the harness, which Yosys reads as Verilog.
 
+The harnesses also hold cover statements under the ``COVER`` define. They are not part of ``make
+formal``. We ran them by hand, with SymbiYosys in cover mode on the same scripts and the define
+added, to find the depths that the sections below quote.
+
 Each property is also written as concurrent SVA on the real units at their shipped sizes, in
 ``formal/sva/``, and bound into the top-level tests (see `Assertions in simulation`_).
 
@@ -78,11 +82,11 @@ Assumptions:
   grant.
 * The buffer ports are idle, so the proof says nothing about data.
 
-The proof is bounded at depth 9 (cycles 0 to 8). A cover run of the same harness reaches two reads
-of one ID in flight at cycle 3, both answered in order at cycle 8, and a B at cycle 7, so the
-depth holds the shortest trace in which a same-ID pair is ordered, with a write beside it. Longer
-sequences, such as a third request behind a full tracker table or a replay after a park, are not
-covered by the proof. One cycle more took 25 minutes without an answer on the shared machine.
+The proof is bounded at depth 9 (cycles 0 to 8). The hand-run cover reaches two reads of one ID in
+flight at cycle 3, both answered in order at cycle 8, and a B at cycle 7, so the depth holds the
+shortest trace in which a same-ID pair is ordered, with a write beside it. Longer sequences, such as
+a third request behind a full tracker table or a replay after a park, are not covered by the proof.
+At depth 10 the last step ran 25 minutes without an answer on the shared machine.
 
 Page locks
 ----------
@@ -106,10 +110,10 @@ written for an induction, which did not close (its counterexamples start from re
 states that no trace reaches, and each added invariant uncovered the next one), so the proof is
 bounded.
 
-The proof is bounded at depth 12 (cycles 0 to 11). A cover run reaches a grant at cycle 3, a grant
-after a request on the page has left the hot path at cycle 8, and a request on the page
-dispatched after the release at cycle 10. The page release command does not exist yet, so its
-job is not part of the proof.
+The proof is bounded at depth 12 (cycles 0 to 11). The hand-run cover reaches a grant at cycle 3, a
+grant after a request on the page has left the hot path at cycle 8, and a request on the page
+dispatched after the release at cycle 10. The page release command does not exist yet, so its job is
+not part of the proof.
 
 Chunk ownership
 ---------------
@@ -141,10 +145,10 @@ Assumptions:
 * No reservation, flush, restore or init command is issued. Reset leaves the allocator as init
   does.
 
-The proof is bounded at depth 20 (cycles 0 to 19). The first chunk is handed out at cycle 17 at
-the earliest, so the depth covers one allocation from the frontier with its splits, header and
-record writes, the hand-out check and the response. A second allocation, a free and a merge are
-not reached: a cover of the second hand-out found none within 24 cycles after 25 minutes. They
+The proof is bounded at depth 20 (cycles 0 to 19). The first chunk is handed out at cycle 17 at the
+earliest, so the depth covers one allocation from the frontier with its splits, header and record
+writes, the hand-out check and the response. A second allocation, a free and a merge are not
+reached: the hand-run cover of the second hand-out found none within 24 cycles in 25 minutes. They
 are left to ``tb_alloc`` and to the concurrent assertions in the top-level tests.
 
 Grant bound
@@ -164,8 +168,8 @@ covers every behaviour of the slot pools, queues and limiter. The requests of al
 on both channels are free, steady until granted, of any tenant, class and background flag.
 
 The derivation holds for any quantum unit, debt limit and burst length, so we run the proof at a
-small size through the arbiter's parameters: one beat per unit of weight, a debt limit of 2 beats and
-single-beat bursts. With all weights at 1 that gives k = 6 and N = 87.
+small size through the arbiter's parameters: one beat per unit of weight, a debt limit of 2
+beats and single-beat bursts. With all weights at 1 that gives k = 6 and N = 87.
 
 This proof is not decided. A bounded proof says nothing below a depth of N, and the check at a
 wait of N cycles is too hard for the engines here: BMC stalled at frame N (171 at a debt limit of
