@@ -206,10 +206,10 @@ N\ :sub:`t` of the specification (3,720 cycles at equal weights).
 In the simulator, ``smoke``, ``random``, ``hot_spot``, ``back_to_back``, ``withheld_wdata``,
 ``flush_restore``, ``overflow_reads``, ``zero_page``, ``mem_error``, ``random_init`` (random
 start state), ``job_error`` and ``reset_traffic`` (seed 1 each) passed with the checkers bound, and
-so did ``tb_ingress`` (seed 1) with the ingress checker alone. In Verilator ``tb_ingress`` (seed
-1) passed with the ingress checker bound, and the top-level testbench with all three checkers
-elaborates with ``--assert`` (``verilator --lint-only``), but no Verilator build of the top level
-finished during this release, so no top-level test has run there with them yet.
+so did ``tb_ingress`` (seed 1) with the ingress checker alone. In Verilator, built as
+``make test-top-verilator`` builds it, ``smoke``, ``back_to_back``, ``flush_restore``, ``random``
+and ``mem_error`` (seed 1 each) passed with all three checkers, and ``tb_ingress`` (seed 1) with
+the ingress checker. The rest of the regression has not run with the checkers in Verilator.
 
 Deliberate test bugs
 --------------------
@@ -271,5 +271,5 @@ Known issues
 * The ownership proof does not reach a second allocation, a free or a merge.
 * The page-lock harness reads tracker and response-path registers by hierarchical names, so
   renaming them in ``imc_ingress`` breaks the proof until the shell follows.
-* The allocator and memory-port assertions have not run in Verilator yet, and the ingress
-  assertions only in ``tb_ingress`` (see `Assertions in simulation`_).
+* In Verilator the checkers have run in five top-level tests only (see `Assertions in
+  simulation`_).

@@ -97,7 +97,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried (`make formal`) |
 | The responses, page-lock and chunk-ownership proofs are bounded at 9, 12 and 20 cycles | Deeper runs did not finish on the shared machine; doc/formal.rst says what each depth holds (`make formal`) |
 | `make formal` takes 27 minutes on the shared machine | Two runs sit at their 1,200 s limits (`make formal`) |
-| The proofs' concurrent assertions have not run in the top-level tests in Verilator | No Verilator build of the top-level testbench finished in this release; they elaborate there, pass in the simulator, and the ingress ones pass in `tb_ingress` in Verilator |
+| The proofs' concurrent assertions have run in five top-level tests in Verilator and twelve in the simulator, not the whole regression | The Verilator build took most of the session on the shared machine |
 
 ## Documents
 
