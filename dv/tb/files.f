@@ -13,3 +13,4 @@ dv/tests/tb_tests_cold.sv
 dv/tests/tb_tests_isolation.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv
+-f formal/sva/props.f
