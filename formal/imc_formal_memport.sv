@@ -18,8 +18,6 @@ module imc_formal_memport (
     input wire        aw_room,
     input wire [6:0]  rd_group_free,
     input wire [6:0]  wr_group_free,
-    input wire        bg_rd_open,
-    input wire        bg_wr_open,
     input wire [13:0] bg_room
 );
 
@@ -71,8 +69,6 @@ module imc_formal_memport (
       .i_aw_room      (aw_room),
       .i_rd_group_free(rd_group_free),
       .i_wr_group_free(wr_group_free),
-      .i_bg_rd_open   (bg_rd_open),
-      .i_bg_wr_open   (bg_wr_open),
       .i_bg_room      (bg_room),
       .i_weight       (weight)
   );
@@ -137,13 +133,13 @@ module imc_formal_memport (
       if (rd_valid[s] && rd_tenant[s] == watched && ar_room &&
           (rd_group_free[group(rd_tenant[s], rd_class[s], rd_bg[s])] ||
            rd_group_free[SHARED_GROUP]) &&
-          (!rd_bg[s] || (bg_rd_open && rd_len[s] + 14'd1 <= bg_room))) begin
+          (!rd_bg[s] || (rd_len[s] + 14'd1 <= bg_room))) begin
         ready = 1'b1;
       end
       if (wr_valid[s] && wr_tenant[s] == watched && aw_room &&
           (wr_group_free[group(wr_tenant[s], wr_class[s], wr_bg[s])] ||
            wr_group_free[SHARED_GROUP]) &&
-          (!wr_bg[s] || (bg_wr_open && wr_len[s] + 14'd1 <= bg_room))) begin
+          (!wr_bg[s] || (wr_len[s] + 14'd1 <= bg_room))) begin
         ready = 1'b1;
       end
       if ((rd_valid[s] && rd_ready[s] && rd_tenant[s] == watched) ||

@@ -27,8 +27,6 @@ module imc_formal_memport_shell
     input logic                  i_aw_room,
     input logic [NUM_GROUPS-1:0] i_rd_group_free,
     input logic [NUM_GROUPS-1:0] i_wr_group_free,
-    input logic                  i_bg_rd_open,
-    input logic                  i_bg_wr_open,
     input logic [ BG_USED_W-1:0] i_bg_room,
 
     input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] i_weight
@@ -77,7 +75,6 @@ module imc_formal_memport_shell
       .i_room       (i_ar_room),
       .i_group_free (i_rd_group_free),
       .i_group_slot ('0),
-      .i_bg_open    (i_bg_rd_open),
       .i_bg_room    (i_bg_room),
       .i_allow      (allow),
       .i_borrow     (borrow),
@@ -99,7 +96,6 @@ module imc_formal_memport_shell
       .i_room       (i_aw_room),
       .i_group_free (i_wr_group_free),
       .i_group_slot ('0),
-      .i_bg_open    (i_bg_wr_open),
       .i_bg_room    (i_bg_room),
       .i_allow      (allow),
       .i_borrow     (borrow),

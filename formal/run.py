@@ -21,7 +21,7 @@ PROOFS = {
     "responses": ("ingress.sby", "responses", 1800),
     "locks": ("ingress.sby", "locks", 1800),
     "ownership": ("alloc.sby", "", 1800),
-    "grant": ("memport.sby", "small_equal", 1200),
+    "grant": ("memport.sby", "small_equal", 600),
 }
 
 # sby return codes
