@@ -306,10 +306,13 @@ A stored block that does not decode to exactly 1,024 bytes, or has a length outs
 Demotion
 ~~~~~~~~
 
-The scanner (below) queues demotions of HOT pages. A demotion job takes the hold and reads the
-entry again. It goes on only if the page is still HOT and is owned by the tenant it was queued
-for, and otherwise ends with nothing changed. It reads and decodes the page and compresses each
-block:
+The scanner (below) queues demotions of HOT pages. A demotion of a page that already has a
+queued or running job is dropped, and a request that parks on a page whose demotion has not
+started yet turns that demotion into the page's rewrite. At most one demotion runs at a time,
+so a rewrite never waits for more than one demotion. A demotion job takes the hold and reads
+the entry again. It goes on only if the page is still HOT and is owned by the tenant it was
+queued for, and otherwise ends with nothing changed. It reads and decodes the page and
+compresses each block:
 
 * a block of 16 all-zero lines is stored as length 0 with no chunk;
 * a block whose LZ4 stream is at most 512 bytes is stored as that stream, in the smallest chunk of
@@ -317,16 +320,22 @@ block:
 * any other block is stored raw, as 1,024 bytes in a 1 KB chunk.
 
 The zero bits of the COLD entry are those of the page's all-zero lines. The demotion gives up
-(DEMO_ABANDONED) and leaves the page HOT if the chunks of the four blocks together are not
-smaller than the hot chunk, or if any request on the page was accepted before the demotion's
-commit and has not completed. Otherwise it allocates the block chunks, writes them, commits the
-COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
-never needs quota, because it always frees more than it takes, and it never allocates before its
-size check has passed.
+and leaves the page HOT if the chunks of the four blocks together are not smaller than the hot
+chunk, or if a request on the page waits or is parked at any time from the hold's grant until
+the demotion sends its commit. Otherwise it reserves quota for the block chunks like any job
+(``allocator.rst``, Quota reservations), allocates them, writes them, commits the COLD entry
+after every write has its B, frees the hot chunk, and counts DEMOTIONS. The reservation is
+needed because the charge counts whole frames, so block chunks carved from a new frame can
+raise it although they hold fewer bytes than the hot chunk. A demotion never allocates before
+its size check has passed. A refused reservation or a failed allocation also makes it give up.
+Every demotion that gives up, and every one that finds the page no longer HOT or owned by
+another tenant, counts once in DEMO_ABANDONED and leaves the entry and chunks as they were.
 
-So a write to a page during its demotion, at any phase, makes the demotion give up. The write
-then completes as a hot write, and the page stays HOT. A request accepted after the commit finds
-the page COLD and parks for a promotion.
+So a write to a page during its demotion makes the demotion give up. The write then completes
+as a hot write, and the page stays HOT. A request accepted in the last few cycles before the
+commit may not be seen waiting in time; it then finds the page COLD after the hold is released
+and parks for a promotion, so the data it reads or writes is the same either way. A request
+accepted after the commit finds the page COLD and parks for a promotion.
 
 Access bits and epochs
 ~~~~~~~~~~~~~~~~~~~~~~
