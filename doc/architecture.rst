@@ -47,8 +47,8 @@ Block diagram
                                              v
                                       DDR5 controller
 
-The cold codec (``imc_cold``) is built and tested as a unit, and will be attached to
-``imc_migrate`` for promotion and demotion. It is not instantiated in ``imc_top`` in this release.
+The cold codec (``imc_cold``) sits inside ``imc_migrate``, which lends each of its two directions
+to one migration buffer at a time for promotion and demotion.
 
 Units
 -----
@@ -276,7 +276,7 @@ no request on the page is ACTIVE, one cycle after its request at the earliest. W
 requests do not delay it, so a write whose W data does not arrive cannot block a job (the design
 review, finding 1). Two holds on one page are granted one at a time, oldest first.
 ``o_hold_waiting`` tells a job that requests are waiting or parked on its page, which a demotion
-will use to give up.
+uses to give up.
 
 Parking and replay
 ~~~~~~~~~~~~~~~~~~
@@ -311,8 +311,8 @@ feature exists in this release:
 * Messages from a job to the lock table stay in order, so a release precedes the next hold request.
   The message model found a second hold on one page when a request overtook a release.
 * A job commits when ``imc_xlat`` has applied its entry, and frees the old chunk only after that.
-* A demotion, once built, checks for parked or waiting requests after its writes have their B and
-  before its commit.
+* A demotion checks for parked or waiting requests after its writes have their B and before its
+  commit.
 
 DRAM ordering
 -------------
@@ -593,12 +593,12 @@ built yet.
 Not built in this release
 -------------------------
 
-* Cold pages. ``imc_cold`` is not connected, no page can become COLD, and there is no promotion or
-  demotion. A job that finds a COLD entry fails with SLVERR, which an assertion marks as
-  unreachable. Reads answered from a job buffer and the read buffer port 1 are unused.
+* Cold pages in the top level. Promotion and demotion are built and tested in the migration
+  engine's own testbench, but no page becomes COLD in ``imc_top`` until the scanner queues
+  demotions.
 * The epoch scanner and the access bits. The EPOCH command and EPOCH_CYCLES are reserved,
-  ``imc_migrate`` ignores the access marks and the hold-waiting flags from ``imc_ingress``, and
-  there are no token budgets. The counters of cold reads, promotions and demotions stay at zero.
+  ``imc_migrate`` ignores the access marks, and there are no token budgets. The counters of cold
+  reads, promotions and demotions stay at zero in the top level.
 * The page release command, with which software at its quota would free a page range under a hold.
 
 Open issues

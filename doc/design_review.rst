@@ -30,8 +30,8 @@ test does not exist yet says so.
      - H
      - Flush pauses job starts and the epoch timer, waits for both buffers and every allocator
        write, writes back the entries, then the allocator state last.
-     - ``flush_during_relayout`` (top level) covers the rewrite jobs of this release. Flush
-       during a promotion and a demotion: not built yet.
+     - ``flush_during_relayout`` (top level), ``tb_migrate`` flush during a promotion and during
+       a demotion (unit)
    * - 3
      - The DRAM reorders a job's late writes after its commit, or a late free-list header write
        after the chunk was handed out again, and stale bytes overwrite live data.
@@ -44,8 +44,8 @@ test does not exist yet says so.
      - H
      - An error response on any job access aborts the job before its commit, frees what it took,
        answers its requests with SLVERR and sets a sticky bit, a counter and the interrupt.
-     - ``job_error`` (top level) covers errors on relayout reads and writes. Demotion and
-       promotion phases: not built yet.
+     - ``job_error`` (top level) covers errors on relayout reads and writes. ``tb_migrate``
+       errors on every phase of a rewrite, a promotion and a demotion (unit)
    * - 5
      - The background limiter counted at issue, so late returns bunched into one window, and job
        metadata was not counted at all.
@@ -64,8 +64,8 @@ test does not exist yet says so.
      - H
      - A rewrite job acts on the type it reads under its hold, and a demotion gives up if a
        request on its page is parked or waiting.
-     - The rewrite job re-reads its entry under the hold in this release. The test of a write
-       during a demotion: not built yet.
+     - ``tb_migrate`` relayout behind a demotion, and a waiting request at three phases of a
+       demotion (unit). The top-level test of a write during a demotion needs the scanner.
    * - 8
      - The quota check counted old bytes of jobs in flight, refusing a write that fits, and two
        rewrites could pass together and overrun the quota.

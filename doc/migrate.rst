@@ -1,18 +1,14 @@
 Migration engine
 ================
 
-The migration engine (``imc_migrate``) lays a page out again when its host writes no longer fit
-it. In this release it runs the rewrite-to-hot job for HOT and ZERO pages: the relayout after an
-exception overflow and the first nonzero write to a ZERO page. A parked write hands its remaining
-lines to the engine, which takes the page's hold, rebuilds the whole page in a 4 KB buffer with
-the parked data merged, writes it to a new chunk in the layout the chooser picks, and commits the
-new entry. The parked writes then complete with the job and are never replayed. There are two
-buffers, so two jobs run at once, each on its own page.
-
-Promotion of COLD pages, demotion, the access bits and the epoch scanner come later. The job
-engine is built so that they fit in. The page load already dispatches on the entry type it finds
-under the hold, and the completion step walks a list of attached requests that will also hold
-reads.
+The migration engine (``imc_migrate``) changes the layout of a page while the page lock table
+holds it. It runs two kinds of job on two 4 KB buffers. A rewrite to hot serves the requests that
+parked on a page: the relayout after an exception overflow, the first nonzero write to a ZERO page
+and the promotion of a COLD page. It loads the page by the type it finds under the hold, answers
+the parked reads from the buffer, merges the parked writes, lays the page out hot and commits it.
+A demotion, queued by the epoch scanner, loads a HOT page, compresses its four 1 KB blocks with
+the cold codec and commits the page COLD if that saves space and nothing waits on the page. The
+two buffers run at the same time, each on its own page, and at most one of them demotes.
 
 Modules
 -------
@@ -20,67 +16,99 @@ Modules
 ================================ ===============================================================
 Module                           Job
 ================================ ===============================================================
-``imc_migrate``                  Queue, two job engines, arbiters of the shared ports, routing
-                                 of answers, counters
-``imc_migrate_pkg``              Park record, layout record, failure causes, helpers
-``imc_migrate_queue``            Park register, eight-entry job table, park lists, job start
-``imc_migrate_job``              Sequencer of one buffer, the buffer RAM and its port muxes,
-                                 the shared line encoder
-``imc_migrate_load``             Page load: zero fill, slot reads, in-place decode, exceptions
+``imc_migrate``                  Queue, two job engines, the cold codec and who owns each of its
+                                 directions, arbiters of the shared ports, routing of answers,
+                                 write order, counters
+``imc_migrate_pkg``              Park record, layout record, write segment, job events, failure
+                                 causes, size helpers
+``imc_migrate_queue``            Input register, eight-entry job table, park lists, job start
+``imc_migrate_job``              Sequencer of one buffer, the buffer RAM and its port muxes, the
+                                 shared line encoder, chunk bookkeeping, completions
+``imc_migrate_load``             HOT and ZERO page load: zero fill, slot reads, in-place decode,
+                                 exceptions
+``imc_migrate_cold_load``        COLD page load: block reads, decompressor feed, line writes
+``imc_migrate_answer``           Parked reads answered from the buffer into the read buffer
+``imc_migrate_feed``             Input registers of the four codec lanes
 ``imc_migrate_merge``            Walk of the park list, write buffer reads, masked merge
 ``imc_migrate_choose``           First encoding pass and the layout chooser
-``imc_migrate_write``            Second encoding pass, beat packing, AW and W, B counting
+``imc_migrate_compress``         Demotion: compressor feed, stored words, block lengths
+``imc_migrate_pack``             Second encoding pass, slots packed into staging beats
+``imc_migrate_write``            Write-out of staging rows: AW back to back, W beats, B count
 ``imc_migrate_arb``              Round-robin arbiter that keeps an untaken grant
 ================================ ===============================================================
 
 The line codec (``imc_hot_enc`` and ``imc_hot_dec``) is shared with the hot codec and is
-instantiated here, once of each per buffer.
+instantiated once of each per buffer. The cold codec (``imc_cold``) is instantiated once.
 
 Queue
 -----
 
-A park from the ingress is first registered. In the next cycle it is compared with the job table
-(eight entries, by HPN). If an entry for the same page exists whose job has not yet had its hold
-granted, the park joins that entry. Otherwise it takes a free entry. When the table is full and the
-park does not join an entry, ``o_park_ready`` stays low, so a park is never dropped. A page
-therefore has at most one open entry, and a park that arrives after the grant starts a new job
-for the page, which waits for the first job's hold to be released.
+A park from the ingress or a demotion from the scanner is first registered, a park first when
+both are offered. In the next cycle it is compared with the job table (eight entries, by HPN).
+
+* A park joins an entry of its page whose job has not had its hold granted yet. Otherwise it
+  takes a free entry. A queued demotion that a park joins turns into a rewrite of the page,
+  because the demotion would give up anyway. A demotion that has started takes no park.
+* A demotion is dropped if its page has any entry, queued or running. Otherwise it takes a free
+  entry, as long as fewer than four entries hold demotions, so parks always find room.
+
+When no entry can take the registered request, ``o_park_ready`` and ``o_demote_ready`` stay low,
+so nothing is dropped except a demotion for a page that already has a job.
 
 Parks are kept in a table indexed by tracker tag (96 records of tenant, direction, line range,
-write buffer index and the tag of the next park). Each job entry holds the head and tail of its
-list, so parks are merged in the order they arrived.
+buffer index and the tag of the next park). Each entry holds the head and tail of its list, so
+parks are merged in the order they arrived, and the block of the first park's first line.
 
 An entry starts when a buffer is idle and ``i_pause`` is low. The start goes round robin over the
-tenants that have a waiting entry, and within a tenant to its oldest entry. The entry stays in the
-table until its job has released the hold and sent its last completion. ``o_idle`` is high when
-both buffers are idle and, unless ``i_pause`` is high, the table and the park register are empty.
-A flush raises the pause and then waits for ``o_idle``, and a queued job cannot start while paused,
-so only the running jobs are waited for.
+tenants that have a startable entry, and within a tenant to its oldest. A demotion is startable
+only while no buffer runs a demotion, so a rewrite never waits behind two of them. The entry stays
+in the table until its job has released the hold and sent its last completion. ``o_idle`` is high
+when both buffers are idle and, unless ``i_pause`` is high, the table and the input register are
+empty. A flush raises the pause and then waits for ``o_idle``, and a queued job cannot start while
+paused, so only the running jobs are waited for (the design review, finding 2).
 
 Job steps
 ---------
 
-=========== ========================================================================================
-Step        What happens
-=========== ========================================================================================
-Hold        Request the hold (``o_hold_req``, job = buffer index) and wait for ``i_hold_granted``.
-Lookup      Read the entry again under the hold (``o_lookup``, ``noalloc`` = 0) and keep it.
-Load        Fill the buffer with zeros for a ZERO page, or read and decode the chunk of a HOT
-            page (see below). A COLD page cannot occur in this release, and the job fails.
-Merge       Read every line of every attached write from the write buffer and merge it by its
+Every job starts with the hold (``o_hold_req``, job = buffer index) and a lookup of the entry
+under it (``noalloc`` = 0). A job acts on the type it finds there, so a rewrite queued behind a
+demotion of its page loads the page COLD if the demotion committed (finding 7).
+
+=========== ====================================================================================
+Step        Rewrite to hot
+=========== ====================================================================================
+Load        ZERO: zeros. HOT: read and decode the chunk. COLD: read and decompress the blocks.
+            Parked reads are answered while the page loads.
+Merge       Read every line of every parked write from the write buffer and merge it by its
             byte mask into its row.
 Choose      Encode the 64 rows once and pick the layout.
-Reserve     Tell the allocator N, the bytes the job will allocate (the new chunk's size, 0 for a
-            page that becomes ZERO). The allocator turns it into the frame growth it reserves.
-Allocate    Allocate the new chunk for the job's tenant and the chosen class. Skipped for ZERO.
-Write       Encode the rows again, write the slots and then the exception lines, and wait for
-            every B. Skipped for ZERO.
-Commit      Write the whole new entry (``UPD_WRITE_ENTRY``, tag = buffer index) and wait for the
-            answer. The page owns the new chunk from here on.
-Free        Free the old chunk, if the page was HOT.
-End         End the reservation, pulse ``o_hold_release`` and complete every attached write with
-            OKAY and ``replay`` = 0.
-=========== ========================================================================================
+Reserve     Send N, the bytes of the new chunk (0 for a page that becomes ZERO).
+Allocate    The new chunk, skipped for ZERO.
+Write       Pack the encoded slots into staging rows, then write them out and wait for every B.
+Commit      Write the whole new entry (``UPD_WRITE_ENTRY``, tag = buffer index).
+Free        The old chunk of a HOT page, or every stored block of a COLD page.
+End         End the reservation, release the hold, complete every parked write with OKAY.
+=========== ====================================================================================
+
+=========== ====================================================================================
+Step        Demotion
+=========== ====================================================================================
+Check       Give up unless the entry is HOT and owned by the demotion's tenant.
+Load        Read and decode the chunk as for a rewrite.
+Compress    Feed the 64 rows to the compressor lanes and collect the stored images and lengths.
+Size        Give up unless the block chunks together are smaller than the hot chunk.
+Reserve     Send N, the bytes of the block chunks.
+Allocate    One chunk per block that is not all zero, of the smallest class that holds it.
+Write       Write every stored image from the staging rows and wait for every B.
+Commit      Write the COLD entry.
+Free        The hot chunk.
+End         End the reservation and release the hold.
+=========== ====================================================================================
+
+A demotion notes ``i_hold_waiting`` from its grant on. It gives up when the flag was seen after
+the load, after the compression and after the write-out, the last check right before the commit.
+A refused reservation or a failed allocation also makes it give up, because the charge counts
+whole frames and a block chunk can need a new one. Giving up frees the chunks it took.
 
 After the last completion the job waits until ``i_hold_granted`` has fallen before the buffer
 takes its next job, so a new hold request from the same buffer always follows the release.
@@ -88,160 +116,216 @@ takes its next job, so a new hold request from the same buffer always follows th
 The buffers
 -----------
 
-Each buffer is a 64 x 512 ``imc_ram_1r1w`` with one read and one write per cycle. Row *i* holds
-line *i* of the page once the load has finished.
+Each buffer is a 128 x 512 ``imc_ram_1r1w`` with one read and one write per cycle. Rows 0 to 63
+hold line *i* of the page in row *i* once the load has finished. Rows 64 to 127 are staging rows:
+the stored words of block *b* during a COLD load and after a compression (rows 64 + 16b on), and
+the packed beats of a new hot chunk before they are written. The 128-row RAM takes as many
+register-file macros as the 64-row one did (eight of 128 x 64 instead of eight of 64 x 64).
 
-A HOT page is loaded in three passes. The slot area (S beats of 64 B) is read into the top S rows,
-then decoded upwards in place. Line *i* is read from row ``64 - S + i * S / 64`` and its decoded
-value is written to row *i*. That source row is never below *i*, so no row is overwritten before it
-has been read. For example, with S = 16, line 50 is read from row 60 and written to row 50, and
-row 50 (the slot beat of lines 8 to 11) was read long before. Lines whose zero bit is set get
-zeros. The exception lines are read last, one beat each, straight into their own rows. An exception
-whose line has its zero bit set is not read, because the zero bit wins.
+A HOT page is loaded in three passes. The slot area (S beats of 64 B) is read into the top S rows
+of the page, then decoded upwards in place. Line *i* is read from row ``64 - S + i * S / 64`` and
+its decoded value is written to row *i*. That source row is never below *i*, so no row is
+overwritten before it has been read. For example, with S = 16, line 50 is read from row 60 and
+written to row 50, and row 50 (the slot beat of lines 8 to 11) was read long before. Lines whose
+zero bit is set get zeros. The exception lines are read last, one beat each, straight into their
+own rows. An exception whose line has its zero bit set is not read, because the zero bit wins.
 
 The merge reads the old row and writes the merged one two cycles after the write buffer answers.
 When two answers for the same line follow each other, the second read would return the row from
 before the first write, so the merged value of the previous cycle is forwarded instead.
 
-Layout and write-out
---------------------
+Cold pages
+----------
 
-The first encoding pass counts the nonzero lines and the lines that do not fit 16 B or 32 B
-slots, and keeps the first eight of each group as the exception list of that slot size. The chooser
-then applies the rule of the interface specification: the valid slot size with the smallest chunk
-class wins, ties going to the smaller slot, and a page without a nonzero line becomes ZERO and is
-committed as the all-zero entry.
+The COLD load reads each stored block in one burst of ``ceil(len/64)`` beats (at most 16) into
+its staging rows, starting with the block of the first parked line and going round the page from
+there. A block of length 0 is not read. The decompressor is started as soon as the buffer owns it,
+and each lane is fed from its staging rows once a word has landed: one staging read per cycle,
+round robin over the lanes, into the lane's feed register (``imc_migrate_feed``), where the word
+waits until the lane takes it. The lines that come out are written to their page rows, one per
+cycle, after any landing beat. The stored words and the lines never share a row, so no stored
+word is overwritten before the lane has taken it, however far the output runs ahead of the input.
 
-The second pass reads the rows in order and packs the encoded slots into 64 B beats (four 16 B or
-two 32 B slots per beat). A slot is written with its strobes only if its line is stored there, so
-the slots of zero lines and of exception lines are left alone. The exception lines follow raw, in
-ascending line order. The chunk is written from its start in bursts of at most 16 beats. Beats
-wait in a four-entry queue, and a row is read only when the queue has room for the beat it
-completes. An AW is raised once the queue holds the burst's first beats (all of them, up to four),
-and only after the last burst's beats have all been sent. The remaining beats of the burst then
-depend on nothing but ``i_mem_wdata_ready``.
+A block is ready when its lane has finished without an error and none of its words came back
+with an error response. Lines a lane sends before it finds an error are written but never used.
+The answer walk goes through the park list while the page loads. A read waits until every block
+its lines touch is ready, then its lines are copied from the buffer into the tenant's read
+buffer (``o_rbuf_wr``, a two-line queue in front), and it completes with OKAY before the job goes
+on. So a read of the first requested block is answered while the other blocks still decompress,
+and always before the commit. If the load ends with a read still waiting on a bad block, the walk
+stops there, and the job completes that read and the later ones at its end with SLVERR. A HOT or
+ZERO page makes every block ready at the end of its load.
+
+A stored length outside 0, 1 to 512 and 1,024 fails the job at the lookup, before anything is
+read, so the lanes only ever see valid lengths.
+
+The compression of a demotion feeds rows 16b to 16b + 15 to lane *b* through the same feed
+registers and writes every stored word to staging row 64 + 16b + index, so a raw block's lines
+replace the stream words it sent before it knew it was raw. Each block's length comes with its
+lane's done pulse: 0 for a zero block, the stream length, or 1,024 for a raw block. The zero bits
+of the COLD entry are taken from the rows as they are read.
+
+The codec's compressor and decompressor are each lent to one buffer at a time, from the buffer's
+request until the request falls, which is after the last lane of the page is done. A start
+therefore always finds every lane of its direction idle, as the codec requires. Both directions
+can be busy at once, one for each buffer.
+
+Write-out
+---------
+
+The write-out (``imc_migrate_write``) sends up to four segments, each a chunk written from
+consecutive staging rows in bursts of at most 16 beats: the new hot chunk of a rewrite, or the
+block chunks of a demotion in block order. It asks for the AW of every burst back to back from
+its start, so the memory port keeps charging the job's tenant and never takes its deficit away
+between bursts. The W beats follow from a four-beat queue that the staging rows refill at one
+beat per cycle, so the W channel is never held waiting for the encoder. Slots of a hot page that
+hold no line (zero lines and exception lines) are written with their strobes off.
+
+For a rewrite the staging rows are filled first by the second encoding pass (``imc_migrate_pack``),
+which packs four 16 B or two 32 B slots per beat, followed by the exception lines raw.
+
+The two buffers share the write channel. Their AWs are arbitrated burst by burst, every granted
+burst is remembered in an eight-entry queue, and the W beats are taken from the buffer at its head,
+because the memory port takes W beats in AW order.
 
 Memory traffic
 --------------
 
 Every request has class ``CLASS_MIGR``, ``bg`` = 1, the job's tenant and at most 16 beats. The
 context carries the buffer index in its top bit and, for reads, the row of the first beat in its
-low six bits. A read lands directly in the buffer, so there is always room for all its beats.
-Each buffer keeps a single read stream and a single write stream. The two buffers share the write
-channel burst by burst, because the memory port takes W beats in AW order.
+low seven bits. A read lands directly in the buffer, so there is always room for all its beats.
 
 The DRAM ordering rule holds as follows. The commit is sent only after every write of the job has
-its B. The old chunk is freed only after the commit, and all reads of it ended during the load.
-A new chunk that is given up is freed only after every B of the job.
+its B. The old chunks are freed only after the commit, and all reads of them ended during the
+load. New chunks that are given up are freed only after every B of the job.
 
 Failures
 --------
 
 A job fails on an error response (lookup answer with ``err``, an R beat or B that is not OKAY, a
-commit answer with ``err``), on a decode fault in a stored slot, on a refused reservation and on an
-allocation with ``ok`` = 0. It always waits for its outstanding reads and B responses first. It
-then frees the new chunk if it took one, ends the reservation if it had one, leaves the entry as
-it was, releases the hold and completes every attached write with SLVERR.
+commit answer with ``err``), on a decode fault in a stored slot, on a malformed cold block (a lane
+error or a length outside the stored range), on a refused reservation and on an allocation with
+``ok`` = 0. It always waits for its outstanding reads and B responses first. It then frees the new
+chunks it took, ends the reservation if it had one, leaves the entry as it was, releases the hold
+and completes every parked write, and every parked read not yet answered, with SLVERR.
 
-================================ ============== ========================= =========
-Cause                            ``o_mig_err``  Counter per SLVERR        Entry
-================================ ============== ========================= =========
-Error response or decode fault   one pulse      ``o_cnt_err_memory[t]``   unchanged
-Reservation refused, no space    none           ``o_cnt_err_space[t]``    unchanged
-COLD page under the hold         none           none                      unchanged
-================================ ============== ========================= =========
+================================== ============== ============================== =========
+Cause                              ``o_mig_err``  Counters                       Entry
+================================== ============== ============================== =========
+Error response, decode fault,      one pulse      JOB_ERRORS once, ERR_MEMORY    unchanged
+malformed block                                   per SLVERR
+Reservation refused, no space      none           ERR_SPACE per SLVERR, and      unchanged
+                                                  PROMO_SKIPPED for a COLD page
+Demotion gives up                  none           DEMO_ABANDONED                 unchanged
+================================== ============== ============================== =========
 
-``o_cnt_relayouts[t]`` counts each committed job once. A write that gets SLVERR may have changed
-the lines it wrote before it parked, as the interface specification states, and its parked lines
-keep their old data.
+A promotion refused for space is the skipped promotion of the interface specification: its reads
+were answered during the load and keep their OKAY, its writes get SLVERR, and the page stays COLD
+on its old chunks. A write that gets SLVERR on a HOT or ZERO page may have changed the lines it
+wrote before it parked, as the interface specification states, and its parked lines keep their
+old data.
 
-A COLD page cannot be found under the hold before demotion exists. An assertion checks this, and
-the job answers its parks with SLVERR and ``replay`` = 0 if it ever happens. Parked reads are not
-expected in this release either (they come with cold pages), so the read buffer port is tied off
-and an assertion checks that every park is a write or names a COLD page.
+Counters
+--------
+
+Job events are counted once per job, in the cycle the hold is released, by the job's tenant. Both
+buffers can end a job in the same cycle, so these outputs carry a count of 0 to 2 per tenant.
+Completions and read buffer writes leave one per cycle, so their outputs are single bits.
+
+=========================== ============ =====================================================
+Output                      Width        Counts
+=========================== ============ =====================================================
+``o_cnt_promotions``        2 per tenant Committed rewrites of COLD pages
+``o_cnt_promo_skipped``     2 per tenant Rewrites of COLD pages refused for quota or space
+``o_cnt_demotions``         2 per tenant Committed demotions
+``o_cnt_demo_abandoned``    2 per tenant Demotions that gave up or found the page changed
+``o_cnt_relayouts``         2 per tenant Committed rewrites of HOT and ZERO pages
+``o_cnt_job_errors``        2 per tenant Jobs aborted by an error or a malformed block
+``o_cnt_cold_line_rd``      1 per tenant Lines answered from a buffer
+``o_cnt_err_memory``        1 per tenant SLVERR completions of jobs that failed on an error
+``o_cnt_err_space``         1 per tenant SLVERR completions of jobs refused for space
+=========================== ============ =====================================================
 
 Verification
 ------------
 
 ``tb_migrate`` (``make test-migrate``) runs the engine against models of the ingress side (parks,
-holds granted in request order, the write buffer answering in order with random latency, and
-completions), the translation cache (entries by HPN), the allocator (bump allocation, usage and
-quota reservations) and a DRAM that reorders bursts, delays B responses and injects errors. Every
-neighbour applies random backpressure. The testbench has its own line encoder, decoder and
-chooser, written from the interface specification. After each test it decodes the page from the
-DRAM image through the committed entry, compares it with the expected content, compares the entry
-with its own chooser's, checks that slots of zero and exception lines were not written and that
-every chunk belongs to exactly one page.
+holds granted in request order, the hold-waiting flag while a park of the held page is open or
+while a test forces it, the write buffer answering in order with random latency, the read buffer
+and completions), the translation cache (entries by HPN), the allocator (bump allocation, usage
+and quota reservations) and a DRAM that reorders bursts, delays B responses and injects errors.
+Every neighbour applies random backpressure. The real cold codec runs inside the unit.
 
-=================== ===============================================================================
-Test                What it checks
-=================== ===============================================================================
-relayout            HOT page with S = 16 and its exceptions full, one exception line with its zero
-                    bit set, a parked write of two lines (one partly masked) gives S = 32
-tie                 S = 16 with eight exceptions and S = 32 both need 2 KB, S = 16 is chosen
-zero page           First nonzero write to a ZERO page gives S = 0 with three exceptions
-becomes zero        Zeros written over the only nonzero lines give the all-zero entry, old chunk freed
-merge               Two overlapping parks on one page while the hold waits share one job, later wins
-both buffers        Two jobs hold their pages at the same time
-quota, no space     Refused reservation and failed allocation give SLVERR, entry and chunks unchanged
-decode fault        A stored 16 B slot with header 0x07 fails the job like an error response
-error 0 to 7        Error on the lookup, a load read, a write and the commit, with fast and slow
-                    neighbours: SLVERR, ``o_mig_err``, memory counter, new chunk freed
-start order         Jobs start round robin over tenants and oldest first within a tenant
-pause               No hold is requested while ``i_pause`` is high, ``o_idle`` is high with only a
-                    queued job, and the job runs afterwards
-queue full          Twelve pages while no hold is granted: parks wait at the port, all complete
-random              60 random parks over 16 pages of four tenants, both buffers busy
-reset               Reset during a page load and during a write-out, then a park in the first cycle
-                    after reset
-=================== ===============================================================================
+The testbench has its own line encoder, decoder and chooser, and its own LZ4 block encoder and
+decoder, all written from the interface specification. It builds COLD pages with its encoder
+(zero, repeating, near-duplicate and random blocks, one test with a compressible block stored
+raw) and checks every COLD page the engine writes by decoding it with its own decoder. After each
+test it compares the page read through the committed entry with the expected content, compares a
+HOT entry with its own chooser's, checks that slots of zero and exception lines were not written,
+that every COLD block has a valid length on a chunk of the smallest class, and that every chunk
+belongs to exactly one page. Every read completed with OKAY must find all its lines in the read
+buffer with the content it was parked against.
+
+===================== ===========================================================================
+Test                  What it checks
+===================== ===========================================================================
+relayout              HOT page with S = 16 and its exceptions full, one exception line with its zero
+                      bit set, a parked write of two lines (one partly masked) gives S = 32
+tie                   S = 16 with eight exceptions and S = 32 both need 2 KB, S = 16 is chosen
+zero page             First nonzero write to a ZERO page gives S = 0 with three exceptions
+becomes zero          Zeros written over the only nonzero lines give the all-zero entry
+merge                 Two overlapping parks on one page while the hold waits share one job
+both buffers          Two jobs hold their pages at the same time
+quota, no space       Refused reservation and failed allocation give SLVERR, entry and chunks kept
+decode fault          A stored 16 B slot with header 0x07 fails the job like an error response
+error 0 to 7          Error on the lookup, a load read, a write and the commit, fast and slow
+start order           Round robin over tenants, oldest first within a tenant
+pause                 No hold while paused, idle with only a queued job, the job runs afterwards
+queue full            Twelve pages while no hold is granted: parks wait at the port, all complete
+random                60 random parks over 16 pages of four tenants, both buffers busy
+promote               Four COLD pages, each with two parked reads and a parked write: reads OKAY
+                      with the right lines before the commit, the block of the first requested
+                      line read first, the page HOT with the write merged, cold chunks freed
+skipped promotion     Quota refuses the promotion: the read OKAY, the write SLVERR, entry and
+                      chunks unchanged, PROMO_SKIPPED and ERR_SPACE once
+promotion error 0-4   Error on the lookup, a block read, a malformed block, a write and the
+                      commit: SLVERR for what was not answered, JOB_ERRORS and the interrupt once
+demotion              Pages with zero, repeating, near-duplicate and random blocks become COLD;
+                      an all-random page gives up for size
+demotion waiting 0-2  A request waits right after the grant, during the compression and during
+                      the write-out: the demotion gives up and frees its chunks
+demotion error 0-3    Error on the lookup, a hot read, a block write and the commit
+relayout behind       A write parks while a demotion waits for its hold: the demotion gives up and
+demotion              the relayout runs; a park that meets a queued demotion turns it into the
+                      rewrite and only one job runs (finding 7)
+one demotion buffer   Two demotions and a rewrite: the rewrite takes the second buffer
+flush during job      Pause during a promotion and during a demotion: the unit is not idle until
+                      the job ends, a queued job does not start, the state is consistent
+                      (finding 2)
+reset                 Reset during a page load and a write-out, then a park in the first cycle
+===================== ===========================================================================
 
 The testbench also checks that every request holds its valid and payload until taken, that no
 handshake signal is asserted during reset, that no request is longer than 16 beats or lacks the
-migration class and background flag, that the commit finds no write of its job in flight, and that
-a free finds no access to its chunk in flight.
+migration class and background flag, that the commit finds no write of its job in flight, that a
+free finds no access to its chunk in flight, and that two demotions never hold pages at once.
 
 ``make test-migrate`` runs seeds 1 to 4 in the simulator, one more from a random initial state of
-the unit, and seeds 1 to 4 in Verilator from random initial values. All passed when this document
-was written. As a one-off check that no make target repeats, eleven deliberate test bugs were
-each applied to a copy of the unit in the build folder (never to the project's files), and the
-testbench caught every one: no forwarding in the merge, the tie going to the larger slot, no
-wait for B before the commit, zero lines not zeroed in the load, OKAY on a failed job, a park
-joining a job after its grant, exceptions read over zero lines, a dropped free, a wrong slot row
-in the decode, strobes on unstored slots and decode faults ignored.
+the unit, and seeds 1 to 4 in Verilator from random initial values.
 
-Coverage
-~~~~~~~~
+Known issues
+------------
 
-``make coverage-migrate`` runs seeds 1 to 4 in Verilator with line coverage and sums the points
-of rtl/migrate. The last run covered 673 of 677 lines and 1,033 of 1,090 branch points. The four
-lines missed are the COLD branch of the lookup and the default state of the job sequencer. Most
-of the branch points missed lie in the job sequencer's failure and wait branches.
-
-Synthesis
-~~~~~~~~~
-
-``make synth-unit UNIT=migrate`` (from the synthesis include of tools/) builds the unit alone at
-the ASAP7 slow corner with the block's constraints. The last run gave:
-
-=============================== ==========================================
-Figure                          Value
-=============================== ==========================================
-Cells                           76,414
-Registers                       21,209
-Macros                          16 register files of 64 x 64 (two buffers)
-Worst setup slack, 3,125 ps     6.0 ps, no failing endpoint
-=============================== ==========================================
-
-The worst paths run through the first stage of the line encoder (the 64-bit word deltas). The
-encoder's input is registered in each buffer, because the buffer's read data and those
-subtracts did not fit one cycle together (-99.6 ps in the run before that register was added).
-
-Not covered yet
-~~~~~~~~~~~~~~~
-
-* The COLD path, parked reads and the read buffer port, which come with promotion.
-* The unit has not been placed and routed, and no hold or fast-corner timing was run.
-* The write channel drops its valid between bursts while the next burst's first beats are
-  encoded. By the memory port's deficit rule the job's tenant can lose a positive deficit there.
-  The effect on the tenant shares has not been measured.
+* A request accepted in the last cycles before a demotion's commit may not yet show in
+  ``i_hold_waiting``. The demotion then commits and the request parks for a promotion, as the
+  interface specification states. A request still in its port queue is not seen at all, which
+  the ingress documents.
+* Each buffer has its own four feed registers of 512 bits, although only the buffer that owns a
+  codec direction uses them.
+* The write-out of a rewrite starts only after the whole chunk is packed. A rewrite of a page
+  with no host traffic took 433.0 cycles per 4 KB page, against 426.0 when the write-out
+  overlapped the encoding and dropped AW valid between bursts (``make measure-job-rate``).
+* Synthesis, coverage and the placement of this version of the unit have not been run. The last
+  figures, for the release without cold pages, were 76,414 cells and 6.0 ps of slack at the slow
+  corner (``make synth-unit UNIT=migrate``), and 673 of 677 lines covered
+  (``make coverage-migrate``).

@@ -235,7 +235,17 @@ module imc_top
   logic [NUM_TENANTS-1:0] cnt_hot_err_memory;
   logic [NUM_TENANTS-1:0] cnt_rd_beats;
   logic [NUM_TENANTS-1:0] cnt_wr_beats;
-  logic [NUM_TENANTS-1:0] cnt_relayouts;
+  // Demotions come with the epoch scanner
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        demote_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_TENANTS-1:0][1:0] cnt_promotions;
+  logic [NUM_TENANTS-1:0][1:0] cnt_promo_skipped;
+  logic [NUM_TENANTS-1:0][1:0] cnt_demotions;
+  logic [NUM_TENANTS-1:0][1:0] cnt_demo_abandoned;
+  logic [NUM_TENANTS-1:0][1:0] cnt_relayouts;
+  logic [NUM_TENANTS-1:0][1:0] cnt_job_errors;
+  logic [NUM_TENANTS-1:0] cnt_cold_line_rd;
   logic [NUM_TENANTS-1:0] cnt_job_err_memory;
   logic [NUM_TENANTS-1:0] cnt_job_err_space;
   logic [NUM_TENANTS-1:0] cnt_quota_refusal;
@@ -422,6 +432,9 @@ module imc_top
     .i_park_valid     (park_valid),
     .o_park_ready     (park_ready),
     .i_park           (park),
+    .i_demote_valid   (1'b0),
+    .o_demote_ready   (demote_ready),
+    .i_demote         ('0),
     .o_done_valid     (job_done_valid),
     .i_done_ready     (job_done_ready),
     .o_done           (job_done),
@@ -487,9 +500,15 @@ module imc_top
     .i_pause          (job_pause),
     .o_idle           (migrate_idle),
     .o_mig_err        (mig_err),
-    .o_cnt_relayouts  (cnt_relayouts),
-    .o_cnt_err_memory (cnt_job_err_memory),
-    .o_cnt_err_space  (cnt_job_err_space)
+    .o_cnt_promotions    (cnt_promotions),
+    .o_cnt_promo_skipped (cnt_promo_skipped),
+    .o_cnt_demotions     (cnt_demotions),
+    .o_cnt_demo_abandoned(cnt_demo_abandoned),
+    .o_cnt_relayouts     (cnt_relayouts),
+    .o_cnt_job_errors    (cnt_job_errors),
+    .o_cnt_cold_line_rd  (cnt_cold_line_rd),
+    .o_cnt_err_memory    (cnt_job_err_memory),
+    .o_cnt_err_space     (cnt_job_err_space)
   );
 
   // Allocator
@@ -616,7 +635,13 @@ module imc_top
       cnt_inc[tenant][CNT_XLAT_MISS]      = cnt_miss[tenant];
       cnt_inc[tenant][CNT_HOT_LINE_RD]    = cnt_hot_line_rd[tenant];
       cnt_inc[tenant][CNT_ZERO_LINE_RD]   = cnt_zero_line_rd[tenant];
-      cnt_inc[tenant][CNT_RELAYOUTS]      = cnt_relayouts[tenant];
+      cnt_inc[tenant][CNT_COLD_LINE_RD]   = cnt_cold_line_rd[tenant];
+      cnt_inc[tenant][CNT_PROMOTIONS]     = |cnt_promotions[tenant];
+      cnt_inc[tenant][CNT_PROMO_SKIPPED]  = |cnt_promo_skipped[tenant];
+      cnt_inc[tenant][CNT_DEMOTIONS]      = |cnt_demotions[tenant];
+      cnt_inc[tenant][CNT_DEMO_ABANDONED] = |cnt_demo_abandoned[tenant];
+      cnt_inc[tenant][CNT_RELAYOUTS]      = |cnt_relayouts[tenant];
+      cnt_inc[tenant][CNT_JOB_ERRORS]     = |cnt_job_errors[tenant];
       cnt_inc[tenant][CNT_ERR_PARTITION]  = cnt_err_partition[tenant];
       cnt_inc[tenant][CNT_ERR_DISABLED]   = cnt_err_disabled[tenant];
       cnt_inc[tenant][CNT_ERR_BURST]      = cnt_err_burst[tenant];

@@ -1,7 +1,8 @@
-// Migration engine. Parked requests collect in a small queue, one entry per page, and each
-// entry runs as a rewrite-to-hot job on one of the two buffers. The jobs share the engine's
-// ports through round-robin arbiters, and answers come back to their job by job index, by
-// memory context or, for the write buffer, in request order.
+// Migration engine. Parked requests and demotions collect in a small queue, one entry per page,
+// and each entry runs as a job on one of the two buffers. The jobs share the engine's ports
+// through round-robin arbiters, and answers come back to their job by job index, by memory
+// context or, for the write buffer, in request order. The cold codec is shared too: each
+// direction belongs to one buffer at a time, from its start until its lanes are done.
 module imc_migrate
   import imc_pkg::*;
   import imc_migrate_pkg::*;
@@ -12,6 +13,10 @@ module imc_migrate
     input  logic      i_park_valid,
     output logic      o_park_ready,
     input  park_req_t i_park,
+
+    input  logic        i_demote_valid,
+    output logic        o_demote_ready,
+    input  demote_req_t i_demote,
 
     output logic      o_done_valid,
     input  logic      i_done_ready,
@@ -85,36 +90,41 @@ module imc_migrate
     input  mem_bresp_t i_mem_b,
 
     // Control from imc_regs
-    input  logic                   i_pause,           // level: start no new job
-    output logic                   o_idle,            // no job running or queued
-    output logic                   o_mig_err,         // pulse: a job aborted on an error response
-    output logic [NUM_TENANTS-1:0] o_cnt_relayouts,
-    output logic [NUM_TENANTS-1:0] o_cnt_err_memory,
-    output logic [NUM_TENANTS-1:0] o_cnt_err_space
+    input  logic                        i_pause,  // level: start no new job
+    output logic                        o_idle,   // no job running or queued
+    output logic                        o_mig_err,  // pulse: a job aborted on an error
+    // Counter events. Job events come from both buffers and carry a count of 0 to 2.
+    output logic [NUM_TENANTS-1:0][1:0] o_cnt_promotions,
+    output logic [NUM_TENANTS-1:0][1:0] o_cnt_promo_skipped,
+    output logic [NUM_TENANTS-1:0][1:0] o_cnt_demotions,
+    output logic [NUM_TENANTS-1:0][1:0] o_cnt_demo_abandoned,
+    output logic [NUM_TENANTS-1:0][1:0] o_cnt_relayouts,
+    output logic [NUM_TENANTS-1:0][1:0] o_cnt_job_errors,
+    output logic [NUM_TENANTS-1:0]      o_cnt_cold_line_rd,
+    output logic [NUM_TENANTS-1:0]      o_cnt_err_memory,
+    output logic [NUM_TENANTS-1:0]      o_cnt_err_space
 );
 
   localparam int WBUF_ORDER_DEPTH = 8;
+  localparam int W_ORDER_DEPTH = 8;
 
-  // Reads answered from the buffer, demotion and the access bits come with cold pages. Until
-  // then their inputs are not used.
+  // The access bits come with the scanner. Until then the marks are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_hold_waiting, i_rbuf_wr_ready, i_mark_valid, i_mark_hpn};
+  assign unused_inputs = ^{i_mark_valid, i_mark_hpn};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign o_rbuf_wr_valid  = 1'b0;
-  assign o_rbuf_wr_tenant = '0;
-  assign o_rbuf_wr_idx    = '0;
-  assign o_rbuf_wr_data   = '0;
 
   // Job engine signals
   logic [NUM_JOBS-1:0] job_busy;
+  logic [NUM_JOBS-1:0] job_demoting;
   logic [NUM_JOBS-1:0] job_holding;
   logic [NUM_JOBS-1:0] job_finish;
   logic [NUM_JOBS-1:0] job_start;
+  logic start_demote;
   logic [TENANT_W-1:0] start_tenant;
   logic [HPN_W-1:0] start_hpn;
   logic [TRK_W-1:0] start_head;
+  logic [BLOCK_W-1:0] start_first_block;
   logic [NUM_JOBS-1:0][TRK_W-1:0] job_tail;
   logic [NUM_JOBS-1:0][TRK_W-1:0] info_tag;
   park_info_t [NUM_JOBS-1:0] info;
@@ -158,8 +168,49 @@ module imc_migrate
   req_done_t [NUM_JOBS-1:0] done;
   logic [NUM_JOBS-1:0] done_err_memory;
   logic [NUM_JOBS-1:0] done_err_space;
-  logic [NUM_JOBS-1:0] done_relayout;
+  job_events_t [NUM_JOBS-1:0] events;
   logic [NUM_JOBS-1:0] mig_err;
+  logic [NUM_JOBS-1:0] rbuf_valid;
+  logic [NUM_JOBS-1:0] rbuf_ready;
+  logic [NUM_JOBS-1:0][TENANT_W-1:0] rbuf_tenant;
+  logic [NUM_JOBS-1:0][BUF_W-1:0] rbuf_idx;
+  logic [NUM_JOBS-1:0][DATA_W-1:0] rbuf_data;
+
+  // Cold codec, by job
+  logic [NUM_JOBS-1:0] dec_req;
+  logic [NUM_JOBS-1:0] dec_grant;
+  logic [NUM_JOBS-1:0] dec_start;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0][BLOCK_LEN_W-1:0] dec_len;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] dec_in_valid;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] dec_in_ready;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] cmp_in_valid;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] cmp_in_ready;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0][DATA_W-1:0] lane_in_data;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] dec_out_valid;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] dec_out_ready;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] dec_done;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] dec_error;
+  logic [NUM_JOBS-1:0] cmp_req;
+  logic [NUM_JOBS-1:0] cmp_grant;
+  logic [NUM_JOBS-1:0] cmp_start;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] cmp_out_valid;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] cmp_out_ready;
+  logic [NUM_JOBS-1:0][NUM_BLOCKS-1:0] cmp_done;
+  logic [NUM_BLOCKS-1:0] codec_cmp_in_ready;
+  logic [NUM_BLOCKS-1:0] codec_cmp_out_valid;
+  logic [NUM_BLOCKS-1:0][DATA_W-1:0] codec_cmp_out_data;
+  logic [NUM_BLOCKS-1:0][3:0] codec_cmp_out_index;
+  logic [NUM_BLOCKS-1:0] codec_cmp_done;
+  logic [NUM_BLOCKS-1:0][BLOCK_LEN_W-1:0] codec_cmp_len;
+  logic [NUM_BLOCKS-1:0] codec_cmp_raw;
+  logic [NUM_BLOCKS-1:0] codec_cmp_zero;
+  logic [NUM_BLOCKS-1:0] codec_dec_in_ready;
+  logic [NUM_BLOCKS-1:0] codec_dec_out_valid;
+  logic [NUM_BLOCKS-1:0][DATA_W-1:0] codec_dec_out_data;
+  logic [NUM_BLOCKS-1:0][3:0] codec_dec_out_index;
+  logic [NUM_BLOCKS-1:0] codec_dec_done;
+  logic [NUM_BLOCKS-1:0] codec_dec_error;
+
 
   // Answers by job
   logic [NUM_JOBS-1:0] entry_valid;
@@ -190,13 +241,19 @@ module imc_migrate
       .i_park_valid  (i_park_valid),
       .o_park_ready  (o_park_ready),
       .i_park        (i_park),
+      .i_demote_valid(i_demote_valid),
+      .o_demote_ready(o_demote_ready),
+      .i_demote      (i_demote),
       .i_job_busy    (job_busy),
+      .i_job_demoting(job_demoting),
       .i_job_holding (job_holding),
       .i_job_finish  (job_finish),
       .o_start       (job_start),
+      .o_start_demote(start_demote),
       .o_start_tenant(start_tenant),
       .o_start_hpn   (start_hpn),
       .o_start_head  (start_head),
+      .o_start_first_block(start_first_block),
       .o_tail        (job_tail),
       .i_info_tag    (info_tag),
       .o_info        (info),
@@ -211,11 +268,14 @@ module imc_migrate
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
         .i_start          (job_start[j]),
+        .i_start_demote   (start_demote),
         .i_start_tenant   (start_tenant),
         .i_start_hpn      (start_hpn),
         .i_start_head     (start_head),
+        .i_start_first_block(start_first_block),
         .i_tail           (job_tail[j]),
         .o_busy           (job_busy[j]),
+        .o_demoting       (job_demoting[j]),
         .o_holding        (job_holding[j]),
         .o_finish         (job_finish[j]),
         .o_info_tag       (info_tag[j]),
@@ -224,6 +284,7 @@ module imc_migrate
         .i_hold_req_ready (hold_ready[j]),
         .o_hold_req       (hold_req[j]),
         .i_hold_granted   (i_hold_granted[j]),
+        .i_hold_waiting   (i_hold_waiting[j]),
         .o_hold_release   (o_hold_release[j]),
         .o_lookup_valid   (lookup_valid[j]),
         .i_lookup_ready   (lookup_ready[j]),
@@ -257,6 +318,11 @@ module imc_migrate
         .i_wbuf_rsp_valid (wbuf_rsp_valid[j]),
         .i_wbuf_rsp_data  (i_wbuf_rsp_data),
         .i_wbuf_rsp_mask  (i_wbuf_rsp_mask),
+        .o_rbuf_wr_valid  (rbuf_valid[j]),
+        .i_rbuf_wr_ready  (rbuf_ready[j]),
+        .o_rbuf_wr_tenant (rbuf_tenant[j]),
+        .o_rbuf_wr_idx    (rbuf_idx[j]),
+        .o_rbuf_wr_data   (rbuf_data[j]),
         .o_mem_rd_valid   (rd_valid[j]),
         .i_mem_rd_ready   (rd_ready[j]),
         .o_mem_rd         (rd_req[j]),
@@ -270,12 +336,38 @@ module imc_migrate
         .o_mem_wdata      (wdata[j]),
         .i_b_valid        (b_valid[j]),
         .i_b              (i_mem_b),
+        .o_dec_req        (dec_req[j]),
+        .i_dec_grant      (dec_grant[j]),
+        .o_dec_start      (dec_start[j]),
+        .o_dec_len        (dec_len[j]),
+        .o_dec_in_valid   (dec_in_valid[j]),
+        .i_dec_in_ready   (dec_in_ready[j]),
+        .o_cmp_in_valid   (cmp_in_valid[j]),
+        .i_cmp_in_ready   (cmp_in_ready[j]),
+        .o_lane_in_data   (lane_in_data[j]),
+        .i_dec_out_valid  (dec_out_valid[j]),
+        .o_dec_out_ready  (dec_out_ready[j]),
+        .i_dec_out_data   (codec_dec_out_data),
+        .i_dec_out_index  (codec_dec_out_index),
+        .i_dec_done       (dec_done[j]),
+        .i_dec_error      (dec_error[j]),
+        .o_cmp_req        (cmp_req[j]),
+        .i_cmp_grant      (cmp_grant[j]),
+        .o_cmp_start      (cmp_start[j]),
+        .i_cmp_out_valid  (cmp_out_valid[j]),
+        .o_cmp_out_ready  (cmp_out_ready[j]),
+        .i_cmp_out_data   (codec_cmp_out_data),
+        .i_cmp_out_index  (codec_cmp_out_index),
+        .i_cmp_done       (cmp_done[j]),
+        .i_cmp_len        (codec_cmp_len),
+        .i_cmp_raw        (codec_cmp_raw),
+        .i_cmp_zero       (codec_cmp_zero),
         .o_done_valid     (done_valid[j]),
         .i_done_ready     (done_ready[j]),
         .o_done           (done[j]),
         .o_done_err_memory(done_err_memory[j]),
         .o_done_err_space (done_err_space[j]),
-        .o_done_relayout  (done_relayout[j]),
+        .o_events         (events[j]),
         .o_mig_err        (mig_err[j])
     );
   end
@@ -414,44 +506,140 @@ module imc_migrate
   );
   assign o_mem_rd = rd_req[rd_idx];
 
-  // Memory writes. The port takes W beats in AW order, so a new AW waits until the beats of
-  // the last one have all been sent.
-  logic w_busy_r;
-  logic [JOB_W-1:0] w_owner_r;
+  // Memory writes. A job asks for the AWs of all its bursts back to back, and the port takes
+  // W beats in AW order, so the granted bursts are remembered in order and the W beats come
+  // from the job at the head.
+  logic w_order_ready;
+  logic w_order_valid;
+  logic [JOB_W-1:0] w_owner;
+  logic [$clog2(W_ORDER_DEPTH + 1)-1:0] w_order_count;
   logic wdata_take;
 
   imc_migrate_arb u_wr_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (wr_valid),
-      .i_ready    (i_mem_wr_ready && !w_busy_r),
+      .i_ready    (i_mem_wr_ready && w_order_ready),
       .o_valid    (wr_arb_valid),
       .o_grant_idx(wr_idx),
       .o_ready    (wr_ready)
   );
-  assign o_mem_wr_valid    = wr_arb_valid && !w_busy_r;
-  assign o_mem_wr          = wr_req[wr_idx];
+  assign o_mem_wr_valid = wr_arb_valid && w_order_ready;
+  assign o_mem_wr       = wr_req[wr_idx];
 
-  assign o_mem_wdata_valid = w_busy_r && wdata_valid[w_owner_r];
-  assign o_mem_wdata       = wdata[w_owner_r];
+  imc_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_mem_wr_valid && i_mem_wr_ready),
+      .o_ready(w_order_ready),
+      .i_data (wr_idx),
+      .o_valid(w_order_valid),
+      .i_ready(wdata_take && o_mem_wdata.last),
+      .o_data (w_owner),
+      .o_count(w_order_count)
+  );
+
+  assign o_mem_wdata_valid = w_order_valid && wdata_valid[w_owner];
+  assign o_mem_wdata       = wdata[w_owner];
   assign wdata_take        = o_mem_wdata_valid && i_mem_wdata_ready;
 
   always_comb begin
     wdata_ready = '0;
-    wdata_ready[w_owner_r] = w_busy_r && i_mem_wdata_ready;
+    wdata_ready[w_owner] = w_order_valid && i_mem_wdata_ready;
   end
+
+  // Read buffer writes of answered reads
+  logic [JOB_W-1:0] rbuf_idx_sel;
+
+  imc_migrate_arb u_rbuf_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (rbuf_valid),
+      .i_ready    (i_rbuf_wr_ready),
+      .o_valid    (o_rbuf_wr_valid),
+      .o_grant_idx(rbuf_idx_sel),
+      .o_ready    (rbuf_ready)
+  );
+  assign o_rbuf_wr_tenant = rbuf_tenant[rbuf_idx_sel];
+  assign o_rbuf_wr_idx    = rbuf_idx[rbuf_idx_sel];
+  assign o_rbuf_wr_data   = rbuf_data[rbuf_idx_sel];
+
+  // Cold codec. Each direction is lent to one buffer from its request until the request
+  // falls, after the last lane is done, so a start always finds every lane idle.
+  logic dec_busy_r;
+  logic [JOB_W-1:0] dec_owner_r;
+  logic cmp_busy_r;
+  logic [JOB_W-1:0] cmp_owner_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w_busy_r  <= 1'b0;
-      w_owner_r <= '0;
-    end else if (o_mem_wr_valid && i_mem_wr_ready) begin
-      w_busy_r  <= 1'b1;
-      w_owner_r <= wr_idx;
-    end else if (wdata_take && o_mem_wdata.last) begin
-      w_busy_r <= 1'b0;
+      dec_busy_r  <= 1'b0;
+      dec_owner_r <= '0;
+      cmp_busy_r  <= 1'b0;
+      cmp_owner_r <= '0;
+    end else begin
+      if (!dec_busy_r) begin
+        if (dec_req != '0) begin
+          dec_busy_r  <= 1'b1;
+          dec_owner_r <= dec_req[dec_owner_r + 1'b1] ? dec_owner_r + 1'b1 : dec_owner_r;
+        end
+      end else if (!dec_req[dec_owner_r]) begin
+        dec_busy_r <= 1'b0;
+      end
+      if (!cmp_busy_r) begin
+        if (cmp_req != '0) begin
+          cmp_busy_r  <= 1'b1;
+          cmp_owner_r <= cmp_req[cmp_owner_r + 1'b1] ? cmp_owner_r + 1'b1 : cmp_owner_r;
+        end
+      end else if (!cmp_req[cmp_owner_r]) begin
+        cmp_busy_r <= 1'b0;
+      end
     end
   end
+
+
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_codec_route
+    assign dec_grant[j]     = dec_busy_r && (dec_owner_r == JOB_W'(j));
+    assign cmp_grant[j]     = cmp_busy_r && (cmp_owner_r == JOB_W'(j));
+    assign dec_in_ready[j]  = dec_grant[j] ? codec_dec_in_ready : '0;
+    assign dec_out_valid[j] = dec_grant[j] ? codec_dec_out_valid : '0;
+    assign dec_done[j]      = dec_grant[j] ? codec_dec_done : '0;
+    assign dec_error[j]     = dec_grant[j] ? codec_dec_error : '0;
+    assign cmp_in_ready[j]  = cmp_grant[j] ? codec_cmp_in_ready : '0;
+    assign cmp_out_valid[j] = cmp_grant[j] ? codec_cmp_out_valid : '0;
+    assign cmp_done[j]      = cmp_grant[j] ? codec_cmp_done : '0;
+  end
+
+  imc_cold u_cold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cmp_start    (cmp_busy_r && cmp_start[cmp_owner_r]),
+      .i_cmp_in_valid (cmp_busy_r ? cmp_in_valid[cmp_owner_r] : '0),
+      .o_cmp_in_ready (codec_cmp_in_ready),
+      .i_cmp_in_data  (lane_in_data[cmp_owner_r]),
+      .o_cmp_out_valid(codec_cmp_out_valid),
+      .i_cmp_out_ready(cmp_busy_r ? cmp_out_ready[cmp_owner_r] : '0),
+      .o_cmp_out_data (codec_cmp_out_data),
+      .o_cmp_out_index(codec_cmp_out_index),
+      .o_cmp_done     (codec_cmp_done),
+      .o_cmp_len      (codec_cmp_len),
+      .o_cmp_raw      (codec_cmp_raw),
+      .o_cmp_zero     (codec_cmp_zero),
+      .i_dec_start    (dec_busy_r && dec_start[dec_owner_r]),
+      .i_dec_len      (dec_len[dec_owner_r]),
+      .i_dec_in_valid (dec_busy_r ? dec_in_valid[dec_owner_r] : '0),
+      .o_dec_in_ready (codec_dec_in_ready),
+      .i_dec_in_data  (lane_in_data[dec_owner_r]),
+      .o_dec_out_valid(codec_dec_out_valid),
+      .i_dec_out_ready(dec_busy_r ? dec_out_ready[dec_owner_r] : '0),
+      .o_dec_out_data (codec_dec_out_data),
+      .o_dec_out_index(codec_dec_out_index),
+      .o_dec_done     (codec_dec_done),
+      .o_dec_error    (codec_dec_error)
+  );
 
   // Completions and counters
   imc_migrate_arb u_done_arb (
@@ -468,19 +656,62 @@ module imc_migrate
   logic [TENANT_W-1:0] done_tenant;
   assign done_tenant = info[done_idx].tenant;
 
+  // Job events, counted per tenant from both buffers
+  function automatic logic [NUM_TENANTS-1:0][1:0] count_events(
+      input logic [NUM_JOBS-1:0] event_bits, input logic [NUM_JOBS-1:0][TENANT_W-1:0] tenants);
+    logic [NUM_TENANTS-1:0][1:0] counts;
+    counts = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      counts[tenants[j]] = counts[tenants[j]] + 2'(event_bits[j]);
+    end
+    return counts;
+  endfunction
+
+  logic [NUM_JOBS-1:0][TENANT_W-1:0] job_tenant;
+  logic [NUM_JOBS-1:0] ev_promotion;
+  logic [NUM_JOBS-1:0] ev_promo_skipped;
+  logic [NUM_JOBS-1:0] ev_demotion;
+  logic [NUM_JOBS-1:0] ev_demo_abandoned;
+  logic [NUM_JOBS-1:0] ev_relayout;
+  logic [NUM_JOBS-1:0] ev_job_error;
+
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_events
+    assign job_tenant[j]        = hold_req[j].tenant;
+    assign ev_promotion[j]      = events[j].promotion;
+    assign ev_promo_skipped[j]  = events[j].promo_skipped;
+    assign ev_demotion[j]       = events[j].demotion;
+    assign ev_demo_abandoned[j] = events[j].demo_abandoned;
+    assign ev_relayout[j]       = events[j].relayout;
+    assign ev_job_error[j]      = events[j].job_error;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cnt_relayouts  <= '0;
-      o_cnt_err_memory <= '0;
-      o_cnt_err_space  <= '0;
-      o_mig_err        <= 1'b0;
+      o_cnt_promotions     <= '0;
+      o_cnt_promo_skipped  <= '0;
+      o_cnt_demotions      <= '0;
+      o_cnt_demo_abandoned <= '0;
+      o_cnt_relayouts      <= '0;
+      o_cnt_job_errors     <= '0;
+      o_cnt_cold_line_rd   <= '0;
+      o_cnt_err_memory     <= '0;
+      o_cnt_err_space      <= '0;
+      o_mig_err            <= 1'b0;
     end else begin
-      o_cnt_relayouts  <= '0;
-      o_cnt_err_memory <= '0;
-      o_cnt_err_space  <= '0;
-      o_mig_err        <= |mig_err;
+      o_cnt_promotions     <= count_events(ev_promotion, job_tenant);
+      o_cnt_promo_skipped  <= count_events(ev_promo_skipped, job_tenant);
+      o_cnt_demotions      <= count_events(ev_demotion, job_tenant);
+      o_cnt_demo_abandoned <= count_events(ev_demo_abandoned, job_tenant);
+      o_cnt_relayouts      <= count_events(ev_relayout, job_tenant);
+      o_cnt_job_errors     <= count_events(ev_job_error, job_tenant);
+      o_cnt_cold_line_rd   <= '0;
+      o_cnt_err_memory     <= '0;
+      o_cnt_err_space      <= '0;
+      o_mig_err            <= |mig_err;
+      if (o_rbuf_wr_valid && i_rbuf_wr_ready) begin
+        o_cnt_cold_line_rd[o_rbuf_wr_tenant] <= 1'b1;
+      end
       if (o_done_valid && i_done_ready) begin
-        o_cnt_relayouts[done_tenant]  <= done_relayout[done_idx];
         o_cnt_err_memory[done_tenant] <= done_err_memory[done_idx];
         o_cnt_err_space[done_tenant]  <= done_err_space[done_idx];
       end
@@ -497,8 +728,15 @@ module imc_migrate
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_order_count <= ($clog2(
       WBUF_ORDER_DEPTH + 1
   ))'(WBUF_ORDER_DEPTH));
-  a_one_w_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wdata_valid));
+  a_w_order_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_order_count <= ($clog2(
+      W_ORDER_DEPTH + 1
+  ))'(W_ORDER_DEPTH));
+  a_rbuf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rbuf_wr_valid && !i_rbuf_wr_ready |=> o_rbuf_wr_valid && $stable(
+      {o_rbuf_wr_tenant, o_rbuf_wr_idx}
+  ));
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done_valid && !i_done_ready |=> o_done_valid && $stable(

@@ -1,8 +1,9 @@
-// One migration buffer and the sequencer of the rewrite-to-hot job that runs on it. The job
-// takes the page's hold, reads its entry again under the hold, loads the page, merges the
-// parked writes and picks the new layout. The new chunk is reserved, allocated and written, the
-// entry is committed after the last B, and only then is the old chunk freed. A failure gives
-// back everything taken and answers the parked writes with SLVERR.
+// One migration buffer and the sequencer of the job that runs on it. Every job takes the page's
+// hold and reads the entry again under it. A rewrite loads the page by the type it finds,
+// answers its parked reads, merges its parked writes, picks the hot layout, and reserves,
+// allocates, writes and commits it. A demotion loads a HOT page, compresses its four blocks and
+// commits them as a COLD page if they are smaller and nothing waits on the page. Old chunks are
+// freed only after the commit, and a failure gives back everything the job took.
 module imc_migrate_job
   import imc_pkg::*;
   import imc_migrate_pkg::*;
@@ -14,11 +15,14 @@ module imc_migrate_job
 
     // Queue
     input  logic                      i_start,
+    input  logic                      i_start_demote,
     input  logic       [TENANT_W-1:0] i_start_tenant,
     input  logic       [   HPN_W-1:0] i_start_hpn,
     input  logic       [   TRK_W-1:0] i_start_head,
+    input  logic       [ BLOCK_W-1:0] i_start_first_block,
     input  logic       [   TRK_W-1:0] i_tail,
     output logic                      o_busy,
+    output logic                      o_demoting,
     output logic                      o_holding,
     output logic                      o_finish,
     output logic       [   TRK_W-1:0] o_info_tag,
@@ -29,6 +33,7 @@ module imc_migrate_job
     input  logic      i_hold_req_ready,
     output hold_req_t o_hold_req,
     input  logic      i_hold_granted,
+    input  logic      i_hold_waiting,
     output logic      o_hold_release,
 
     // Translation
@@ -78,6 +83,13 @@ module imc_migrate_job
     input  logic [  DATA_W-1:0] i_wbuf_rsp_data,
     input  logic [  STRB_W-1:0] i_wbuf_rsp_mask,
 
+    // Read buffer
+    output logic                o_rbuf_wr_valid,
+    input  logic                i_rbuf_wr_ready,
+    output logic [TENANT_W-1:0] o_rbuf_wr_tenant,
+    output logic [   BUF_W-1:0] o_rbuf_wr_idx,
+    output logic [  DATA_W-1:0] o_rbuf_wr_data,
+
     // Memory port
     output logic       o_mem_rd_valid,
     input  logic       i_mem_rd_ready,
@@ -93,14 +105,42 @@ module imc_migrate_job
     input  logic       i_b_valid,
     input  mem_bresp_t i_b,
 
+    // Cold codec lanes, while this buffer owns a direction
+    output logic                                   o_dec_req,
+    input  logic                                   i_dec_grant,
+    output logic                                   o_dec_start,
+    output logic [NUM_BLOCKS-1:0][BLOCK_LEN_W-1:0] o_dec_len,
+    output logic [NUM_BLOCKS-1:0]                  o_dec_in_valid,
+    input  logic [NUM_BLOCKS-1:0]                  i_dec_in_ready,
+    output logic [NUM_BLOCKS-1:0]                  o_cmp_in_valid,
+    input  logic [NUM_BLOCKS-1:0]                  i_cmp_in_ready,
+    output logic [NUM_BLOCKS-1:0][     DATA_W-1:0] o_lane_in_data,
+    input  logic [NUM_BLOCKS-1:0]                  i_dec_out_valid,
+    output logic [NUM_BLOCKS-1:0]                  o_dec_out_ready,
+    input  logic [NUM_BLOCKS-1:0][     DATA_W-1:0] i_dec_out_data,
+    input  logic [NUM_BLOCKS-1:0][            3:0] i_dec_out_index,
+    input  logic [NUM_BLOCKS-1:0]                  i_dec_done,
+    input  logic [NUM_BLOCKS-1:0]                  i_dec_error,
+    output logic                                   o_cmp_req,
+    input  logic                                   i_cmp_grant,
+    output logic                                   o_cmp_start,
+    input  logic [NUM_BLOCKS-1:0]                  i_cmp_out_valid,
+    output logic [NUM_BLOCKS-1:0]                  o_cmp_out_ready,
+    input  logic [NUM_BLOCKS-1:0][     DATA_W-1:0] i_cmp_out_data,
+    input  logic [NUM_BLOCKS-1:0][            3:0] i_cmp_out_index,
+    input  logic [NUM_BLOCKS-1:0]                  i_cmp_done,
+    input  logic [NUM_BLOCKS-1:0][BLOCK_LEN_W-1:0] i_cmp_len,
+    input  logic [NUM_BLOCKS-1:0]                  i_cmp_raw,
+    input  logic [NUM_BLOCKS-1:0]                  i_cmp_zero,
+
     // Completions, with the counter events they carry
-    output logic      o_done_valid,
-    input  logic      i_done_ready,
-    output req_done_t o_done,
-    output logic      o_done_err_memory,
-    output logic      o_done_err_space,
-    output logic      o_done_relayout,
-    output logic      o_mig_err
+    output logic        o_done_valid,
+    input  logic        i_done_ready,
+    output req_done_t   o_done,
+    output logic        o_done_err_memory,
+    output logic        o_done_err_space,
+    output job_events_t o_events,
+    output logic        o_mig_err
 );
 
   typedef enum logic [4:0] {
@@ -112,6 +152,7 @@ module imc_migrate_job
     J_LOAD,
     J_MERGE,
     J_CHOOSE,
+    J_COMPRESS,
     J_RESV,
     J_RESV_WAIT,
     J_ALLOC,
@@ -127,87 +168,136 @@ module imc_migrate_job
     J_UNHOLD
   } job_state_e;
 
-  job_state_e                    state_r;
-  job_state_e                    state_nxt;
-  logic                          step_start_r;
-  logic        [   TENANT_W-1:0] tenant_r;
-  logic        [      HPN_W-1:0] hpn_r;
-  logic        [      TRK_W-1:0] head_r;
-  logic        [      TRK_W-1:0] done_tag_r;
-  entry_t                        old_r;
-  logic        [CHUNK_PTR_W-1:0] new_ptr_r;
-  logic                          have_chunk_r;
-  logic                          have_resv_r;
-  logic                          committed_r;
-  logic                          first_done_r;
-  fail_cause_e                   fail_r;
-  fail_cause_e                   fail_nxt;
+  job_state_e                                     state_r;
+  job_state_e                                     state_nxt;
+  logic                                           step_start_r;
+  logic                                           demote_r;
+  logic        [TENANT_W-1:0]                     tenant_r;
+  logic        [   HPN_W-1:0]                     hpn_r;
+  logic        [   TRK_W-1:0]                     head_r;
+  logic        [   BLOCK_W-1:0]                   first_block_r;
+  logic        [   TRK_W-1:0]                     done_tag_r;
+  entry_t                                         old_r;
+  logic                                           old_cold_r;
+  logic        [NUM_BLOCKS-1:0]                   old_mask_r;
+  logic        [NUM_BLOCKS-1:0]                   need_new;
+  logic        [NUM_BLOCKS-1:0]                   have_new_r;
+  logic        [NUM_BLOCKS-1:0][CHUNK_PTR_W-1:0] new_ptr_r;
+  logic        [   BLOCK_W-1:0]                   alloc_idx_r;
+  logic                                           have_resv_r;
+  logic                                           committed_r;
+  logic                                           waited_r;
+  logic                                           load_fin_r;
+  logic                                           answer_ran_r;
+  logic                                           past_stop_r;
+  logic                                           packed_r;
+  fail_cause_e                                    fail_r;
+  fail_cause_e                                    fail_nxt;
 
   // Sub-steps
-  logic                          load_done;
-  logic                          load_err;
-  logic                          merge_done;
-  logic                          choose_done;
-  layout_t                       layout;
-  logic                          write_done;
-  logic                          write_err;
-  logic        [      TRK_W-1:0] merge_info_tag;
+  logic                                           load_cold;
+  logic                                           hot_load_done;
+  logic                                           hot_load_err;
+  logic                                           cold_load_done;
+  logic                                           cold_load_err;
+  logic        [NUM_BLOCKS-1:0]                   cold_ready;
+  logic                                           load_err;
+  logic                                           answer_finished;
+  logic                                           answer_stopped;
+  logic        [   TRK_W-1:0]                     answer_stop_tag;
+  logic                                           merge_done;
+  logic                                           choose_done;
+  layout_t                                        layout;
+  logic                                           compress_done;
+  logic        [LINES_PER_PAGE-1:0]               cold_zero_map;
+  logic        [NUM_BLOCKS-1:0][BLOCK_LEN_W-1:0] cold_len;
+  logic                                           pack_done;
+  logic                                           write_done;
+  logic                                           write_err;
 
-  // Buffer ports
-  logic                          buf_rd_en;
-  logic        [     LINE_W-1:0] buf_rd_addr;
-  logic        [     DATA_W-1:0] buf_rd_data;
-  logic                          buf_wr_en;
-  logic        [     LINE_W-1:0] buf_wr_addr;
-  logic        [     DATA_W-1:0] buf_wr_data;
-  logic                          load_rd_en;
-  logic        [     LINE_W-1:0] load_rd_addr;
-  logic                          load_wr_en;
-  logic        [     LINE_W-1:0] load_wr_addr;
-  logic        [     DATA_W-1:0] load_wr_data;
-  logic                          merge_rd_en;
-  logic        [     LINE_W-1:0] merge_rd_addr;
-  logic                          merge_wr_en;
-  logic        [     LINE_W-1:0] merge_wr_addr;
-  logic        [     DATA_W-1:0] merge_wr_data;
-  logic                          choose_rd_en;
-  logic        [     LINE_W-1:0] choose_rd_addr;
-  logic                          write_rd_en;
-  logic        [     LINE_W-1:0] write_rd_addr;
+  assign load_cold = old_cold_r;
+  assign load_err  = load_cold ? cold_load_err : hot_load_err;
 
-  // Encoder ports
-  logic                          choose_enc_valid;
-  logic        [  ENC_TAG_W-1:0] choose_enc_tag;
-  logic                          write_enc_valid;
-  logic        [  ENC_TAG_W-1:0] write_enc_tag;
-  logic                          enc_valid;
-  logic        [  ENC_TAG_W-1:0] enc_tag;
-  logic                          enc_zero;
-  logic                          enc_fits16;
-  logic                          enc_fits32;
-  logic        [          255:0] enc_slot;
-  logic        [     DATA_W-1:0] enc_line;
+  // Sizes
+  logic [USAGE_W-1:0] new_bytes;
+  logic [USAGE_W-1:0] cold_bytes;
+  logic smaller;
 
-  // Bytes of the new chunk
-  logic        [    USAGE_W-1:0] new_bytes;
+  always_comb begin
+    cold_bytes = '0;
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      cold_bytes += USAGE_W'(cold_chunk_bytes(cold_len[b]));
+    end
+  end
 
-  assign new_bytes = layout.zero_page ? '0 : USAGE_W'(class_bytes(layout.cclass));
+  assign smaller = cold_bytes < USAGE_W'(class_bytes(old_r.layout.hot.chunk_class));
 
-  // New entry
+  always_comb begin
+    if (demote_r) begin
+      new_bytes = cold_bytes;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        need_new[b] = (cold_len[b] != '0);
+      end
+    end else begin
+      new_bytes = layout.zero_page ? '0 : USAGE_W'(class_bytes(layout.cclass));
+      need_new  = {3'b000, !layout.zero_page};
+    end
+  end
+
+  // Chunks by index: the blocks of a COLD page, or index 0 for the chunk of a HOT page
+  function automatic chunk_class_e block_class(input logic [BLOCK_LEN_W-1:0] len);
+    return class_for_beats(7'(cold_beats(len)));
+  endfunction
+
+  logic [NUM_BLOCKS-1:0] alloc_left;
+  logic [BLOCK_W-1:0] alloc_next;
+
+  assign alloc_left = need_new & ~have_new_r;
+
+  always_comb begin
+    alloc_next = '0;
+    for (int b = NUM_BLOCKS - 1; b >= 0; b--) begin
+      if (alloc_left[b]) begin
+        alloc_next = BLOCK_W'(b);
+      end
+    end
+  end
+
+  // New entries
   entry_t new_entry;
 
   always_comb begin
     new_entry = '0;
-    if (!layout.zero_page) begin
+    if (demote_r) begin
+      new_entry.ptype    = PAGE_COLD;
+      new_entry.owner    = tenant_r;
+      new_entry.zero_map = cold_zero_map;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        new_entry.layout.cold.block[b].len = cold_len[b];
+        new_entry.layout.cold.block[b].ptr = (cold_len[b] != '0) ? new_ptr_r[b] : '0;
+      end
+    end else if (!layout.zero_page) begin
       new_entry.ptype                  = PAGE_HOT;
       new_entry.owner                  = tenant_r;
       new_entry.zero_map               = layout.zero_map;
-      new_entry.layout.hot.chunk_ptr   = new_ptr_r;
+      new_entry.layout.hot.chunk_ptr   = new_ptr_r[0];
       new_entry.layout.hot.chunk_class = layout.cclass;
       new_entry.layout.hot.slot_size   = layout.slot_size;
       new_entry.layout.hot.exc_cap     = layout.exc_cap;
       new_entry.layout.hot.exc_count   = layout.exc_count;
       new_entry.layout.hot.exc_line    = layout.exc_line;
+    end
+  end
+
+  // A stored entry that cannot be loaded fails the job like an error response
+  logic entry_malformed;
+
+  always_comb begin
+    entry_malformed = 1'b0;
+    if (i_entry.entry.ptype == PAGE_COLD) begin
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        entry_malformed |= !cold_len_valid(i_entry.entry.layout.cold.block[b].len);
+      end
     end
   end
 
@@ -238,11 +328,12 @@ module imc_migrate_job
       end
       J_ENTRY: begin
         if (i_entry_valid) begin
-          if (i_entry.err) begin
+          if (i_entry.err || entry_malformed) begin
             fail_nxt  = FAIL_MEMORY;
             state_nxt = J_FREE_NEW;
-          end else if (i_entry.entry.ptype == PAGE_COLD) begin
-            fail_nxt  = FAIL_COLD;
+          end else if (demote_r && (i_entry.entry.ptype != PAGE_HOT ||
+                                    i_entry.entry.owner != tenant_r)) begin
+            fail_nxt  = FAIL_ABANDON;
             state_nxt = J_FREE_NEW;
           end else begin
             state_nxt = J_LOAD;
@@ -250,10 +341,17 @@ module imc_migrate_job
         end
       end
       J_LOAD: begin
-        if (!step_start_r && load_done) begin
+        if (!step_start_r && load_fin_r && (demote_r || answer_finished || answer_stopped)) begin
           if (load_err) begin
             fail_nxt  = FAIL_MEMORY;
             state_nxt = J_FREE_NEW;
+          end else if (demote_r) begin
+            if (waited_r) begin
+              fail_nxt  = FAIL_ABANDON;
+              state_nxt = J_FREE_NEW;
+            end else begin
+              state_nxt = J_COMPRESS;
+            end
           end else begin
             state_nxt = J_MERGE;
           end
@@ -269,6 +367,16 @@ module imc_migrate_job
           state_nxt = J_RESV;
         end
       end
+      J_COMPRESS: begin
+        if (!step_start_r && compress_done) begin
+          if (!smaller || waited_r) begin
+            fail_nxt  = FAIL_ABANDON;
+            state_nxt = J_FREE_NEW;
+          end else begin
+            state_nxt = J_RESV;
+          end
+        end
+      end
       J_RESV: begin
         if (i_resv_ready) begin
           state_nxt = J_RESV_WAIT;
@@ -277,9 +385,9 @@ module imc_migrate_job
       J_RESV_WAIT: begin
         if (i_resv_rsp_valid) begin
           if (!i_resv_rsp_ok) begin
-            fail_nxt  = FAIL_SPACE;
+            fail_nxt  = demote_r ? FAIL_ABANDON : FAIL_SPACE;
             state_nxt = J_FREE_NEW;
-          end else if (layout.zero_page) begin
+          end else if (need_new == '0) begin
             state_nxt = J_COMMIT;
           end else begin
             state_nxt = J_ALLOC;
@@ -294,17 +402,22 @@ module imc_migrate_job
       J_ALLOC_WAIT: begin
         if (i_alloc_rsp_valid) begin
           if (!i_alloc_rsp.ok) begin
-            fail_nxt  = FAIL_SPACE;
+            fail_nxt  = demote_r ? FAIL_ABANDON : FAIL_SPACE;
             state_nxt = J_FREE_NEW;
+          end else if ((alloc_left & ~(NUM_BLOCKS'(1) << alloc_idx_r)) != '0) begin
+            state_nxt = J_ALLOC;
           end else begin
             state_nxt = J_WRITE;
           end
         end
       end
       J_WRITE: begin
-        if (!step_start_r && write_done) begin
+        if (!step_start_r && packed_r && write_done) begin
           if (write_err) begin
             fail_nxt  = FAIL_MEMORY;
+            state_nxt = J_FREE_NEW;
+          end else if (demote_r && waited_r) begin
+            fail_nxt  = FAIL_ABANDON;
             state_nxt = J_FREE_NEW;
           end else begin
             state_nxt = J_COMMIT;
@@ -321,7 +434,7 @@ module imc_migrate_job
           if (i_upd_rsp.err) begin
             fail_nxt  = FAIL_MEMORY;
             state_nxt = J_FREE_NEW;
-          end else if (old_r.ptype == PAGE_HOT) begin
+          end else if (old_mask_r != '0) begin
             state_nxt = J_FREE_OLD;
           end else begin
             state_nxt = J_RESV_END;
@@ -329,12 +442,12 @@ module imc_migrate_job
         end
       end
       J_FREE_OLD: begin
-        if (i_free_ready) begin
+        if (i_free_ready && $onehot(old_mask_r)) begin
           state_nxt = J_RESV_END;
         end
       end
       J_FREE_NEW: begin
-        if (!have_chunk_r || i_free_ready) begin
+        if (have_new_r == '0 || (i_free_ready && $onehot(have_new_r))) begin
           state_nxt = J_RESV_END;
         end
       end
@@ -344,10 +457,10 @@ module imc_migrate_job
         end
       end
       J_RELEASE: begin
-        state_nxt = J_DONE;
+        state_nxt = demote_r ? J_UNHOLD : J_DONE;
       end
       J_DONE: begin
-        if (i_done_ready && done_tag_r == i_tail) begin
+        if ((i_done_ready || !o_done_valid) && done_tag_r == i_tail) begin
           state_nxt = J_UNHOLD;
         end
       end
@@ -362,25 +475,67 @@ module imc_migrate_job
     endcase
   end
 
+  // Lowest chunk of a mask
+  function automatic logic [BLOCK_W-1:0] lowest(input logic [NUM_BLOCKS-1:0] mask);
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      if (mask[b]) return BLOCK_W'(b);
+    end
+    return '0;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= J_IDLE;
       step_start_r <= 1'b0;
       fail_r       <= FAIL_NONE;
-      have_chunk_r <= 1'b0;
+      have_new_r   <= '0;
       have_resv_r  <= 1'b0;
       committed_r  <= 1'b0;
-      first_done_r <= 1'b0;
+      waited_r     <= 1'b0;
+      load_fin_r   <= 1'b0;
+      answer_ran_r <= 1'b0;
+      past_stop_r  <= 1'b0;
+      packed_r     <= 1'b0;
+      old_cold_r   <= 1'b0;
+      old_mask_r   <= '0;
     end else begin
       state_r      <= state_nxt;
       step_start_r <= (state_nxt != state_r);
       fail_r       <= fail_nxt;
+      if (i_hold_waiting && o_holding) begin
+        waited_r <= 1'b1;
+      end
       case (state_r)
         J_IDLE: begin
           fail_r       <= FAIL_NONE;
-          have_chunk_r <= 1'b0;
+          have_new_r   <= '0;
           have_resv_r  <= 1'b0;
           committed_r  <= 1'b0;
+          waited_r     <= 1'b0;
+          answer_ran_r <= 1'b0;
+          old_cold_r   <= 1'b0;
+          old_mask_r   <= '0;
+        end
+        J_ENTRY: begin
+          if (i_entry_valid) begin
+            old_cold_r <= (i_entry.entry.ptype == PAGE_COLD);
+            old_mask_r <= '0;
+            if (i_entry.entry.ptype == PAGE_HOT) begin
+              old_mask_r <= 4'b0001;
+            end else if (i_entry.entry.ptype == PAGE_COLD) begin
+              for (int b = 0; b < NUM_BLOCKS; b++) begin
+                old_mask_r[b] <= (i_entry.entry.layout.cold.block[b].len != '0);
+              end
+            end
+          end
+        end
+        J_LOAD: begin
+          if (step_start_r) begin
+            load_fin_r   <= 1'b0;
+            answer_ran_r <= !demote_r;
+          end else if (load_cold ? cold_load_done : hot_load_done) begin
+            load_fin_r <= 1'b1;
+          end
         end
         J_RESV_WAIT: begin
           if (i_resv_rsp_valid && i_resv_rsp_ok) begin
@@ -389,18 +544,30 @@ module imc_migrate_job
         end
         J_ALLOC_WAIT: begin
           if (i_alloc_rsp_valid && i_alloc_rsp.ok) begin
-            have_chunk_r <= 1'b1;
+            have_new_r[alloc_idx_r] <= 1'b1;
+          end
+        end
+        J_WRITE: begin
+          if (step_start_r) begin
+            packed_r <= demote_r;
+          end else if (!packed_r && pack_done) begin
+            packed_r <= 1'b1;
           end
         end
         J_COMMIT_WAIT: begin
           if (i_upd_rsp_valid && !i_upd_rsp.err) begin
-            committed_r  <= 1'b1;
-            have_chunk_r <= 1'b0;
+            committed_r <= 1'b1;
+            have_new_r  <= '0;
+          end
+        end
+        J_FREE_OLD: begin
+          if (i_free_ready) begin
+            old_mask_r[lowest(old_mask_r)] <= 1'b0;
           end
         end
         J_FREE_NEW: begin
           if (i_free_ready) begin
-            have_chunk_r <= 1'b0;
+            have_new_r[lowest(have_new_r)] <= 1'b0;
           end
         end
         J_RESV_END: begin
@@ -409,11 +576,11 @@ module imc_migrate_job
           end
         end
         J_RELEASE: begin
-          first_done_r <= 1'b1;
+          past_stop_r <= 1'b0;
         end
         J_DONE: begin
-          if (i_done_ready) begin
-            first_done_r <= 1'b0;
+          if (answer_stopped && done_tag_r == answer_stop_tag) begin
+            past_stop_r <= 1'b1;
           end
         end
         default: begin
@@ -424,25 +591,31 @@ module imc_migrate_job
 
   always_ff @(posedge i_clk) begin
     if (state_r == J_IDLE && i_start) begin
-      tenant_r <= i_start_tenant;
-      hpn_r    <= i_start_hpn;
-      head_r   <= i_start_head;
+      demote_r     <= i_start_demote;
+      tenant_r     <= i_start_tenant;
+      hpn_r        <= i_start_hpn;
+      head_r       <= i_start_head;
+      first_block_r <= i_start_first_block;
     end
     if (state_r == J_ENTRY && i_entry_valid) begin
       old_r <= i_entry.entry;
     end
+    if (state_r == J_ALLOC && i_alloc_ready) begin
+      alloc_idx_r <= alloc_next;
+    end
     if (state_r == J_ALLOC_WAIT && i_alloc_rsp_valid) begin
-      new_ptr_r <= i_alloc_rsp.ptr;
+      new_ptr_r[alloc_idx_r] <= i_alloc_rsp.ptr;
     end
     if (state_r == J_RELEASE) begin
       done_tag_r <= head_r;
-    end else if (state_r == J_DONE && i_done_ready) begin
+    end else if (state_r == J_DONE && (i_done_ready || !o_done_valid)) begin
       done_tag_r <= i_info.next;
     end
   end
 
   // Requests
   assign o_busy            = (state_r != J_IDLE);
+  assign o_demoting        = (state_r != J_IDLE) && demote_r;
   assign o_holding         = (state_r > J_HOLD_WAIT);
   assign o_finish          = (state_r == J_UNHOLD) && !i_hold_granted;
 
@@ -475,7 +648,13 @@ module imc_migrate_job
   assign o_alloc_valid     = (state_r == J_ALLOC);
   assign o_alloc.job       = JOB_W'(JOB);
   assign o_alloc.tenant    = tenant_r;
-  assign o_alloc.cclass    = layout.cclass;
+  assign o_alloc.cclass    = demote_r ? block_class(cold_len[alloc_next]) : layout.cclass;
+
+  logic [BLOCK_W-1:0] free_old_idx;
+  logic [BLOCK_W-1:0] free_new_idx;
+
+  assign free_old_idx = lowest(old_mask_r);
+  assign free_new_idx = lowest(have_new_r);
 
   always_comb begin
     o_free_valid = 1'b0;
@@ -483,30 +662,112 @@ module imc_migrate_job
     if (state_r == J_FREE_OLD) begin
       o_free_valid  = 1'b1;
       o_free.tenant = old_r.owner;
-      o_free.cclass = old_r.layout.hot.chunk_class;
-      o_free.ptr    = old_r.layout.hot.chunk_ptr;
-    end else if (state_r == J_FREE_NEW && have_chunk_r) begin
+      if (old_r.ptype == PAGE_COLD) begin
+        o_free.cclass = block_class(old_r.layout.cold.block[free_old_idx].len);
+        o_free.ptr    = old_r.layout.cold.block[free_old_idx].ptr;
+      end else begin
+        o_free.cclass = old_r.layout.hot.chunk_class;
+        o_free.ptr    = old_r.layout.hot.chunk_ptr;
+      end
+    end else if (state_r == J_FREE_NEW && have_new_r != '0) begin
       o_free_valid  = 1'b1;
       o_free.tenant = tenant_r;
-      o_free.cclass = layout.cclass;
-      o_free.ptr    = new_ptr_r;
+      o_free.cclass = demote_r ? block_class(cold_len[free_new_idx]) : layout.cclass;
+      o_free.ptr    = new_ptr_r[free_new_idx];
     end
   end
 
-  // Completions
-  assign o_info_tag        = (state_r == J_DONE) ? done_tag_r : merge_info_tag;
-  assign o_done_valid      = (state_r == J_DONE);
-  assign o_done.tag        = done_tag_r;
-  assign o_done.resp       = (committed_r && i_info.write) ? RESP_OKAY : RESP_SLVERR;
-  assign o_done.replay     = 1'b0;
-  assign o_done.park       = PARK_NONE;
-  assign o_done.park_line  = '0;
-  assign o_done_err_memory = !committed_r && (fail_r == FAIL_MEMORY);
-  assign o_done_err_space  = !committed_r && (fail_r == FAIL_SPACE);
-  assign o_done_relayout   = committed_r && first_done_r;
+  // Completions. Reads the answer walk has answered are skipped at the end, up to the read it
+  // stopped at.
+  logic [TRK_W-1:0] answer_info_tag;
+  logic [TRK_W-1:0] merge_info_tag;
+  logic answer_done_valid;
+  logic [TRK_W-1:0] answer_done_tag;
+  logic skip_answered;
+  logic end_done_valid;
+
+  assign skip_answered = answer_ran_r && !i_info.write &&
+                         (answer_finished ||
+                          (answer_stopped && !past_stop_r && done_tag_r != answer_stop_tag));
+  assign end_done_valid = (state_r == J_DONE) && !skip_answered;
+
+  always_comb begin
+    case (state_r)
+      J_LOAD:  o_info_tag = answer_info_tag;
+      J_DONE:  o_info_tag = done_tag_r;
+      default: o_info_tag = merge_info_tag;
+    endcase
+  end
+
+  always_comb begin
+    o_done = '0;
+    if (state_r == J_LOAD) begin
+      o_done_valid = answer_done_valid;
+      o_done.tag   = answer_done_tag;
+      o_done.resp  = RESP_OKAY;
+    end else begin
+      o_done_valid = end_done_valid;
+      o_done.tag   = done_tag_r;
+      o_done.resp  = (committed_r && i_info.write) ? RESP_OKAY : RESP_SLVERR;
+    end
+  end
+
+  assign o_done_err_memory = end_done_valid && !committed_r && (fail_r == FAIL_MEMORY);
+  assign o_done_err_space  = end_done_valid && !committed_r && (fail_r == FAIL_SPACE);
   assign o_mig_err         = (fail_nxt == FAIL_MEMORY) && (fail_r != FAIL_MEMORY);
 
-  // Buffer
+  always_comb begin
+    o_events = '0;
+    if (o_hold_release) begin
+      o_events.promotion      = committed_r && old_cold_r && !demote_r;
+      o_events.relayout       = committed_r && !old_cold_r && !demote_r;
+      o_events.promo_skipped  = (fail_r == FAIL_SPACE) && old_cold_r;
+      o_events.demotion       = committed_r && demote_r;
+      o_events.demo_abandoned = demote_r && (fail_r == FAIL_ABANDON);
+      o_events.job_error      = (fail_r == FAIL_MEMORY);
+    end
+  end
+
+  // Buffer ports
+  logic              buf_rd_en;
+  logic [ ROW_W-1:0] buf_rd_addr;
+  logic [DATA_W-1:0] buf_rd_data;
+  logic              buf_wr_en;
+  logic [ ROW_W-1:0] buf_wr_addr;
+  logic [DATA_W-1:0] buf_wr_data;
+
+  logic              load_rd_en;
+  logic [LINE_W-1:0] load_rd_addr;
+  logic              load_wr_en;
+  logic [LINE_W-1:0] load_wr_addr;
+  logic [DATA_W-1:0] load_wr_data;
+  logic              cold_rd_en;
+  logic [ ROW_W-1:0] cold_rd_addr;
+  logic              cold_wr_en;
+  logic [ ROW_W-1:0] cold_wr_addr;
+  logic [DATA_W-1:0] cold_wr_data;
+  logic              answer_rd_en;
+  logic [LINE_W-1:0] answer_rd_addr;
+  logic              merge_rd_en;
+  logic [LINE_W-1:0] merge_rd_addr;
+  logic              merge_wr_en;
+  logic [LINE_W-1:0] merge_wr_addr;
+  logic [DATA_W-1:0] merge_wr_data;
+  logic              choose_rd_en;
+  logic [LINE_W-1:0] choose_rd_addr;
+  logic              compress_rd_en;
+  logic [LINE_W-1:0] compress_rd_addr;
+  logic              compress_wr_en;
+  logic [ ROW_W-1:0] compress_wr_addr;
+  logic [DATA_W-1:0] compress_wr_data;
+  logic              pack_rd_en;
+  logic [LINE_W-1:0] pack_rd_addr;
+  logic              pack_wr_en;
+  logic [ ROW_W-1:0] pack_wr_addr;
+  logic [DATA_W-1:0] pack_wr_data;
+  logic              write_rd_en;
+  logic [ ROW_W-1:0] write_rd_addr;
+
   always_comb begin
     buf_rd_en   = 1'b0;
     buf_rd_addr = '0;
@@ -515,26 +776,55 @@ module imc_migrate_job
     buf_wr_data = '0;
     case (state_r)
       J_LOAD: begin
-        buf_rd_en   = load_rd_en;
-        buf_rd_addr = load_rd_addr;
-        buf_wr_en   = load_wr_en;
-        buf_wr_addr = load_wr_addr;
-        buf_wr_data = load_wr_data;
+        if (answer_rd_en) begin
+          buf_rd_en   = 1'b1;
+          buf_rd_addr = ROW_W'(answer_rd_addr);
+        end else if (load_cold) begin
+          buf_rd_en   = cold_rd_en;
+          buf_rd_addr = cold_rd_addr;
+        end else begin
+          buf_rd_en   = load_rd_en;
+          buf_rd_addr = ROW_W'(load_rd_addr);
+        end
+        if (load_cold) begin
+          buf_wr_en   = cold_wr_en;
+          buf_wr_addr = cold_wr_addr;
+          buf_wr_data = cold_wr_data;
+        end else begin
+          buf_wr_en   = load_wr_en;
+          buf_wr_addr = ROW_W'(load_wr_addr);
+          buf_wr_data = load_wr_data;
+        end
       end
       J_MERGE: begin
         buf_rd_en   = merge_rd_en;
-        buf_rd_addr = merge_rd_addr;
+        buf_rd_addr = ROW_W'(merge_rd_addr);
         buf_wr_en   = merge_wr_en;
-        buf_wr_addr = merge_wr_addr;
+        buf_wr_addr = ROW_W'(merge_wr_addr);
         buf_wr_data = merge_wr_data;
       end
       J_CHOOSE: begin
         buf_rd_en   = choose_rd_en;
-        buf_rd_addr = choose_rd_addr;
+        buf_rd_addr = ROW_W'(choose_rd_addr);
+      end
+      J_COMPRESS: begin
+        buf_rd_en   = compress_rd_en;
+        buf_rd_addr = ROW_W'(compress_rd_addr);
+        buf_wr_en   = compress_wr_en;
+        buf_wr_addr = compress_wr_addr;
+        buf_wr_data = compress_wr_data;
       end
       J_WRITE: begin
-        buf_rd_en   = write_rd_en;
-        buf_rd_addr = write_rd_addr;
+        if (packed_r) begin
+          buf_rd_en   = write_rd_en;
+          buf_rd_addr = write_rd_addr;
+        end else begin
+          buf_rd_en   = pack_rd_en;
+          buf_rd_addr = ROW_W'(pack_rd_addr);
+          buf_wr_en   = pack_wr_en;
+          buf_wr_addr = pack_wr_addr;
+          buf_wr_data = pack_wr_data;
+        end
       end
       default: begin
       end
@@ -542,7 +832,7 @@ module imc_migrate_job
   end
 
   imc_ram_1r1w #(
-      .DEPTH(LINES_PER_PAGE),
+      .DEPTH(BUF_ROWS),
       .WIDTH(DATA_W)
   ) u_buffer (
       .i_clk    (i_clk),
@@ -555,20 +845,30 @@ module imc_migrate_job
       .o_rd_data(buf_rd_data)
   );
 
+  // Memory port, by step
+  logic       load_rd_valid;
+  mem_req_t   load_rd;
+  logic       cold_rd_valid;
+  mem_req_t   cold_rd;
+
+  assign o_mem_rd_valid = load_cold ? cold_rd_valid : load_rd_valid;
+  assign o_mem_rd       = load_cold ? cold_rd : load_rd;
+
+  // Page load
   imc_migrate_load #(
       .JOB(JOB)
   ) u_load (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_start       (step_start_r && state_r == J_LOAD),
+      .i_start       (step_start_r && state_r == J_LOAD && !load_cold),
       .i_entry       (old_r),
       .i_tenant      (tenant_r),
-      .o_done        (load_done),
-      .o_err         (load_err),
-      .o_mem_rd_valid(o_mem_rd_valid),
-      .i_mem_rd_ready(i_mem_rd_ready),
-      .o_mem_rd      (o_mem_rd),
-      .i_rdata_valid (i_rdata_valid),
+      .o_done        (hot_load_done),
+      .o_err         (hot_load_err),
+      .o_mem_rd_valid(load_rd_valid),
+      .i_mem_rd_ready(i_mem_rd_ready && !load_cold),
+      .o_mem_rd      (load_rd),
+      .i_rdata_valid (i_rdata_valid && !load_cold),
       .i_rdata       (i_rdata),
       .o_rd_en       (load_rd_en),
       .o_rd_addr     (load_rd_addr),
@@ -576,6 +876,103 @@ module imc_migrate_job
       .o_wr_en       (load_wr_en),
       .o_wr_addr     (load_wr_addr),
       .o_wr_data     (load_wr_data)
+  );
+
+  // Feed registers of the codec lanes, used by the cold load or the compression
+  logic                  feed_issue;
+  logic [   BLOCK_W-1:0] feed_lane;
+  logic [   BLOCK_W-1:0] cold_feed_lane;
+  logic [   BLOCK_W-1:0] compress_feed_lane;
+  logic [NUM_BLOCKS-1:0] feed_can_issue;
+  logic [NUM_BLOCKS-1:0] feed_valid;
+  logic [NUM_BLOCKS-1:0] feed_ready;
+
+  assign feed_issue = (state_r == J_LOAD && load_cold && cold_rd_en && !answer_rd_en) ||
+                      (state_r == J_COMPRESS && compress_rd_en);
+  assign feed_lane  = (state_r == J_COMPRESS) ? compress_feed_lane : cold_feed_lane;
+  assign feed_ready = demote_r ? i_cmp_in_ready : i_dec_in_ready;
+
+  imc_migrate_feed u_feed (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_issue     (feed_issue),
+      .i_issue_lane(feed_lane),
+      .i_rd_data   (buf_rd_data),
+      .o_can_issue (feed_can_issue),
+      .o_valid     (feed_valid),
+      .o_data      (o_lane_in_data),
+      .i_ready     (feed_ready)
+  );
+
+  assign o_dec_in_valid = demote_r ? '0 : feed_valid;
+  assign o_cmp_in_valid = demote_r ? feed_valid : '0;
+
+  imc_migrate_cold_load #(
+      .JOB(JOB)
+  ) u_cold_load (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (step_start_r && state_r == J_LOAD && load_cold),
+      .i_entry         (old_r),
+      .i_first_block   (first_block_r),
+      .i_tenant        (tenant_r),
+      .o_done          (cold_load_done),
+      .o_err           (cold_load_err),
+      .o_block_ready   (cold_ready),
+      .o_mem_rd_valid  (cold_rd_valid),
+      .i_mem_rd_ready  (i_mem_rd_ready && load_cold),
+      .o_mem_rd        (cold_rd),
+      .i_rdata_valid   (i_rdata_valid && load_cold),
+      .i_rdata         (i_rdata),
+      .o_rd_en         (cold_rd_en),
+      .o_rd_addr       (cold_rd_addr),
+      .i_rd_block      (answer_rd_en),
+      .o_feed_lane     (cold_feed_lane),
+      .i_feed_can_issue(feed_can_issue),
+      .o_wr_en         (cold_wr_en),
+      .o_wr_addr       (cold_wr_addr),
+      .o_wr_data       (cold_wr_data),
+      .o_dec_req       (o_dec_req),
+      .i_dec_grant     (i_dec_grant),
+      .o_dec_start     (o_dec_start),
+      .o_dec_len       (o_dec_len),
+      .i_dec_out_valid (i_dec_out_valid),
+      .o_dec_out_ready (o_dec_out_ready),
+      .i_dec_out_data  (i_dec_out_data),
+      .i_dec_out_index (i_dec_out_index),
+      .i_dec_done      (i_dec_done),
+      .i_dec_error     (i_dec_error)
+  );
+
+  // Parked reads, answered as their blocks become ready
+  logic [NUM_BLOCKS-1:0] block_ready;
+
+  assign block_ready = load_cold ? cold_ready : {NUM_BLOCKS{load_fin_r && !hot_load_err}};
+
+  imc_migrate_answer u_answer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (step_start_r && state_r == J_LOAD && !demote_r),
+      .i_head          (head_r),
+      .i_tail          (i_tail),
+      .i_block_ready   (block_ready),
+      .i_load_done     (load_fin_r),
+      .o_finished      (answer_finished),
+      .o_stopped       (answer_stopped),
+      .o_stop_tag      (answer_stop_tag),
+      .o_info_tag      (answer_info_tag),
+      .i_info          (i_info),
+      .o_rd_en         (answer_rd_en),
+      .o_rd_addr       (answer_rd_addr),
+      .i_rd_data       (buf_rd_data),
+      .o_rbuf_wr_valid (o_rbuf_wr_valid),
+      .i_rbuf_wr_ready (i_rbuf_wr_ready),
+      .o_rbuf_wr_tenant(o_rbuf_wr_tenant),
+      .o_rbuf_wr_idx   (o_rbuf_wr_idx),
+      .o_rbuf_wr_data  (o_rbuf_wr_data),
+      .o_done_valid    (answer_done_valid),
+      .i_done_ready    (i_done_ready && state_r == J_LOAD),
+      .o_done_tag      (answer_done_tag)
   );
 
   imc_migrate_merge u_merge (
@@ -602,9 +999,20 @@ module imc_migrate_job
       .o_wr_data       (merge_wr_data)
   );
 
-  // Shared encoder, used by the chooser and then by the write-out. Its input is registered
+  // Shared encoder, used by the chooser and then by the packing. Its input is registered
   // because the macro's late read data and the encoder's first-stage subtracts do not fit one
   // cycle at the slow corner.
+  logic                 choose_enc_valid;
+  logic [ENC_TAG_W-1:0] choose_enc_tag;
+  logic                 pack_enc_valid;
+  logic [ENC_TAG_W-1:0] pack_enc_tag;
+  logic                 enc_valid;
+  logic [ENC_TAG_W-1:0] enc_tag;
+  logic                 enc_zero;
+  logic                 enc_fits16;
+  logic                 enc_fits32;
+  logic [        255:0] enc_slot;
+  logic [   DATA_W-1:0] enc_line;
   logic                 enc_in_valid_r;
   logic [ENC_TAG_W-1:0] enc_in_tag_r;
   logic [   DATA_W-1:0] enc_in_line_r;
@@ -613,12 +1021,12 @@ module imc_migrate_job
     if (!i_rst_n) begin
       enc_in_valid_r <= 1'b0;
     end else begin
-      enc_in_valid_r <= choose_enc_valid || write_enc_valid;
+      enc_in_valid_r <= choose_enc_valid || pack_enc_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    enc_in_tag_r  <= choose_enc_valid ? choose_enc_tag : write_enc_tag;
+    enc_in_tag_r  <= choose_enc_valid ? choose_enc_tag : pack_enc_tag;
     enc_in_line_r <= buf_rd_data;
   end
 
@@ -656,28 +1064,103 @@ module imc_migrate_job
       .i_enc_fits32(enc_fits32)
   );
 
+  imc_migrate_compress u_compress (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (step_start_r && state_r == J_COMPRESS),
+      .o_done          (compress_done),
+      .o_zero_map      (cold_zero_map),
+      .o_len           (cold_len),
+      .o_rd_en         (compress_rd_en),
+      .o_rd_addr       (compress_rd_addr),
+      .i_rd_data       (buf_rd_data),
+      .o_feed_lane     (compress_feed_lane),
+      .i_feed_can_issue(feed_can_issue),
+      .o_wr_en         (compress_wr_en),
+      .o_wr_addr       (compress_wr_addr),
+      .o_wr_data       (compress_wr_data),
+      .o_cmp_req       (o_cmp_req),
+      .i_cmp_grant     (i_cmp_grant),
+      .o_cmp_start     (o_cmp_start),
+      .i_cmp_out_valid (i_cmp_out_valid),
+      .o_cmp_out_ready (o_cmp_out_ready),
+      .i_cmp_out_data  (i_cmp_out_data),
+      .i_cmp_out_index (i_cmp_out_index),
+      .i_cmp_done      (i_cmp_done),
+      .i_cmp_len       (i_cmp_len),
+      .i_cmp_raw       (i_cmp_raw),
+      .i_cmp_zero      (i_cmp_zero)
+  );
+
+  imc_migrate_pack u_pack (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (step_start_r && state_r == J_WRITE && !demote_r),
+      .i_layout   (layout),
+      .o_done     (pack_done),
+      .o_rd_en    (pack_rd_en),
+      .o_rd_addr  (pack_rd_addr),
+      .o_enc_valid(pack_enc_valid),
+      .o_enc_tag  (pack_enc_tag),
+      .i_enc_valid(enc_valid && state_r == J_WRITE),
+      .i_enc_tag  (enc_tag),
+      .i_enc_slot (enc_slot),
+      .i_enc_line (enc_line),
+      .o_wr_en    (pack_wr_en),
+      .o_wr_addr  (pack_wr_addr),
+      .o_wr_data  (pack_wr_data)
+  );
+
+  // Write-out segments: the hot chunk, or the block chunks of a demotion in block order
+  segment_t [NUM_BLOCKS-1:0] segments;
+  logic [LINES_PER_PAGE-1:0] unstored;
+
+  always_comb begin
+    int count;
+    segments = '0;
+    count = 0;
+    if (demote_r) begin
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (cold_len[b] != '0) begin
+          segments[count].ptr   = new_ptr_r[b];
+          segments[count].beats = 7'(cold_beats(cold_len[b]));
+          segments[count].row   = ROW_W'(STAGE_BASE) + {BLOCK_W'(b), 4'd0};
+          count++;
+        end
+      end
+    end else begin
+      segments[0].ptr   = new_ptr_r[0];
+      segments[0].beats = slot_beats(layout.slot_size) + 7'(layout.exc_count);
+      segments[0].row   = ROW_W'(STAGE_BASE);
+    end
+  end
+
+  always_comb begin
+    unstored = layout.zero_map;
+    for (int k = 0; k < MAX_EXC; k++) begin
+      if (EXC_COUNT_W'(k) < layout.exc_count) begin
+        unstored[layout.exc_line[k]] = 1'b1;
+      end
+    end
+  end
+
   imc_migrate_write #(
       .JOB(JOB)
   ) u_write (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_start          (step_start_r && state_r == J_WRITE),
-      .i_layout         (layout),
-      .i_ptr            (new_ptr_r),
+      .i_start          (state_r == J_WRITE && !step_start_r && !packed_r && pack_done ||
+                         step_start_r && state_r == J_WRITE && demote_r),
+      .i_segments       (segments),
+      .i_hot            (!demote_r),
+      .i_slot_size      (layout.slot_size),
+      .i_unstored       (unstored),
       .i_tenant         (tenant_r),
       .o_done           (write_done),
       .o_err            (write_err),
       .o_rd_en          (write_rd_en),
       .o_rd_addr        (write_rd_addr),
-      .o_enc_valid      (write_enc_valid),
-      .o_enc_tag        (write_enc_tag),
-      .i_enc_valid      (enc_valid && state_r == J_WRITE),
-      .i_enc_tag        (enc_tag),
-      .i_enc_zero       (enc_zero),
-      .i_enc_fits16     (enc_fits16),
-      .i_enc_fits32     (enc_fits32),
-      .i_enc_slot       (enc_slot),
-      .i_enc_line       (enc_line),
+      .i_rd_data        (buf_rd_data),
       .o_mem_wr_valid   (o_mem_wr_valid),
       .i_mem_wr_ready   (i_mem_wr_ready),
       .o_mem_wr         (o_mem_wr),
@@ -689,9 +1172,6 @@ module imc_migrate_job
   );
 
   // Assertions
-  a_no_cold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == J_ENTRY && i_entry_valid && !i_entry.err |-> i_entry.entry.ptype != PAGE_COLD);
   a_entry_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_entry_valid |-> state_r == J_ENTRY);
   a_alloc_rsp_job :
@@ -709,9 +1189,15 @@ module imc_migrate_job
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_release |=> !o_hold_release);
   a_no_chunk_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == J_RELEASE |-> !have_chunk_r && !have_resv_r);
-  a_read_park_unexpected :
+    state_r == J_RELEASE |-> have_new_r == '0 && !have_resv_r);
+  a_demote_no_parks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done_valid && committed_r |-> i_info.write);
+    demote_r |-> !o_done_valid && !o_rbuf_wr_valid && !o_wbuf_rd_valid);
+  a_answer_stops_on_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == J_LOAD && answer_stopped |-> load_fin_r && load_err);
+  a_rdata_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rdata_valid |-> state_r == J_LOAD);
 
 endmodule

@@ -83,12 +83,12 @@ module imc_migrate_load
       o_mem_rd_valid = 1'b1;
       o_mem_rd.addr  = chunk_addr(hot.chunk_ptr + CHUNK_PTR_W'(count_r));
       o_mem_rd.len   = MEM_LEN_W'(burst_beats - 7'd1);
-      o_mem_rd.ctx   = read_ctx(JOB_W'(JOB), slot_base + LINE_W'(count_r));
+      o_mem_rd.ctx   = read_ctx(JOB_W'(JOB), ROW_W'(slot_base + LINE_W'(count_r)));
     end else if (state_r == L_EXC && count_r < 7'(hot.exc_count) && exc_needed) begin
       o_mem_rd_valid = 1'b1;
       o_mem_rd.addr  = chunk_addr(hot.chunk_ptr + CHUNK_PTR_W'(slot_area) + CHUNK_PTR_W'(count_r));
       o_mem_rd.len   = '0;
-      o_mem_rd.ctx   = read_ctx(JOB_W'(JOB), exc_line);
+      o_mem_rd.ctx   = read_ctx(JOB_W'(JOB), ROW_W'(exc_line));
     end
   end
 

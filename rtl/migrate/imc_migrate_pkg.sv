@@ -4,7 +4,17 @@ package imc_migrate_pkg;
 
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_W = 3;
+  localparam int DEMOTE_ENTRIES_MAX = 4;
   localparam int ENC_TAG_W = 8;
+
+  // Buffer rows: the page in rows 0 to 63, staging for stored words and packed beats above
+  localparam int BUF_ROWS = 2 * LINES_PER_PAGE;
+  localparam int ROW_W = LINE_W + 1;
+  localparam int STAGE_BASE = LINES_PER_PAGE;
+  localparam int BLOCK_W = 2;
+
+  // Longest stored block in beats (a raw block)
+  localparam int BLOCK_BEATS_W = 5;
 
   // Parked request as kept while it waits for its job
   typedef struct packed {
@@ -16,12 +26,12 @@ package imc_migrate_pkg;
     logic [TRK_W-1:0] next;
   } park_info_t;
 
-  // Job failure causes
+  // Job failure causes; an abandon is a demotion that gives up without an error
   typedef enum logic [1:0] {
-    FAIL_NONE   = 2'd0,
-    FAIL_MEMORY = 2'd1,
-    FAIL_SPACE  = 2'd2,
-    FAIL_COLD   = 2'd3
+    FAIL_NONE    = 2'd0,
+    FAIL_MEMORY  = 2'd1,
+    FAIL_SPACE   = 2'd2,
+    FAIL_ABANDON = 2'd3
   } fail_cause_e;
 
   // Layout picked for the new page content
@@ -35,10 +45,27 @@ package imc_migrate_pkg;
     logic [LINES_PER_PAGE-1:0] zero_map;
   } layout_t;
 
+  // One burst run of the staging writer: a chunk written from consecutive staging rows
+  typedef struct packed {
+    logic [CHUNK_PTR_W-1:0] ptr;
+    logic [LINE_W:0] beats;
+    logic [ROW_W-1:0] row;
+  } segment_t;
+
+  // Job events counted once per job, at its release
+  typedef struct packed {
+    logic promotion;
+    logic promo_skipped;
+    logic demotion;
+    logic demo_abandoned;
+    logic relayout;
+    logic job_error;
+  } job_events_t;
+
   // Memory context of a job read: the buffer row of its first beat
   function automatic logic [MEM_CTX_W-1:0] read_ctx(input logic [JOB_W-1:0] job,
-                                                    input logic [LINE_W-1:0] row);
-    return {job, {(MEM_CTX_W - JOB_W - LINE_W) {1'b0}}, row};
+                                                    input logic [ROW_W-1:0] row);
+    return {job, {(MEM_CTX_W - JOB_W - ROW_W) {1'b0}}, row};
   endfunction
 
   // Beats of the slot area for a slot size
@@ -60,6 +87,21 @@ package imc_migrate_pkg;
     if (beats <= 7'd16) return CHUNK_1KB;
     if (beats <= 7'd32) return CHUNK_2KB;
     return CHUNK_4KB;
+  endfunction
+
+  // Stored words of a cold block of a valid length (0, 1 to 512, 1,024)
+  function automatic logic [BLOCK_BEATS_W-1:0] cold_beats(input logic [BLOCK_LEN_W-1:0] len);
+    return BLOCK_BEATS_W'((len + 11'd63) >> 6);
+  endfunction
+
+  function automatic logic cold_len_valid(input logic [BLOCK_LEN_W-1:0] len);
+    return (len <= 11'd512) || (len == 11'd1024);
+  endfunction
+
+  // Bytes of the chunk that holds a cold block, 0 for a block without one
+  function automatic logic [12:0] cold_chunk_bytes(input logic [BLOCK_LEN_W-1:0] len);
+    if (len == '0) return '0;
+    return class_bytes(class_for_beats(7'(cold_beats(len))));
   endfunction
 
 endpackage

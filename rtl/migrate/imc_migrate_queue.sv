@@ -1,7 +1,10 @@
-// Migration queue. Every incoming park is registered, then either joins the entry of its page
-// that has not had its hold granted yet, or takes a free entry. Parks hang on a list per entry,
-// linked by tracker tag. Queued entries start on an idle buffer round robin over tenants,
-// oldest first within a tenant, and an entry stays in the table until its job finishes.
+// Migration queue. Every incoming park or demotion is registered first. A park then joins the
+// entry of its page whose job has not had its hold granted yet, or takes a free entry. A
+// demotion is dropped if its page already has an entry, because it would give up anyway, and
+// otherwise takes an entry of its own. Parks hang on a list per entry, linked by tracker tag. A
+// park that joins a queued demotion turns it into a rewrite. Queued entries start on an idle
+// buffer round robin over tenants, oldest first within a tenant, with at most one demotion
+// running, and an entry stays in the table until its job finishes.
 module imc_migrate_queue
   import imc_pkg::*;
   import imc_migrate_pkg::*;
@@ -13,14 +16,21 @@ module imc_migrate_queue
     output logic      o_park_ready,
     input  park_req_t i_park,
 
+    input  logic        i_demote_valid,
+    output logic        o_demote_ready,
+    input  demote_req_t i_demote,
+
     // Job engines
     input  logic [NUM_JOBS-1:0]            i_job_busy,
+    input  logic [NUM_JOBS-1:0]            i_job_demoting,
     input  logic [NUM_JOBS-1:0]            i_job_holding,
     input  logic [NUM_JOBS-1:0]            i_job_finish,
     output logic [NUM_JOBS-1:0]            o_start,
+    output logic                           o_start_demote,
     output logic [TENANT_W-1:0]            o_start_tenant,
     output logic [   HPN_W-1:0]            o_start_hpn,
     output logic [   TRK_W-1:0]            o_start_head,
+    output logic [ BLOCK_W-1:0]            o_start_first_block,
     output logic [NUM_JOBS-1:0][TRK_W-1:0] o_tail,
 
     // Park lists, one read port per engine
@@ -33,11 +43,13 @@ module imc_migrate_queue
 
   typedef struct packed {
     logic running;
+    logic demote;
     logic [JOB_W-1:0] job;
     logic [TENANT_W-1:0] tenant;
     logic [HPN_W-1:0] hpn;
     logic [TRK_W-1:0] head;
     logic [TRK_W-1:0] tail;
+    logic [BLOCK_W-1:0] first_block;
   } slot_t;
 
   logic [QUEUE_DEPTH-1:0] valid_r;
@@ -46,6 +58,7 @@ module imc_migrate_queue
   park_info_t park_mem_r[NUM_TRACKERS];
 
   logic park_valid_r;
+  logic in_demote_r;
   // The park reason is not kept once a park is queued
   /* verilator lint_off UNUSEDSIGNAL */
   park_req_t park_r;
@@ -53,7 +66,12 @@ module imc_migrate_queue
 
   // Park register
   logic [QUEUE_DEPTH-1:0] match;
+  logic [QUEUE_DEPTH-1:0] same_page;
   logic [QUEUE_DEPTH-1:0] free_slots;
+  logic demote_room;
+  logic demote_drop;
+  logic [QUEUE_W-1:0] start_idx;
+  logic start_any;
   logic merge_hit;
   logic [QUEUE_W-1:0] merge_idx;
   logic free_hit;
@@ -62,12 +80,27 @@ module imc_migrate_queue
 
   always_comb begin
     match = '0;
+    same_page = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      match[i] = valid_r[i] && (slot_r[i].hpn == park_r.hpn) &&
-                 !(slot_r[i].running && i_job_holding[slot_r[i].job]);
+      same_page[i] = valid_r[i] && (slot_r[i].hpn == park_r.hpn);
+      // A demotion that starts in this cycle can no longer take a park
+      match[i] = same_page[i] && !in_demote_r &&
+                 !(slot_r[i].running && (i_job_holding[slot_r[i].job] || slot_r[i].demote)) &&
+                 !(start_any && start_idx == QUEUE_W'(i) && slot_r[i].demote);
     end
   end
 
+  // Queued demotions are capped, so parks always find room behind them
+  always_comb begin
+    int count;
+    count = 0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      count += int'(valid_r[i] && slot_r[i].demote);
+    end
+    demote_room = (count < DEMOTE_ENTRIES_MAX);
+  end
+
+  assign demote_drop = in_demote_r && (same_page != '0);
   assign free_slots = ~valid_r;
 
   always_comb begin
@@ -98,20 +131,33 @@ module imc_migrate_queue
     end
   end
 
-  assign park_taken   = park_valid_r && (merge_hit || free_hit);
-  assign o_park_ready = awake_r && (!park_valid_r || park_taken);
+  logic in_ready;
+  logic new_entry;
+
+  assign park_taken     = park_valid_r && (demote_drop || merge_hit ||
+                                            (free_hit && (!in_demote_r || demote_room)));
+  assign new_entry      = park_taken && !demote_drop && !merge_hit;
+  assign in_ready       = awake_r && (!park_valid_r || park_taken);
+  assign o_park_ready   = in_ready;
+  assign o_demote_ready = in_ready && !i_park_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       park_valid_r <= 1'b0;
-    end else if (o_park_ready) begin
-      park_valid_r <= i_park_valid;
+      in_demote_r  <= 1'b0;
+    end else if (in_ready) begin
+      park_valid_r <= i_park_valid || i_demote_valid;
+      in_demote_r  <= !i_park_valid && i_demote_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_park_ready && i_park_valid) begin
+    if (in_ready && i_park_valid) begin
       park_r <= i_park;
+    end else if (in_ready && i_demote_valid) begin
+      park_r        <= '0;
+      park_r.tenant <= i_demote.tenant;
+      park_r.hpn    <= i_demote.hpn;
     end
   end
 
@@ -122,8 +168,6 @@ module imc_migrate_queue
   logic [NUM_TENANTS-1:0] start_tenant_onehot;
   logic [TENANT_W-1:0] start_tenant;
   logic [QUEUE_DEPTH-1:0] candidate;
-  logic [QUEUE_W-1:0] start_idx;
-  logic start_any;
   logic [JOB_W-1:0] start_job;
   logic engine_free;
 
@@ -131,7 +175,7 @@ module imc_migrate_queue
     waiting = '0;
     tenant_waiting = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      waiting[i] = valid_r[i] && !slot_r[i].running;
+      waiting[i] = valid_r[i] && !slot_r[i].running && !(slot_r[i].demote && i_job_demoting != '0);
       if (waiting[i]) begin
         tenant_waiting[slot_r[i].tenant] = 1'b1;
       end
@@ -190,6 +234,8 @@ module imc_migrate_queue
     o_start[start_job] = start_any;
   end
 
+  assign o_start_demote = slot_r[start_idx].demote;
+  assign o_start_first_block = slot_r[start_idx].first_block;
   assign o_start_tenant = slot_r[start_idx].tenant;
   assign o_start_hpn    = slot_r[start_idx].hpn;
   assign o_start_head   = slot_r[start_idx].head;
@@ -222,7 +268,7 @@ module imc_migrate_queue
           valid_r[job_slot_r[j]] <= 1'b0;
         end
       end
-      if (park_taken && !merge_hit) begin
+      if (new_entry) begin
         valid_r[free_idx] <= 1'b1;
         for (int i = 0; i < QUEUE_DEPTH; i++) begin
           older_r[i][free_idx] <= valid_r[i];
@@ -237,29 +283,35 @@ module imc_migrate_queue
       slot_r[start_idx].running <= 1'b1;
       slot_r[start_idx].job     <= start_job;
     end
-    if (park_taken) begin
-      if (merge_hit) begin
-        slot_r[merge_idx].tail <= park_r.tag;
-      end else begin
-        slot_r[free_idx].running <= 1'b0;
-        slot_r[free_idx].job     <= '0;
-        slot_r[free_idx].tenant  <= park_r.tenant;
-        slot_r[free_idx].hpn     <= park_r.hpn;
-        slot_r[free_idx].head    <= park_r.tag;
-        slot_r[free_idx].tail    <= park_r.tag;
+    if (park_taken && merge_hit) begin
+      slot_r[merge_idx].tail <= park_r.tag;
+      if (slot_r[merge_idx].demote) begin
+        slot_r[merge_idx].demote     <= 1'b0;
+        slot_r[merge_idx].head       <= park_r.tag;
+        slot_r[merge_idx].first_block <= park_r.first_line[5:4];
       end
+    end
+    if (new_entry) begin
+      slot_r[free_idx].running    <= 1'b0;
+      slot_r[free_idx].demote     <= in_demote_r;
+      slot_r[free_idx].job        <= '0;
+      slot_r[free_idx].tenant     <= park_r.tenant;
+      slot_r[free_idx].hpn        <= park_r.hpn;
+      slot_r[free_idx].head       <= park_r.tag;
+      slot_r[free_idx].tail       <= park_r.tag;
+      slot_r[free_idx].first_block <= park_r.first_line[5:4];
     end
   end
 
   // Park lists
   always_ff @(posedge i_clk) begin
-    if (park_taken) begin
+    if (park_taken && !in_demote_r) begin
       park_mem_r[park_r.tag].tenant     <= park_r.tenant;
       park_mem_r[park_r.tag].write      <= park_r.write;
       park_mem_r[park_r.tag].first_line <= park_r.first_line;
       park_mem_r[park_r.tag].last_line  <= park_r.last_line;
       park_mem_r[park_r.tag].buf_base   <= park_r.buf_base;
-      if (merge_hit) begin
+      if (merge_hit && !slot_r[merge_idx].demote) begin
         park_mem_r[slot_r[merge_idx].tail].next <= park_r.tag;
       end
     end
@@ -276,6 +328,14 @@ module imc_migrate_queue
   a_park_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid |-> i_park.tag < TRK_W'(NUM_TRACKERS));
+  a_demote_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_demote_valid && !o_demote_ready |=> i_demote_valid && $stable(
+      i_demote
+  ));
+  a_one_demotion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_any |-> !(slot_r[start_idx].demote && i_job_demoting != '0));
   a_park_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid |-> i_park.first_line <= i_park.last_line);

@@ -99,7 +99,16 @@ module tb_migrate;
   logic                             pause;
   logic                             idle;
   logic                             mig_err;
-  logic           [NUM_TENANTS-1:0] cnt_relayouts;
+  logic                             demote_valid;
+  logic                             demote_ready;
+  demote_req_t                      demote;
+  logic [NUM_TENANTS-1:0][1:0]      cnt_promotions;
+  logic [NUM_TENANTS-1:0][1:0]      cnt_promo_skipped;
+  logic [NUM_TENANTS-1:0][1:0]      cnt_demotions;
+  logic [NUM_TENANTS-1:0][1:0]      cnt_demo_abandoned;
+  logic [NUM_TENANTS-1:0][1:0]      cnt_relayouts;
+  logic [NUM_TENANTS-1:0][1:0]      cnt_job_errors;
+  logic           [NUM_TENANTS-1:0] cnt_cold_line_rd;
   logic           [NUM_TENANTS-1:0] cnt_err_memory;
   logic           [NUM_TENANTS-1:0] cnt_err_space;
 
@@ -109,6 +118,9 @@ module tb_migrate;
       .i_park_valid     (park_valid),
       .o_park_ready     (park_ready),
       .i_park           (park),
+      .i_demote_valid   (demote_valid),
+      .o_demote_ready   (demote_ready),
+      .i_demote         (demote),
       .o_done_valid     (done_valid),
       .i_done_ready     (done_ready),
       .o_done           (done),
@@ -174,16 +186,36 @@ module tb_migrate;
       .i_pause          (pause),
       .o_idle           (idle),
       .o_mig_err        (mig_err),
-      .o_cnt_relayouts  (cnt_relayouts),
-      .o_cnt_err_memory (cnt_err_memory),
-      .o_cnt_err_space  (cnt_err_space)
+      .o_cnt_promotions    (cnt_promotions),
+      .o_cnt_promo_skipped (cnt_promo_skipped),
+      .o_cnt_demotions     (cnt_demotions),
+      .o_cnt_demo_abandoned(cnt_demo_abandoned),
+      .o_cnt_relayouts     (cnt_relayouts),
+      .o_cnt_job_errors    (cnt_job_errors),
+      .o_cnt_cold_line_rd  (cnt_cold_line_rd),
+      .o_cnt_err_memory    (cnt_err_memory),
+      .o_cnt_err_space     (cnt_err_space)
   );
 
-  assign hold_waiting  = '0;
-  assign rbuf_wr_ready = 1'b1;
+  // Read buffer: every write is recorded, and a read that completes with OKAY must find all
+  // its lines written with the page content it was parked against
+  line_t rbuf_data[NUM_TENANTS][BUF_LINES];
+  bit rbuf_written[NUM_TENANTS][BUF_LINES];
+  int rbuf_next[NUM_TENANTS];
+  int cold_lines_written = 0;
 
   always @(posedge clk) begin
-    if (rst_n && rbuf_wr_valid) fail("read buffer written, but no read is ever attached");
+    if (!rst_n) begin
+      rbuf_wr_ready <= 1'b0;
+    end else begin
+      if (rbuf_wr_valid && rbuf_wr_ready) begin
+        if (rbuf_written[rbuf_wr_tenant][rbuf_wr_idx]) fail("read buffer line written twice");
+        rbuf_data[rbuf_wr_tenant][rbuf_wr_idx] = rbuf_wr_data;
+        rbuf_written[rbuf_wr_tenant][rbuf_wr_idx] = 1;
+        cold_lines_written++;
+      end
+      rbuf_wr_ready <= chance(ready_pct);
+    end
   end
 
   // Every request holds valid and payload until it is taken
@@ -210,6 +242,8 @@ module tb_migrate;
     mem_wdata_t wdata_beat;
     logic done;
     req_done_t done_req;
+    logic rbuf;
+    logic [TENANT_W+BUF_W+DATA_W-1:0] rbuf_req;
   } pending_t;
   pending_t pending_r;
 
@@ -236,6 +270,9 @@ module tb_migrate;
       if (pending_r.wdata && (!mem_wdata_valid || mem_wdata != pending_r.wdata_beat))
         fail("write beat dropped");
       if (pending_r.done && (!done_valid || done != pending_r.done_req)) fail("completion dropped");
+      if (pending_r.rbuf && (!rbuf_wr_valid ||
+          {rbuf_wr_tenant, rbuf_wr_idx, rbuf_wr_data} != pending_r.rbuf_req))
+        fail("read buffer write dropped");
       pending_r <= '{
           hold_req_valid && !hold_req_ready,
           hold_req,
@@ -258,7 +295,9 @@ module tb_migrate;
           mem_wdata_valid && !mem_wdata_ready,
           mem_wdata,
           done_valid && !done_ready,
-          done
+          done,
+          rbuf_wr_valid && !rbuf_wr_ready,
+          {rbuf_wr_tenant, rbuf_wr_idx, rbuf_wr_data}
       };
     end
   end
@@ -273,7 +312,8 @@ module tb_migrate;
       reset_age++;
       if (reset_age >= 2 && (park_ready || hold_req_valid || hold_release != '0 || wbuf_rd_valid ||
           lookup_valid || upd_valid || alloc_valid || free_valid || resv_valid ||
-          resv_end_valid || mem_rd_valid || mem_wr_valid || mem_wdata_valid || done_valid)) begin
+          resv_end_valid || mem_rd_valid || mem_wr_valid || mem_wdata_valid || done_valid ||
+          rbuf_wr_valid || demote_ready)) begin
         fail("a handshake signal is asserted during reset");
       end
     end
@@ -282,6 +322,12 @@ module tb_migrate;
   // ------------------------------------------------------------------------------------------
   // Counters and error pulses
   int relayouts[NUM_TENANTS];
+  int promotions[NUM_TENANTS];
+  int promo_skipped[NUM_TENANTS];
+  int demotions[NUM_TENANTS];
+  int demo_abandoned[NUM_TENANTS];
+  int job_errors[NUM_TENANTS];
+  int cold_line_rd[NUM_TENANTS];
   int err_memory[NUM_TENANTS];
   int err_space[NUM_TENANTS];
   int mig_errs = 0;
@@ -290,6 +336,12 @@ module tb_migrate;
     if (rst_n) begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         relayouts[t] += int'(cnt_relayouts[t]);
+        promotions[t] += int'(cnt_promotions[t]);
+        promo_skipped[t] += int'(cnt_promo_skipped[t]);
+        demotions[t] += int'(cnt_demotions[t]);
+        demo_abandoned[t] += int'(cnt_demo_abandoned[t]);
+        job_errors[t] += int'(cnt_job_errors[t]);
+        cold_line_rd[t] += int'(cnt_cold_line_rd[t]);
         err_memory[t] += int'(cnt_err_memory[t]);
         err_space[t] += int'(cnt_err_space[t]);
       end
@@ -311,6 +363,7 @@ module tb_migrate;
     longint age;
   } hold_t;
   hold_t holds[NUM_JOBS];
+  bit demote_pages[logic [HPN_W-1:0]];
   longint hold_seq = 0;
   line_t wbuf_data[NUM_TENANTS][BUF_LINES];
   logic [STRB_W-1:0] wbuf_mask[NUM_TENANTS][BUF_LINES];
@@ -321,6 +374,30 @@ module tb_migrate;
   } wbuf_read_t;
   wbuf_read_t wbuf_q[$];
   axi_resp_e done_resp[int];
+  longint done_cycle[int];
+  logic [HPN_W-1:0] park_hpn[int];
+  typedef struct {
+    int tenant;
+    int base;
+    int count;
+    line_t expected[$];
+  } read_park_t;
+  read_park_t reads[int];
+
+  demote_req_t demote_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      demote_valid <= 1'b0;
+    end else if (!demote_valid || demote_ready) begin
+      if (demote_q.size() > 0) begin
+        demote       <= demote_q.pop_front();
+        demote_valid <= 1'b1;
+      end else begin
+        demote_valid <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -372,8 +449,29 @@ module tb_migrate;
         hold_granted[j] <= holds[j].granted;
         active += int'(holds[j].valid);
       end
+      if (holds[0].valid && holds[1].valid && holds[0].hpn != holds[1].hpn &&
+          demote_pages.exists(holds[0].hpn) && demote_pages.exists(holds[1].hpn)) begin
+        fail("both buffers hold a demotion");
+      end
       if (active > holds_max) holds_max = active;
       hold_req_ready <= chance(ready_pct);
+    end
+  end
+
+  // Holds see a waiting request while a park of their page is open, or on demand
+  int open_parks[logic [HPN_W-1:0]];
+  bit waiting_forced = 0;
+  logic [HPN_W-1:0] waiting_hpn;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_waiting <= '0;
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        hold_waiting[j] <= holds[j].valid &&
+            ((waiting_forced && holds[j].hpn == waiting_hpn) ||
+             (open_parks.exists(holds[j].hpn) && open_parks[holds[j].hpn] > 0));
+      end
     end
   end
 
@@ -403,9 +501,28 @@ module tb_migrate;
       done_ready <= 1'b0;
     end else begin
       if (done_valid && done_ready) begin
+        int tag;
+        tag = int'(done.tag);
         if (done.replay) fail($sformatf("tag %0d completed with replay", done.tag));
-        if (done_resp.exists(int'(done.tag))) fail($sformatf("tag %0d completed twice", done.tag));
-        done_resp[int'(done.tag)] = done.resp;
+        if (done_resp.exists(tag)) fail($sformatf("tag %0d completed twice", done.tag));
+        done_resp[tag] = done.resp;
+        done_cycle[tag] = cycle;
+        if (park_hpn.exists(tag)) begin
+          open_parks[park_hpn[tag]]--;
+          park_hpn.delete(tag);
+        end
+        if (reads.exists(tag) && done.resp == RESP_OKAY) begin
+          for (int k = 0; k < reads[tag].count; k++) begin
+            int idx;
+            idx = (reads[tag].base + k) % BUF_LINES;
+            if (!rbuf_written[reads[tag].tenant][idx]) begin
+              fail($sformatf("read tag %0d completed before its line %0d was written", tag, k));
+            end else if (rbuf_data[reads[tag].tenant][idx] !== reads[tag].expected[k]) begin
+              fail($sformatf("read tag %0d: line %0d answered with %h, expected %h", tag, k,
+                             rbuf_data[reads[tag].tenant][idx][127:0], reads[tag].expected[k][127:0]));
+            end
+          end
+        end
       end
       done_ready <= chance(ready_pct);
     end
@@ -425,6 +542,7 @@ module tb_migrate;
     bit err;
   } burst_t;
   burst_t rd_q[$];
+  longint read_log[$];
   burst_t aw_q[$];
   burst_t b_q [$];
 
@@ -480,6 +598,7 @@ module tb_migrate;
       mem_rdata_valid <= 1'b0;
       mem_b_valid     <= 1'b0;
       if (mem_rd_valid && mem_rd_ready) begin
+        read_log.push_back(mem_rd.addr >> 6);
         check_bg(mem_rd, "read", job_tenant[mem_rd.ctx[MEM_CTX_W-1]]);
         rd_q.push_back('{mem_rd.addr >> 6, int'(mem_rd.len) + 1, 0, mem_rd.ctx,
                        cycle + 4 + $urandom % 40, read_err_armed});
@@ -564,6 +683,7 @@ module tb_migrate;
   } upd_answer_t;
   lookup_answer_t lookup_q[$];
   upd_answer_t upd_q[$];
+  longint commit_cycle[logic [HPN_W-1:0]];
 
   function automatic entry_t entry_of(input logic [HPN_W-1:0] hpn);
     if (entries.exists(hpn)) return entries[hpn];
@@ -604,7 +724,10 @@ module tb_migrate;
         answer     = '0;
         answer.tag = upd.tag;
         answer.err = commit_err_armed;
-        if (!commit_err_armed) entries[upd.hpn] = upd.entry;
+        if (!commit_err_armed) begin
+          entries[upd.hpn] = upd.entry;
+          commit_cycle[upd.hpn] = cycle;
+        end
         commit_err_armed = 0;
         upd_q.push_back('{answer, cycle + 2 + $urandom % 4});
       end
@@ -864,6 +987,45 @@ module tb_migrate;
     end
   endfunction
 
+  // A page with a park is no longer counted as under demotion by the hold monitor
+  function automatic void note_park(input int tag, input logic [HPN_W-1:0] hpn);
+    park_hpn[tag] = hpn;
+    demote_pages.delete(hpn);
+    if (open_parks.exists(hpn)) open_parks[hpn]++;
+    else open_parks[hpn] = 1;
+  endfunction
+
+  // Park a read of lines [first, first + count) of a COLD page
+  function automatic int park_read(input logic [HPN_W-1:0] hpn, input int tenant, input int first,
+                                   input int count);
+    park_req_t p;
+    read_park_t r;
+    int tag;
+    tag = next_tag;
+    next_tag = (next_tag + 1) % NUM_TRACKERS;
+    done_resp.delete(tag);
+    p.tag        = TRK_W'(tag);
+    p.tenant     = TENANT_W'(tenant);
+    p.write      = 1'b0;
+    p.reason     = PARK_COLD;
+    p.hpn        = hpn;
+    p.first_line = LINE_W'(first);
+    p.last_line  = LINE_W'(first + count - 1);
+    p.buf_base   = BUF_W'(rbuf_next[tenant]);
+    r.tenant = tenant;
+    r.base   = rbuf_next[tenant];
+    r.count  = count;
+    for (int k = 0; k < count; k++) begin
+      r.expected.push_back(model_line(hpn, first + k));
+      rbuf_written[tenant][(rbuf_next[tenant]+k)%BUF_LINES] = 0;
+    end
+    rbuf_next[tenant] = (rbuf_next[tenant] + count) % BUF_LINES;
+    reads[tag] = r;
+    note_park(tag, hpn);
+    park_q.push_back(p);
+    return tag;
+  endfunction
+
   // Park a write of the given lines with byte masks, data placed in the write buffer
   function automatic int park_write(input logic [HPN_W-1:0] hpn, input int tenant, input int first,
                                     input line_t lines[$], input logic [STRB_W-1:0] masks[$]);
@@ -875,7 +1037,8 @@ module tb_migrate;
     p.tag        = TRK_W'(tag);
     p.tenant     = TENANT_W'(tenant);
     p.write      = 1'b1;
-    p.reason     = (entry_of(hpn).ptype == PAGE_ZERO) ? PARK_ZERO_WR : PARK_OVERFLOW;
+    p.reason     = (entry_of(hpn).ptype == PAGE_ZERO) ? PARK_ZERO_WR :
+                   (entry_of(hpn).ptype == PAGE_COLD) ? PARK_COLD : PARK_OVERFLOW;
     p.hpn        = hpn;
     p.first_line = LINE_W'(first);
     p.last_line  = LINE_W'(first + lines.size() - 1);
@@ -885,6 +1048,8 @@ module tb_migrate;
       wbuf_mask[tenant][(wbuf_next[tenant]+k)%BUF_LINES] = masks[k];
     end
     wbuf_next[tenant] = (wbuf_next[tenant] + lines.size()) % BUF_LINES;
+    reads.delete(tag);
+    note_park(tag, hpn);
     park_q.push_back(p);
     return tag;
   endfunction
@@ -982,12 +1147,12 @@ module tb_migrate;
   function automatic void check_chunks(input string what);
     int owners[longint];
     foreach (entries[hpn]) begin
-      if (entries[hpn].ptype == PAGE_HOT) begin
-        longint ptr;
-        ptr = longint'(entries[hpn].layout.hot.chunk_ptr);
-        if (owners.exists(ptr)) fail({what, ": a chunk has two pages"});
-        owners[ptr] = 1;
-        if (!live.exists(ptr)) fail({what, ": a page points to a freed chunk"});
+      longint ptrs[$];
+      entry_chunks(entries[hpn], ptrs);
+      foreach (ptrs[k]) begin
+        if (owners.exists(ptrs[k])) fail({what, ": a chunk has two pages"});
+        owners[ptrs[k]] = 1;
+        if (!live.exists(ptrs[k])) fail({what, ": a page points to a freed chunk"});
       end
     end
     foreach (live[ptr]) begin
@@ -1001,6 +1166,168 @@ module tb_migrate;
   function automatic page_t zero_page();
     page_t page;
     for (int i = 0; i < 64; i++) page[i] = '0;
+    return page;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Cold pages, built with the testbench's own LZ4 encoder
+  function automatic bytes_t block_bytes(input page_t page, input int b);
+    bytes_t out;
+    for (int i = 0; i < 16; i++) begin
+      for (int j = 0; j < 64; j++) out.push_back(page[16*b+i][8*j+:8]);
+    end
+    return out;
+  endfunction
+
+  function automatic bit zero_block(input page_t page, input int b);
+    for (int i = 0; i < 16; i++) if (page[16*b+i] != '0) return 0;
+    return 1;
+  endfunction
+
+  function automatic int beats_of(input int len);
+    return (len + 63) / 64;
+  endfunction
+
+  function automatic int class_of_len(input int len);
+    int beats;
+    beats = beats_of(len);
+    for (int c = 0; c < 7; c++) if ((1 << c) >= beats) return c;
+    return 6;
+  endfunction
+
+  // Store a page as COLD. A block whose stream passes 512 B is stored raw, and force_raw
+  // stores a block raw even when it compresses.
+  task automatic store_cold_page(input logic [HPN_W-1:0] hpn, input int tenant, input page_t page,
+                                 input bit [3:0] force_raw = '0);
+    entry_t e;
+    e = '0;
+    e.ptype = PAGE_COLD;
+    e.owner = TENANT_W'(tenant);
+    for (int i = 0; i < 64; i++) e.zero_map[i] = (page[i] == '0);
+    for (int b = 0; b < 4; b++) begin
+      bytes_t stored;
+      int len;
+      longint ptr;
+      if (zero_block(page, b)) continue;
+      stored = lz4_encode(block_bytes(page, b));
+      if (stored.size() > 512 || force_raw[b]) begin
+        stored = block_bytes(page, b);
+        len = 1024;
+      end else begin
+        len = stored.size();
+      end
+      ptr = take_chunk(class_of_len(len), tenant);
+      for (int k = 0; k < beats_of(len); k++) begin
+        line_t line;
+        line = '0;
+        for (int j = 0; j < 64 && 64 * k + j < stored.size(); j++) line[8*j+:8] = stored[64*k+j];
+        dram[ptr+k] = line;
+      end
+      e.layout.cold.block[b].ptr = CHUNK_PTR_W'(ptr);
+      e.layout.cold.block[b].len = BLOCK_LEN_W'(len);
+    end
+    set_model(hpn, page);
+    entries[hpn] = e;
+  endtask
+
+  // Decode a COLD page from the DRAM image
+  function automatic void load_cold_page(input entry_t e, output page_t page, output bit bad);
+    bad = 0;
+    for (int i = 0; i < 64; i++) page[i] = '0;
+    for (int b = 0; b < 4; b++) begin
+      bytes_t stored;
+      bytes_t block;
+      int len;
+      bit stream_bad;
+      len = int'(e.layout.cold.block[b].len);
+      if (len == 0) continue;
+      for (int k = 0; k < beats_of(len); k++) begin
+        line_t line;
+        line = dram_read(longint'(e.layout.cold.block[b].ptr) + k);
+        for (int j = 0; j < 64 && 64 * k + j < len; j++) stored.push_back(line[8*j+:8]);
+      end
+      if (len == 1024) begin
+        block = stored;
+      end else if (len <= 512) begin
+        block = lz4_decode(stored, 1024, stream_bad);
+        if (stream_bad) bad = 1;
+      end else begin
+        bad = 1;
+      end
+      for (int k = 0; k < block.size() && k < 1024; k++) page[16*b+k/64][8*(k%64)+:8] = block[k];
+    end
+  endfunction
+
+  // A COLD page reads back as the model, with valid lengths on chunks of its own
+  function automatic void check_cold_page(input logic [HPN_W-1:0] hpn, input int tenant,
+                                          input string what);
+    page_t page;
+    bit bad;
+    entry_t e;
+    e = entry_of(hpn);
+    if (e.ptype != PAGE_COLD || e.owner != TENANT_W'(tenant)) begin
+      fail({what, ": the page is not COLD with its owner"});
+      return;
+    end
+    if (e.reserved != '0 || e.reserved_low != '0 || e.layout.cold.block[0].len > 11'd1024) begin
+      fail({what, ": reserved bits set in the COLD entry"});
+    end
+    load_cold_page(e, page, bad);
+    if (bad) fail({what, ": a stored block does not decode"});
+    for (int i = 0; i < 64; i++) begin
+      if (page[i] !== model_line(hpn, i)) fail($sformatf("%s: line %0d differs", what, i));
+      if (e.zero_map[i] != (model_line(hpn, i) == '0)) fail($sformatf("%s: zero bit %0d", what, i));
+    end
+    for (int b = 0; b < 4; b++) begin
+      int len;
+      longint ptr;
+      len = int'(e.layout.cold.block[b].len);
+      ptr = longint'(e.layout.cold.block[b].ptr);
+      if (len == 0) begin
+        if (!zero_block(page, b)) fail({what, ": a nonzero block stored with length 0"});
+        if (ptr != 0) fail({what, ": a zero block has a chunk pointer"});
+      end else if (len > 512 && len != 1024) begin
+        fail({what, ": a block length outside the stored range"});
+      end else if (!live.exists(ptr) || live[ptr].cclass != class_of_len(len) ||
+                   live[ptr].tenant != tenant) begin
+        fail($sformatf("%s: block %0d is not on its own chunk of the smallest class", what, b));
+      end
+    end
+  endfunction
+
+  // Chunks of an entry, for the ownership check
+  function automatic void entry_chunks(input entry_t e, ref longint ptrs[$]);
+    if (e.ptype == PAGE_HOT) begin
+      ptrs.push_back(longint'(e.layout.hot.chunk_ptr));
+    end else if (e.ptype == PAGE_COLD) begin
+      for (int b = 0; b < 4; b++) begin
+        if (e.layout.cold.block[b].len != '0) ptrs.push_back(longint'(e.layout.cold.block[b].ptr));
+      end
+    end
+  endfunction
+
+  // Page contents for the cold tests: zero, repeating, text-like and random blocks
+  function automatic page_t mixed_page(input int seed_kind);
+    page_t page;
+    logic [63:0] word;
+    for (int b = 0; b < 4; b++) begin
+      int kind;
+      kind = (b + seed_kind) % 4;
+      word = {$urandom, $urandom};
+      for (int i = 0; i < 16; i++) begin
+        case (kind)
+          0: page[16*b+i] = '0;
+          1: page[16*b+i] = {8{word}};
+          2: begin
+            line_t line;
+            line = (i < 4) ? random_line() : page[16*b+$urandom%4];
+            line[8*($urandom%64)+:8] = 8'($urandom);
+            page[16*b+i] = line;
+          end
+          default: page[16*b+i] = random_line();
+        endcase
+      end
+    end
     return page;
   endfunction
 
@@ -1300,7 +1627,7 @@ module tb_migrate;
       masks = '{'1};
       tags.push_back(park_write(24'hF00 + HPN_W'(k), tenants[k], k, lines, masks));
       expect_write(24'hF00 + HPN_W'(k), k, lines, masks);
-      // The first two pages take both buffers before the others arrive
+      // The first two pages take both buffers count_before the others arrive
       if (k == 1) repeat (50) @(posedge clk);
     end
     hold_order.delete();
@@ -1444,6 +1771,437 @@ module tb_migrate;
     check_chunks("reset");
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // Cold page tests
+  task automatic push_demote(input logic [HPN_W-1:0] hpn, input int tenant);
+    demote_req_t d;
+    d.tenant = TENANT_W'(tenant);
+    d.hpn = hpn;
+    demote_pages[hpn] = 1;
+    demote_q.push_back(d);
+  endtask
+
+  // The first block read of a job that loads hpn, by the block it belongs to
+  function automatic int first_block_read(input entry_t e);
+    foreach (read_log[k]) begin
+      for (int b = 0; b < 4; b++) begin
+        if (e.layout.cold.block[b].len != '0 &&
+            read_log[k] == longint'(e.layout.cold.block[b].ptr)) return b;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Promotion with two parked reads and a parked write: the reads are answered from the buffer
+  // count_before the commit, the block of the first requested line is read first, and the page
+  // becomes HOT with the write merged
+  task automatic test_promote(input logic [HPN_W-1:0] hpn, input int tenant, input int kind);
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    entry_t old_entry;
+    int tags[$];
+    int before_promotions;
+    int before_lines;
+    int first_read;
+    int first_block;
+    string what;
+    what = $sformatf("promote %0h", hpn);
+    page = mixed_page(kind);
+    store_cold_page(hpn, tenant, page, (kind == 3) ? 4'b0010 : 4'b0000);
+    check_cold_page(hpn, tenant, {what, ", as stored"});
+    old_entry = entries[hpn];
+    before_promotions = promotions[tenant];
+    before_lines = cold_line_rd[tenant];
+    read_log.delete();
+    hold_block = 1;
+    first_read = 16 * ((kind + 2) % 4) + 5;
+    first_block = first_read / 16;
+    tags.push_back(park_read(hpn, tenant, first_read, 3));
+    tags.push_back(park_read(hpn, tenant, (first_read + 20) % 58, 6));
+    lines = '{b8d1_line(), random_line()};
+    masks = '{'1, 64'h00ff_0000_ffff_0f0f};
+    tags.push_back(park_write(hpn, tenant, 62, lines, masks));
+    expect_write(hpn, 62, lines, masks);
+    repeat (20) @(posedge clk);
+    hold_block = 0;
+    wait_done(tags);
+    wait_idle();
+    foreach (tags[k]) check_resp(tags[k], RESP_OKAY, what);
+    check_page(hpn, tenant, what);
+    check_chunks(what);
+    if (promotions[tenant] != before_promotions + 1) fail({what, ": promotion not counted once"});
+    if (cold_line_rd[tenant] != before_lines + 9) fail({what, ": cold lines not counted"});
+    if (!commit_cycle.exists(hpn) || done_cycle[tags[0]] >= commit_cycle[hpn]) begin
+      fail({what, ": a read was not answered before the commit"});
+    end
+    if (old_entry.layout.cold.block[first_block].len != '0 &&
+        first_block_read(old_entry) != first_block) begin
+      fail($sformatf("%s: block %0d read first, expected %0d", what, first_block_read(old_entry),
+                     first_block));
+    end
+  endtask
+
+  // A promotion refused for quota leaves the page COLD: reads OKAY, the write SLVERR
+  task automatic test_promote_skipped();
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    entry_t old_entry;
+    int rd;
+    int wr;
+    int before_skipped;
+    int before_space;
+    logic [HPN_W-1:0] hpn;
+    hpn = 24'h1200;
+    page = mixed_page(2);
+    store_cold_page(hpn, 2, page);
+    old_entry = entries[hpn];
+    before_skipped = promo_skipped[2];
+    before_space = err_space[2];
+    quota[2] = usage[2] + 64;
+    rd = park_read(hpn, 2, 17, 30);
+    lines = '{random_line()};
+    masks = '{'1};
+    wr = park_write(hpn, 2, 3, lines, masks);
+    wait_done('{rd, wr});
+    wait_idle();
+    quota[2] = 0;
+    check_resp(rd, RESP_OKAY, "skipped promotion");
+    check_resp(wr, RESP_SLVERR, "skipped promotion");
+    if (entry_of(hpn) !== old_entry) fail("skipped promotion: entry changed");
+    check_cold_page(hpn, 2, "skipped promotion");
+    check_chunks("skipped promotion");
+    if (promo_skipped[2] != before_skipped + 1) fail("skipped promotion: not counted once");
+    if (err_space[2] != before_space + 1) fail("skipped promotion: space error not counted");
+  endtask
+
+  // Errors on each phase of a promotion: 0 the lookup, 1 a block read, 2 a malformed block,
+  // 3 a chunk write, 4 the commit. Reads answered count_before the failure keep their OKAY.
+  task automatic test_promote_error(input int phase);
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    entry_t old_entry;
+    int rd;
+    int wr;
+    int errs;
+    int before_jobs;
+    int before_memory;
+    logic [HPN_W-1:0] hpn;
+    string what;
+    what = $sformatf("promotion error %0d", phase);
+    hpn = 24'h1300 + HPN_W'(phase);
+    page = mixed_page(1);
+    store_cold_page(hpn, 0, page);
+    old_entry = entries[hpn];
+    if (old_entry.layout.cold.block[1].len == '0 || old_entry.layout.cold.block[1].len > 11'd512) begin
+      fail({what, ": block 1 is expected to be an LZ4 stream"});
+    end
+    errs = mig_errs;
+    before_jobs = job_errors[0];
+    before_memory = err_memory[0];
+    case (phase)
+      0: lookup_err_armed = 1;
+      1: read_err_armed = 1;
+      2: begin
+        line_t beat;
+        beat = dram_read(longint'(old_entry.layout.cold.block[1].ptr));
+        beat[7:0] = 8'hf0;
+        beat[15:8] = 8'hff;
+        beat[23:16] = 8'hff;
+        beat[31:24] = 8'hff;
+        dram[longint'(old_entry.layout.cold.block[1].ptr)] = beat;
+      end
+      3: write_err_armed = 1;
+      default: commit_err_armed = 1;
+    endcase
+    rd = park_read(hpn, 0, 18, 4);
+    lines = '{b4d1_line()};
+    masks = '{'1};
+    wr = park_write(hpn, 0, 40, lines, masks);
+    wait_done('{rd, wr});
+    wait_idle();
+    check_resp(rd, (phase >= 3) ? RESP_OKAY : RESP_SLVERR, what);
+    check_resp(wr, RESP_SLVERR, what);
+    if (entry_of(hpn) !== old_entry) fail({what, ": entry changed"});
+    if (phase != 2) check_cold_page(hpn, 0, what);
+    check_chunks(what);
+    if (mig_errs != errs + 1) fail({what, ": migration error not signalled once"});
+    if (job_errors[0] != before_jobs + 1) fail({what, ": job error not counted once"});
+    if (err_memory[0] != before_memory + ((phase >= 3) ? 1 : 2)) begin
+      fail({what, ": memory errors not counted per SLVERR"});
+    end
+  endtask
+
+  task automatic wait_demotion_end(input int tenant, input int count_before);
+    while (demotions[tenant] + demo_abandoned[tenant] + job_errors[tenant] == count_before) @(posedge clk);
+    wait_idle();
+  endtask
+
+  // Demotion of a HOT page: kind 0 has a zero, a repeating, a text-like and a random block and
+  // commits; kind 1 is random in every block and gives up for size
+  task automatic test_demote(input logic [HPN_W-1:0] hpn, input int tenant, input int kind);
+    page_t page;
+    entry_t old_entry;
+    int count_before;
+    int before_demotions;
+    int before_abandoned;
+    string what;
+    what = $sformatf("demotion %0h", hpn);
+    if (kind == 0) begin
+      page = mixed_page(tenant);
+    end else begin
+      for (int i = 0; i < 64; i++) page[i] = random_line();
+    end
+    store_page(hpn, tenant, page);
+    old_entry = entries[hpn];
+    count_before = demotions[tenant] + demo_abandoned[tenant] + job_errors[tenant];
+    before_demotions = demotions[tenant];
+    before_abandoned = demo_abandoned[tenant];
+    push_demote(hpn, tenant);
+    wait_demotion_end(tenant, count_before);
+    if (kind == 0) begin
+      if (demotions[tenant] != before_demotions + 1) fail({what, ": demotion not counted"});
+      check_cold_page(hpn, tenant, what);
+    end else begin
+      if (demo_abandoned[tenant] != before_abandoned + 1) fail({what, ": abandon not counted"});
+      if (entry_of(hpn) !== old_entry) fail({what, ": entry changed"});
+      check_page(hpn, tenant, what);
+    end
+    check_chunks(what);
+  endtask
+
+  // A request waiting on the page makes the demotion give up: 0 right after the grant, 1
+  // during the compression, 2 during the write-out
+  task automatic test_demote_waiting(input int phase);
+    page_t page;
+    entry_t old_entry;
+    logic [HPN_W-1:0] hpn;
+    int count_before;
+    int before_abandoned;
+    string what;
+    what = $sformatf("demotion waiting %0d", phase);
+    hpn = 24'h1500 + HPN_W'(phase);
+    page = mixed_page(phase);
+    store_page(hpn, 1, page);
+    old_entry = entries[hpn];
+    count_before = demotions[1] + demo_abandoned[1] + job_errors[1];
+    before_abandoned = demo_abandoned[1];
+    push_demote(hpn, 1);
+    case (phase)
+      0: while (!(holds[0].granted && holds[0].hpn == hpn) &&
+                !(holds[1].granted && holds[1].hpn == hpn)) @(posedge clk);
+      1: begin
+        int reads;
+        reads = mem_reads;
+        while (mem_reads == reads) @(posedge clk);
+        repeat (300) @(posedge clk);
+      end
+      default: begin
+        int beats;
+        beats = mem_beats;
+        while (mem_beats == beats) @(posedge clk);
+      end
+    endcase
+    waiting_hpn = hpn;
+    waiting_forced = 1;
+    wait_demotion_end(1, count_before);
+    waiting_forced = 0;
+    if (demo_abandoned[1] != before_abandoned + 1) fail({what, ": abandon not counted"});
+    if (entry_of(hpn) !== old_entry) fail({what, ": entry changed"});
+    check_page(hpn, 1, what);
+    check_chunks(what);
+  endtask
+
+  // Errors on each phase of a demotion: 0 the lookup, 1 a hot read, 2 a block write, 3 the
+  // commit
+  task automatic test_demote_error(input int phase);
+    page_t page;
+    entry_t old_entry;
+    logic [HPN_W-1:0] hpn;
+    int count_before;
+    int errs;
+    string what;
+    what = $sformatf("demotion error %0d", phase);
+    hpn = 24'h1600 + HPN_W'(phase);
+    page = mixed_page(phase + 1);
+    store_page(hpn, 0, page);
+    old_entry = entries[hpn];
+    count_before = job_errors[0];
+    errs = mig_errs;
+    case (phase)
+      0: lookup_err_armed = 1;
+      1: read_err_armed = 1;
+      2: write_err_armed = 1;
+      default: commit_err_armed = 1;
+    endcase
+    push_demote(hpn, 0);
+    while (job_errors[0] == count_before) @(posedge clk);
+    wait_idle();
+    if (entry_of(hpn) !== old_entry) fail({what, ": entry changed"});
+    if (mig_errs != errs + 1) fail({what, ": migration error not signalled once"});
+    check_page(hpn, 0, what);
+    check_chunks(what);
+  endtask
+
+  // A relayout of a page queued behind its demotion: while the demotion waits for its hold a
+  // write parks, so the demotion gives up and the relayout runs on the HOT page. A park that
+  // arrives while the demotion is still queued turns it into the rewrite.
+  task automatic test_relayout_behind_demotion();
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    logic [HPN_W-1:0] hpn;
+    int tag;
+    int before_abandoned;
+    int before_relayouts;
+    int before_demotions;
+    int requests;
+    hpn = 24'h1700;
+    page = mixed_page(2);
+    store_page(hpn, 2, page);
+    before_abandoned = demo_abandoned[2];
+    before_relayouts = relayouts[2];
+    hold_block = 1;
+    requests = hold_requests.exists(hpn) ? hold_requests[hpn] : 0;
+    push_demote(hpn, 2);
+    while (!hold_requests.exists(hpn) || hold_requests[hpn] == requests) @(posedge clk);
+    lines = '{random_line(), '0};
+    masks = '{'1, '1};
+    tag = park_write(hpn, 2, 20, lines, masks);
+    expect_write(hpn, 20, lines, masks);
+    repeat (40) @(posedge clk);
+    hold_block = 0;
+    wait_done('{tag});
+    wait_idle();
+    check_resp(tag, RESP_OKAY, "relayout behind demotion");
+    if (demo_abandoned[2] != before_abandoned + 1) fail("relayout behind demotion: no abandon");
+    if (relayouts[2] != before_relayouts + 1) fail("relayout behind demotion: no relayout");
+    check_page(hpn, 2, "relayout behind demotion");
+    check_chunks("relayout behind demotion");
+
+    hpn = 24'h1701;
+    store_page(hpn, 2, mixed_page(3));
+    before_demotions = demotions[2] + demo_abandoned[2];
+    before_relayouts = relayouts[2];
+    pause = 1'b1;
+    push_demote(hpn, 2);
+    repeat (20) @(posedge clk);
+    lines = '{b8d1_line()};
+    masks = '{'1};
+    tag = park_write(hpn, 2, 1, lines, masks);
+    expect_write(hpn, 1, lines, masks);
+    repeat (20) @(posedge clk);
+    pause = 1'b0;
+    wait_done('{tag});
+    wait_idle();
+    check_resp(tag, RESP_OKAY, "park joins a queued demotion");
+    if (hold_requests[hpn] != 1) fail("park joins a queued demotion: more than one job ran");
+    if (demotions[2] + demo_abandoned[2] != before_demotions) begin
+      fail("park joins a queued demotion: a demotion ran");
+    end
+    if (relayouts[2] != before_relayouts + 1) fail("park joins a queued demotion: no relayout");
+    check_page(hpn, 2, "park joins a queued demotion");
+    check_chunks("park joins a queued demotion");
+  endtask
+
+  // Two demotions and a rewrite: the rewrite takes the second buffer, the second demotion waits
+  task automatic test_demote_one_buffer();
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    int tag;
+    int count_before;
+    store_page(24'h1800, 0, mixed_page(0));
+    store_page(24'h1801, 1, mixed_page(1));
+    store_page(24'h1802, 3, zero_page());
+    count_before = demotions[0] + demotions[1];
+    hold_order.delete();
+    hold_block = 1;
+    push_demote(24'h1800, 0);
+    push_demote(24'h1801, 1);
+    repeat (20) @(posedge clk);
+    lines = '{rep8_line()};
+    masks = '{'1};
+    tag = park_write(24'h1802, 3, 9, lines, masks);
+    expect_write(24'h1802, 9, lines, masks);
+    repeat (60) @(posedge clk);
+    if (hold_order.size() != 2 || hold_order[0] != 24'h1800 || hold_order[1] != 24'h1802) begin
+      fail($sformatf("one demotion buffer: holds requested for %p", hold_order));
+    end
+    hold_block = 0;
+    wait_done('{tag});
+    while (demotions[0] + demotions[1] != count_before + 2) @(posedge clk);
+    wait_idle();
+    check_resp(tag, RESP_OKAY, "one demotion buffer");
+    check_cold_page(24'h1800, 0, "one demotion buffer");
+    check_cold_page(24'h1801, 1, "one demotion buffer");
+    check_page(24'h1802, 3, "one demotion buffer");
+    check_chunks("one demotion buffer");
+  endtask
+
+  // Pause (the first step of a flush) during a promotion and during a demotion: the running job
+  // finishes count_before the unit reports idle, and a queued job does not start
+  task automatic test_flush_during_job(input int kind);
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    logic [HPN_W-1:0] hpn;
+    int tags[$];
+    int reads;
+    int count_before;
+    string what;
+    what = $sformatf("flush during %s", (kind == 0) ? "promotion" : "demotion");
+    hpn = 24'h1900 + HPN_W'(2 * kind);
+    store_page(hpn + 1, 1, zero_page());
+    count_before = demotions[1] + demo_abandoned[1];
+    reads = mem_reads;
+    if (kind == 0) begin
+      store_cold_page(hpn, 1, mixed_page(1));
+      tags.push_back(park_read(hpn, 1, 33, 2));
+    end else begin
+      store_page(hpn, 1, mixed_page(1));
+      push_demote(hpn, 1);
+    end
+    while (mem_reads == reads) @(posedge clk);
+    pause = 1'b1;
+    lines = '{rep8_line()};
+    masks = '{'1};
+    tags.push_back(park_write(hpn + 1, 1, 0, lines, masks));
+    expect_write(hpn + 1, 0, lines, masks);
+    repeat (4) @(posedge clk);
+    if (idle) fail({what, ": idle while the job runs"});
+    while (!idle) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!idle || hold_requests.exists(hpn + 1)) fail({what, ": a queued job started while paused"});
+    if (kind == 0) begin
+      check_resp(tags[0], RESP_OKAY, what);
+      if (entry_of(hpn).ptype != PAGE_HOT) fail({what, ": the promotion did not commit"});
+    end else begin
+      if (demotions[1] + demo_abandoned[1] != count_before + 1) fail({what, ": demotion not ended"});
+      check_cold_page(hpn, 1, what);
+    end
+    check_chunks(what);
+    pause = 1'b0;
+    wait_done(tags);
+    wait_idle();
+    check_page(hpn + 1, 1, what);
+  endtask
+
+  task automatic test_cold();
+    for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
+    test_promote_skipped();
+    for (int phase = 0; phase < 5; phase++) test_promote_error(phase);
+    test_demote(24'h1400, 3, 0);
+    test_demote(24'h1401, 0, 0);
+    test_demote(24'h1402, 2, 1);
+    for (int phase = 0; phase < 3; phase++) test_demote_waiting(phase);
+    for (int phase = 0; phase < 4; phase++) test_demote_error(phase);
+    test_relayout_behind_demotion();
+    test_demote_one_buffer();
+    test_flush_during_job(0);
+    test_flush_during_job(1);
+  endtask
+
   initial begin
     pause = 1'b0;
     foreach (quota[t]) quota[t] = 0;
@@ -1470,6 +2228,7 @@ module tb_migrate;
     for (int phase = 0; phase < 4; phase++) test_error(phase + 4);
     test_random(24'hB00, 20);
     ready_pct = 70;
+    test_cold();
     test_reset(0);
     test_reset(1);
     $display("tb_migrate: %0d cycles", cycle);

@@ -191,4 +191,129 @@ package tb_migrate_model_pkg;
     endcase
   endfunction
 
+  // LZ4 block format, written from the format description: a greedy encoder that keeps the
+  // end-of-block rules (no match starts in the last 12 bytes, the last 5 bytes are literals)
+  // and a decoder that rejects every malformed stream
+  typedef byte unsigned bytes_t[$];
+
+  function automatic void put_length(ref bytes_t out, input int value);
+    while (value >= 255) begin
+      out.push_back(8'd255);
+      value -= 255;
+    end
+    out.push_back(8'(value));
+  endfunction
+
+  function automatic void put_sequence(ref bytes_t out, input bytes_t block, input int lit_start,
+                                       input int lit_count, input int offset, input int match);
+    byte unsigned token;
+    token = 8'((lit_count >= 15 ? 15 : lit_count) << 4);
+    if (match > 0) token |= 8'((match - 4 >= 15) ? 15 : match - 4);
+    out.push_back(token);
+    if (lit_count >= 15) put_length(out, lit_count - 15);
+    for (int k = 0; k < lit_count; k++) out.push_back(block[lit_start+k]);
+    if (match > 0) begin
+      out.push_back(8'(offset));
+      out.push_back(8'(offset >> 8));
+      if (match - 4 >= 15) put_length(out, match - 19);
+    end
+  endfunction
+
+  function automatic bytes_t lz4_encode(input bytes_t block);
+    bytes_t out;
+    int last_pos[int unsigned];
+    int anchor;
+    int pos;
+    int size;
+    size = block.size();
+    anchor = 0;
+    pos = 0;
+    while (pos + 12 <= size) begin
+      int unsigned key;
+      int candidate;
+      key = {block[pos+3], block[pos+2], block[pos+1], block[pos]};
+      candidate = last_pos.exists(key) ? last_pos[key] : -1;
+      last_pos[key] = pos;
+      if (candidate >= 0 && pos - candidate <= 65535) begin
+        int length;
+        length = 4;
+        while (pos + length < size - 5 && block[candidate+length] == block[pos+length]) length++;
+        put_sequence(out, block, anchor, pos - anchor, pos - candidate, length);
+        for (int k = 1; k < length && pos + k + 4 <= size; k++) begin
+          last_pos[{block[pos+k+3], block[pos+k+2], block[pos+k+1], block[pos+k]}] = pos + k;
+        end
+        pos += length;
+        anchor = pos;
+      end else begin
+        pos++;
+      end
+    end
+    put_sequence(out, block, anchor, size - anchor, 0, 0);
+    return out;
+  endfunction
+
+  function automatic bytes_t lz4_decode(input bytes_t stream, input int size, output bit bad);
+    bytes_t out;
+    int in;
+    bad = 0;
+    in  = 0;
+    while (1) begin
+      int lit;
+      int match;
+      int offset;
+      byte unsigned token;
+      if (in >= stream.size()) begin
+        bad = 1;
+        return out;
+      end
+      token = stream[in++];
+      lit = token >> 4;
+      if (lit == 15) begin
+        byte unsigned extra;
+        do begin
+          if (in >= stream.size()) begin
+            bad = 1;
+            return out;
+          end
+          extra = stream[in++];
+          lit += extra;
+        end while (extra == 255);
+      end
+      if (in + lit > stream.size() || out.size() + lit > size) begin
+        bad = 1;
+        return out;
+      end
+      for (int k = 0; k < lit; k++) out.push_back(stream[in++]);
+      if (in == stream.size()) begin
+        if (out.size() != size || lit < 5) bad = 1;
+        return out;
+      end
+      if (in + 2 > stream.size()) begin
+        bad = 1;
+        return out;
+      end
+      offset = stream[in] | (int'(stream[in+1]) << 8);
+      in += 2;
+      match = (token & 15) + 4;
+      if ((token & 15) == 15) begin
+        byte unsigned extra;
+        do begin
+          if (in >= stream.size()) begin
+            bad = 1;
+            return out;
+          end
+          extra = stream[in++];
+          match += extra;
+        end while (extra == 255);
+      end
+      if (offset == 0 || offset > out.size() || out.size() + match > size - 5 ||
+          out.size() > size - 12) begin
+        bad = 1;
+        return out;
+      end
+      for (int k = 0; k < match; k++) out.push_back(out[out.size()-offset]);
+    end
+    return out;
+  endfunction
+
 endpackage

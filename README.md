@@ -28,7 +28,7 @@ ASAP7 as the reference flow.
  +------------------------------+-------------------------------+
                                 | DRAM (AXI4)
  APB <--> imc_regs: registers, commands, counters, interrupt
- imc_cold: four-lane LZ4 codec, built and tested alone, not yet in imc_top
+ imc_cold: four-lane LZ4 codec, inside imc_migrate
 ```
 
 ## What works
@@ -43,9 +43,14 @@ ASAP7 as the reference flow.
   table initialization.
 - Hot pages: the base-plus-delta line codec at one line per cycle, coalesced slot reads, masked
   slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow parking.
-- Rewrite-to-hot jobs for HOT and ZERO pages (overflow relayout, first nonzero write to a ZERO
+- Rewrite-to-hot jobs (overflow relayout, first nonzero write to a ZERO page, promotion of a COLD
   page) on two 4 KB buffers under the page hold, with merged parked writes, commit after every B,
-  and a clean abort on an error response.
+  and a clean abort on an error response or a malformed cold block. A promotion answers its
+  parked reads from the decompressed blocks before it commits, and one refused for quota leaves
+  the page COLD.
+- Demotion jobs that compress a HOT page into four LZ4 blocks (zero blocks without a chunk, raw
+  blocks above 512 B) and give up if it saves no space or a request waits, one buffer at a time.
+  Job writes ask for every burst back to back.
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting
   and coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks
   and the low-space interrupt, flush to the control block and RESTORE.
@@ -53,11 +58,11 @@ ASAP7 as the reference flow.
   over tenants for every class, and the background limiter counted at R and W.
 - APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME), 64-bit per-tenant
   counters, the interrupt, and the C header `sw/include/imc_regs.h`.
-- The cold codec (imc_cold) as a unit: four compressor and four decompressor lanes writing and
-  reading the LZ4 block format.
+- The cold codec (imc_cold): four compressor and four decompressor lanes writing and reading the
+  LZ4 block format, shared by the two migration buffers.
 
-Not built yet: cold pages in the top level (promotion, demotion, the epoch scanner, access bits
-and token budgets), the page release command, formal proofs, coverage figures and place and route.
+Not built yet: the epoch scanner, access bits and token budgets (so no page becomes COLD in the
+top level yet), the page release command, formal proofs, coverage figures and place and route.
 
 ## Measured results
 
@@ -68,6 +73,7 @@ and token budgets), the page release command, formal proofs, coverage figures an
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page (seeds 1 to 3) | mean 1,024.1 to 1,025.0, worst 1,028 | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
+| Rewrite job with no host traffic, cycles per 4 KB page (AWs of all bursts back to back) | 433.0 (426.0 before), 65 W beats over 152 cycles | none stated | `make measure-job-rate` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, with estimated wire loads | -76.9 ps (21 endpoints) | 0 | `make synth` |
 | The same without wire loads | +472.3 ps | 0 | `make synth` |
 
@@ -89,8 +95,8 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | ERR_MEMORY counts once when the hot unit and a job report a memory error of one tenant in the same cycle | Found by reading the top level; no test shows it |
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
-| A request still in a port's queue is not seen as waiting by a job's hold | Only matters for demotion, which is not built yet |
-| A job's write channel drops valid between bursts and may lose deficit | Found by the migration engine's designer; not measured |
+| A request still in a port's queue is not seen as waiting by a job's hold | A demotion can then commit, and the request parks for a promotion; found by reading the ingress |
+| Job counters of one tenant count once when both migration buffers report the same counter in one cycle | The engine gives counts of 0 to 2, but the register unit takes one event per counter and cycle |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 | CI takes about 12 minutes, over its ten-minute aim | Both simulators run the whole top-level regression |
