@@ -289,7 +289,7 @@ and the page is promoted by a rewrite job under the page's hold:
    1,024 zero bytes, a block of length 1,024 is copied raw, and any other length is decoded as an
    LZ4 block stream, which must decode to exactly 1,024 bytes.
 #. Every parked read is answered from the buffer as soon as the lines it covers are there, with
-   OKAY, and counts its lines in COLD_LINE_RD.
+   OKAY, and counts every line it covers in COLD_LINE_RD, zero bit set or not.
 #. The parked writes are merged in acceptance order, and the job chooses the hot layout from the
    merged page, reserves quota, allocates, writes, and commits the HOT (or ZERO) entry after every
    write has its B. The cold chunks are freed after the commit. PROMOTIONS counts the commit.
@@ -314,7 +314,7 @@ the entry again. It goes on only if the page is still HOT and is owned by the te
 queued for, and otherwise ends with nothing changed. It reads and decodes the page and
 compresses each block:
 
-* a block of 16 all-zero lines is stored as length 0 with no chunk;
+* a block of 16 all-zero lines is stored as length 0 with no chunk and a chunk pointer of 0;
 * a block whose LZ4 stream is at most 512 bytes is stored as that stream, in the smallest chunk of
   64 B to 1 KB that holds it;
 * any other block is stored raw, as 1,024 bytes in a 1 KB chunk.
