@@ -52,8 +52,15 @@ both are offered. In the next cycle it is compared with the job table (eight ent
 * A demotion is dropped if its page has any entry, queued or running. Otherwise it takes a free
   entry, as long as fewer than four entries hold demotions, so parks always find room.
 
-When no entry can take the registered request, ``o_park_ready`` and ``o_demote_ready`` stay low,
-so nothing is dropped except a demotion for a page that already has a job.
+When no entry can take the registered request, the park or demotion waits, so nothing is
+dropped except a demotion for a page that already has a job.
+
+Demotions come from the epoch scanner (``imc_migrate_scan``), which sits inside the engine and
+shares its lookup port with the two jobs through a three-way round robin. Answers with id
+``LOOKUP_ID_SCAN`` go to the scanner, the others to their buffer. A second demotion input at the
+engine's boundary (``i_demote``) is tied off in ``imc_top``. The unit testbench queues its
+demotions there, and the scanner's demotions go first when both are offered. ``o_idle`` includes
+the scanner's idle, so a flush also waits for a lookup in flight.
 
 Parks are kept in a table indexed by tracker tag (96 records of tenant, direction, line range,
 buffer index and the tag of the next park). Each entry holds the head and tail of its list, so
@@ -302,6 +309,9 @@ one demotion buffer   Two demotions and a rewrite: the rewrite takes the second 
 flush during job      Pause during a promotion and during a demotion: the unit is not idle until
                       the job ends, a queued job does not start, the state is consistent
                       (finding 2)
+scan                  An epoch command with one marked and one clear region in a partition: the
+                      first two HOT pages of the clear region are demoted within two tokens, and
+                      the marked region is left alone
 reset                 Reset during a page load and a write-out, then a park in the first cycle
 ===================== ===========================================================================
 
@@ -325,7 +335,11 @@ Known issues
 * The write-out of a rewrite starts only after the whole chunk is packed. A rewrite of a page
   with no host traffic took 433.0 cycles per 4 KB page, against 426.0 when the write-out
   overlapped the encoding and dropped AW valid between bursts (``make measure-job-rate``).
-* Synthesis, coverage and the placement of this version of the unit have not been run. The last
-  figures, for the release without cold pages, were 76,414 cells and 6.0 ps of slack at the slow
-  corner (``make synth-unit UNIT=migrate``), and 673 of 677 lines covered
-  (``make coverage-migrate``).
+* ``make synth-unit UNIT=migrate`` (the scanner and the cold codec included) gave 367,792 cells,
+  82,515 registers and 104 register-file macros at the ASAP7 slow corner. With estimated wire
+  loads the worst setup slack is -735.0 ps, in the scanner's access bits. The worst path of the
+  engine's own logic is -262.4 ps, on the first stage of the line encoder (the fan-out of word 0
+  of its input register), the path the whole-design run already lists. Without wire loads that
+  path has +289.0 ps, and only the scanner fails (-34.3 ps).
+* Coverage and placement of this version have not been run. The last coverage figure, for the
+  release without cold pages, was 673 of 677 lines (``make coverage-migrate``).

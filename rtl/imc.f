@@ -65,6 +65,8 @@ rtl/migrate/imc_migrate_compress.sv
 rtl/migrate/imc_migrate_pack.sv
 rtl/migrate/imc_migrate_write.sv
 rtl/migrate/imc_migrate_job.sv
+rtl/migrate/imc_migrate_access.sv
+rtl/migrate/imc_migrate_scan.sv
 rtl/migrate/imc_migrate.sv
 rtl/regs/imc_regs_pkg.sv
 rtl/regs/imc_regs_counters.sv

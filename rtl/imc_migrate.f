@@ -25,4 +25,6 @@ rtl/migrate/imc_migrate_compress.sv
 rtl/migrate/imc_migrate_pack.sv
 rtl/migrate/imc_migrate_write.sv
 rtl/migrate/imc_migrate_job.sv
+rtl/migrate/imc_migrate_access.sv
+rtl/migrate/imc_migrate_scan.sv
 rtl/migrate/imc_migrate.sv

@@ -116,6 +116,16 @@ module imc_top
   logic alloc_flush_done;
   logic job_pause;
 
+  // Epochs and the scanner
+  logic [31:0] epoch_cycles;
+  logic epoch_cmd;
+  logic bits_unknown;
+  logic epoch_started;
+  logic epoch_skipped;
+  logic scan_busy;
+  logic [NUM_TENANTS-1:0][15:0] demote_tokens;
+  logic [NUM_TENANTS-1:0][15:0] tokens_left;
+
   // Status
   logic                                  ingress_idle;
   logic                                  xlat_idle;
@@ -458,6 +468,17 @@ module imc_top
     .o_rbuf_wr_data   (rbuf_wr_data[1]),
     .i_mark_valid     (mark_valid),
     .i_mark_hpn       (mark_hpn),
+    .i_epoch_cycles   (epoch_cycles),
+    .i_epoch_cmd      (epoch_cmd),
+    .i_bits_unknown   (bits_unknown),
+    .i_tenant_en      (tenant_en),
+    .i_part_base      (part_base),
+    .i_part_limit     (part_limit),
+    .i_demote_tokens  (demote_tokens),
+    .o_tokens_left    (tokens_left),
+    .o_epoch_started  (epoch_started),
+    .o_epoch_skipped  (epoch_skipped),
+    .o_scan_busy      (scan_busy),
     .o_lookup_valid   (job_lookup_valid),
     .i_lookup_ready   (job_lookup_ready),
     .o_lookup         (job_lookup),
@@ -703,6 +724,18 @@ module imc_top
     .i_usage_over         (usage_over),
     .i_cnt_inc            (cnt_inc)
   );
+
+  // The epoch registers are not in this register map yet, so no epoch starts and the scanner's
+  // status goes nowhere
+  assign epoch_cycles  = '0;
+  assign epoch_cmd     = 1'b0;
+  assign bits_unknown  = 1'b0;
+  assign demote_tokens = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_scan_status;
+  assign unused_scan_status = ^{epoch_started, epoch_skipped, scan_busy, tokens_left};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Assertions
   a_hot_rbuf_accepted: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,7 @@ module imc_migrate
     output logic      o_park_ready,
     input  park_req_t i_park,
 
+    // Demotions from outside the scanner, which the unit testbench uses
     input  logic        i_demote_valid,
     output logic        o_demote_ready,
     input  demote_req_t i_demote,
@@ -45,6 +46,19 @@ module imc_migrate
 
     input logic             i_mark_valid,
     input logic [HPN_W-1:0] i_mark_hpn,
+
+    // Epochs and the scanner
+    input  logic [         31:0]            i_epoch_cycles,
+    input  logic                            i_epoch_cmd,
+    input  logic                            i_bits_unknown,
+    input  logic [NUM_TENANTS-1:0]          i_tenant_en,
+    input  logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_base,
+    input  logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_limit,
+    input  logic [NUM_TENANTS-1:0][   15:0] i_demote_tokens,
+    output logic [NUM_TENANTS-1:0][   15:0] o_tokens_left,
+    output logic                            o_epoch_started,
+    output logic                            o_epoch_skipped,
+    output logic                            o_scan_busy,
 
     output logic           o_lookup_valid,
     input  logic           i_lookup_ready,
@@ -108,11 +122,52 @@ module imc_migrate
   localparam int WBUF_ORDER_DEPTH = 8;
   localparam int W_ORDER_DEPTH = 8;
 
-  // The access bits come with the scanner. Until then the marks are not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{i_mark_valid, i_mark_hpn};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Epoch scanner, the third user of the lookup port and the first source of demotions
+  logic scan_lookup_valid;
+  logic scan_lookup_ready;
+  job_lookup_t scan_lookup;
+  logic scan_entry_valid;
+  logic scan_demote_valid;
+  logic scan_demote_ready;
+  demote_req_t scan_demote;
+  logic scan_idle;
+  logic queue_demote_valid;
+  logic queue_demote_ready;
+
+  assign scan_entry_valid = i_entry_valid && (i_entry.job == LOOKUP_ID_SCAN);
+
+  imc_migrate_scan u_scan (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_mark_valid   (i_mark_valid),
+      .i_mark_hpn     (i_mark_hpn),
+      .i_epoch_cycles (i_epoch_cycles),
+      .i_epoch_cmd    (i_epoch_cmd),
+      .i_bits_unknown (i_bits_unknown),
+      .i_pause        (i_pause),
+      .i_tenant_en    (i_tenant_en),
+      .i_part_base    (i_part_base),
+      .i_part_limit   (i_part_limit),
+      .i_demote_tokens(i_demote_tokens),
+      .o_tokens_left  (o_tokens_left),
+      .o_epoch_started(o_epoch_started),
+      .o_epoch_skipped(o_epoch_skipped),
+      .o_scan_busy    (o_scan_busy),
+      .o_idle         (scan_idle),
+      .o_lookup_valid (scan_lookup_valid),
+      .i_lookup_ready (scan_lookup_ready),
+      .o_lookup       (scan_lookup),
+      .i_entry_valid  (scan_entry_valid),
+      .i_entry        (i_entry),
+      .o_demote_valid (scan_demote_valid),
+      .i_demote_ready (scan_demote_ready),
+      .o_demote       (scan_demote)
+  );
+
+  // The scanner's demotions go first
+  assign queue_demote_valid = scan_demote_valid || i_demote_valid;
+  assign scan_demote_ready  = queue_demote_ready;
+  assign o_demote_ready     = queue_demote_ready && !scan_demote_valid;
 
   // Job engine signals
   logic [NUM_JOBS-1:0] job_busy;
@@ -241,9 +296,9 @@ module imc_migrate
       .i_park_valid  (i_park_valid),
       .o_park_ready  (o_park_ready),
       .i_park        (i_park),
-      .i_demote_valid(i_demote_valid),
-      .o_demote_ready(o_demote_ready),
-      .i_demote      (i_demote),
+      .i_demote_valid(queue_demote_valid),
+      .o_demote_ready(queue_demote_ready),
+      .i_demote      (scan_demote_valid ? scan_demote : i_demote),
       .i_job_busy    (job_busy),
       .i_job_demoting(job_demoting),
       .i_job_holding (job_holding),
@@ -398,16 +453,29 @@ module imc_migrate
   );
   assign o_hold_req = hold_req[hold_idx];
 
-  imc_migrate_arb u_lookup_arb (
+  // Lookups of both jobs and the scanner, answered by id
+  logic [NUM_JOBS:0] lookup_any_valid;
+  logic [NUM_JOBS:0] lookup_any_ready;
+  logic [$clog2(NUM_JOBS + 1)-1:0] lookup_any_idx;
+
+  assign lookup_any_valid = {scan_lookup_valid, lookup_valid};
+  assign lookup_ready     = lookup_any_ready[NUM_JOBS-1:0];
+  assign scan_lookup_ready = lookup_any_ready[NUM_JOBS];
+
+  imc_migrate_arb #(
+      .N(NUM_JOBS + 1)
+  ) u_lookup_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    (lookup_valid),
+      .i_valid    (lookup_any_valid),
       .i_ready    (i_lookup_ready),
       .o_valid    (o_lookup_valid),
-      .o_grant_idx(lookup_idx),
-      .o_ready    (lookup_ready)
+      .o_grant_idx(lookup_any_idx),
+      .o_ready    (lookup_any_ready)
   );
-  assign o_lookup = lookup[lookup_idx];
+  assign o_lookup = (lookup_any_idx == ($clog2(NUM_JOBS + 1))'(NUM_JOBS)) ? scan_lookup :
+                    lookup[lookup_idx];
+  assign lookup_idx = JOB_W'(lookup_any_idx);
 
   imc_migrate_arb u_upd_arb (
       .i_clk      (i_clk),
@@ -718,8 +786,9 @@ module imc_migrate
     end
   end
 
-  // While paused, queued jobs cannot start, so a flush only waits for the running ones
-  assign o_idle = (queue_empty || i_pause) && (job_busy == '0);
+  // While paused, queued jobs cannot start, so a flush only waits for the running ones and the
+  // scanner
+  assign o_idle = (queue_empty || i_pause) && (job_busy == '0) && scan_idle;
 
   // Assertions
   a_wbuf_rsp_expected :

@@ -99,6 +99,17 @@ module tb_migrate;
   logic                             pause;
   logic                             idle;
   logic                             mig_err;
+  logic                             mark_valid = 1'b0;
+  logic           [      HPN_W-1:0] mark_hpn = '0;
+  logic                             epoch_cmd = 1'b0;
+  logic           [NUM_TENANTS-1:0] scan_tenant_en = '0;
+  logic [NUM_TENANTS-1:0][HPN_W-1:0] scan_part_base = '0;
+  logic [NUM_TENANTS-1:0][HPN_W-1:0] scan_part_limit = '0;
+  logic [NUM_TENANTS-1:0][15:0]     demote_tokens = '0;
+  logic [NUM_TENANTS-1:0][15:0]     tokens_left;
+  logic                             epoch_started;
+  logic                             epoch_skipped;
+  logic                             scan_busy;
   logic                             demote_valid;
   logic                             demote_ready;
   demote_req_t                      demote;
@@ -142,8 +153,19 @@ module tb_migrate;
       .o_rbuf_wr_tenant (rbuf_wr_tenant),
       .o_rbuf_wr_idx    (rbuf_wr_idx),
       .o_rbuf_wr_data   (rbuf_wr_data),
-      .i_mark_valid     (1'b0),
-      .i_mark_hpn       ('0),
+      .i_mark_valid     (mark_valid),
+      .i_mark_hpn       (mark_hpn),
+      .i_epoch_cycles   ('0),
+      .i_epoch_cmd      (epoch_cmd),
+      .i_bits_unknown   (1'b0),
+      .i_tenant_en      (scan_tenant_en),
+      .i_part_base      (scan_part_base),
+      .i_part_limit     (scan_part_limit),
+      .i_demote_tokens  (demote_tokens),
+      .o_tokens_left    (tokens_left),
+      .o_epoch_started  (epoch_started),
+      .o_epoch_skipped  (epoch_skipped),
+      .o_scan_busy      (scan_busy),
       .o_lookup_valid   (lookup_valid),
       .i_lookup_ready   (lookup_ready),
       .o_lookup         (lookup),
@@ -684,6 +706,7 @@ module tb_migrate;
   lookup_answer_t lookup_q[$];
   upd_answer_t upd_q[$];
   longint commit_cycle[logic [HPN_W-1:0]];
+  int scan_lookups = 0;
 
   function automatic entry_t entry_of(input logic [HPN_W-1:0] hpn);
     if (entries.exists(hpn)) return entries[hpn];
@@ -703,15 +726,20 @@ module tb_migrate;
       upd_rsp_valid <= 1'b0;
       if (lookup_valid && lookup_ready) begin
         job_entry_t answer;
-        if (lookup.noalloc) fail("job lookup with noalloc");
-        if (!holds[lookup.job].granted || holds[lookup.job].hpn != lookup.hpn) begin
-          fail("lookup outside the job's hold");
+        if (lookup.job == LOOKUP_ID_SCAN) begin
+          if (!lookup.noalloc) fail("scanner lookup that allocates");
+          scan_lookups++;
+        end else begin
+          if (lookup.noalloc) fail("job lookup with noalloc");
+          if (!holds[lookup.job].granted || holds[lookup.job].hpn != lookup.hpn) begin
+            fail("lookup outside the job's hold");
+          end
         end
         answer.job = lookup.job;
         answer.hit = 1'b1;
-        answer.err = lookup_err_armed;
+        answer.err = lookup_err_armed && lookup.job != LOOKUP_ID_SCAN;
         answer.entry = entry_of(lookup.hpn);
-        lookup_err_armed = 0;
+        if (lookup.job != LOOKUP_ID_SCAN) lookup_err_armed = 0;
         lookup_q.push_back('{answer, cycle + 2 + $urandom % 6});
       end
       if (upd_valid && upd_ready) begin
@@ -1171,11 +1199,13 @@ module tb_migrate;
 
   // ------------------------------------------------------------------------------------------
   // Cold pages, built with the testbench's own LZ4 encoder
+  // The byte loops run to a variable bound, so that Verilator does not unroll them into every
+  // caller and the testbench compiles in reasonable time
+  int block_size = 1024;
+
   function automatic bytes_t block_bytes(input page_t page, input int b);
     bytes_t out;
-    for (int i = 0; i < 16; i++) begin
-      for (int j = 0; j < 64; j++) out.push_back(page[16*b+i][8*j+:8]);
-    end
+    for (int k = 0; k < block_size; k++) out.push_back(page[16*b+k/64][8*(k%64)+:8]);
     return out;
   endfunction
 
@@ -1217,11 +1247,12 @@ module tb_migrate;
         len = stored.size();
       end
       ptr = take_chunk(class_of_len(len), tenant);
-      for (int k = 0; k < beats_of(len); k++) begin
+      for (int k = 0; k < beats_of(len); k++) dram[ptr+k] = '0;
+      for (int k = 0; k < stored.size(); k++) begin
         line_t line;
-        line = '0;
-        for (int j = 0; j < 64 && 64 * k + j < stored.size(); j++) line[8*j+:8] = stored[64*k+j];
-        dram[ptr+k] = line;
+        line = dram[ptr+k/64];
+        line[8*(k%64)+:8] = stored[k];
+        dram[ptr+k/64] = line;
       end
       e.layout.cold.block[b].ptr = CHUNK_PTR_W'(ptr);
       e.layout.cold.block[b].len = BLOCK_LEN_W'(len);
@@ -1241,10 +1272,10 @@ module tb_migrate;
       bit stream_bad;
       len = int'(e.layout.cold.block[b].len);
       if (len == 0) continue;
-      for (int k = 0; k < beats_of(len); k++) begin
+      for (int k = 0; k < len; k++) begin
         line_t line;
-        line = dram_read(longint'(e.layout.cold.block[b].ptr) + k);
-        for (int j = 0; j < 64 && 64 * k + j < len; j++) stored.push_back(line[8*j+:8]);
+        line = dram_read(longint'(e.layout.cold.block[b].ptr) + k / 64);
+        stored.push_back(line[8*(k%64)+:8]);
       end
       if (len == 1024) begin
         block = stored;
@@ -1274,7 +1305,7 @@ module tb_migrate;
     end
     load_cold_page(e, page, bad);
     if (bad) fail({what, ": a stored block does not decode"});
-    for (int i = 0; i < 64; i++) begin
+    for (int i = 0; i < block_size / 16; i++) begin
       if (page[i] !== model_line(hpn, i)) fail($sformatf("%s: line %0d differs", what, i));
       if (e.zero_map[i] != (model_line(hpn, i) == '0)) fail($sformatf("%s: zero bit %0d", what, i));
     end
@@ -1310,11 +1341,15 @@ module tb_migrate;
   function automatic page_t mixed_page(input int seed_kind);
     page_t page;
     logic [63:0] word;
-    for (int b = 0; b < 4; b++) begin
+    for (int k = 0; k < block_size / 16; k++) begin
+      int b;
+      int i;
       int kind;
+      b = k / 16;
+      i = k % 16;
       kind = (b + seed_kind) % 4;
-      word = {$urandom, $urandom};
-      for (int i = 0; i < 16; i++) begin
+      if (i == 0) word = {$urandom, $urandom};
+      begin
         case (kind)
           0: page[16*b+i] = '0;
           1: page[16*b+i] = {8{word}};
@@ -2187,6 +2222,51 @@ module tb_migrate;
     check_page(hpn + 1, 1, what);
   endtask
 
+  // An epoch from the command: the scanner looks up the pages of the unmarked region of the
+  // partition and queues demotions of its HOT pages in ascending order within the tenant's
+  // tokens, and leaves the marked region alone
+  task automatic test_scan_demotions();
+    logic [HPN_W-1:0] base;
+    int offsets[$];
+    int count_before;
+    int lookups_before;
+    base = 24'h2000;
+    offsets = '{1, 5, 9, 67};
+    foreach (offsets[k]) store_page(base + HPN_W'(offsets[k]), 1, mixed_page(k));
+    count_before = demotions[1];
+    lookups_before = scan_lookups;
+    scan_part_base[1]  = base;
+    scan_part_limit[1] = base + 24'h80;
+    scan_tenant_en     = 4'b0010;
+    demote_tokens[1]   = 16'd2;
+    @(posedge clk);
+    mark_valid <= 1'b1;
+    mark_hpn   <= base + 24'h41;
+    @(posedge clk);
+    mark_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    epoch_cmd <= 1'b1;
+    @(posedge clk);
+    epoch_cmd <= 1'b0;
+    repeat (4) @(posedge clk);
+    while (scan_busy) @(posedge clk);
+    wait_idle();
+    if (demotions[1] != count_before + 2) begin
+      fail($sformatf("scan: %0d demotions, expected 2", demotions[1] - count_before));
+    end
+    if (scan_lookups - lookups_before < 6 || scan_lookups - lookups_before > 64) begin
+      fail($sformatf("scan: %0d lookups, expected those of one region up to its second HOT page",
+                     scan_lookups - lookups_before));
+    end
+    if (tokens_left[1] != '0) fail("scan: tokens left after two demotions");
+    check_cold_page(base + 1, 1, "scan");
+    check_cold_page(base + 5, 1, "scan");
+    if (entry_of(base + 9).ptype != PAGE_HOT) fail("scan: a page demoted past the tokens");
+    if (entry_of(base + 67).ptype != PAGE_HOT) fail("scan: a page of a marked region demoted");
+    check_chunks("scan");
+    scan_tenant_en = '0;
+  endtask
+
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
     test_promote_skipped();
@@ -2200,6 +2280,7 @@ module tb_migrate;
     test_demote_one_buffer();
     test_flush_during_job(0);
     test_flush_during_job(1);
+    test_scan_demotions();
   endtask
 
   initial begin

@@ -61,8 +61,9 @@ ASAP7 as the reference flow.
 - The cold codec (imc_cold): four compressor and four decompressor lanes writing and reading the
   LZ4 block format, shared by the two migration buffers.
 
-Not built yet: the epoch scanner, access bits and token budgets (so no page becomes COLD in the
-top level yet), the page release command, formal proofs, coverage figures and place and route.
+Not built yet: the connection of the epoch registers to the scanner inside imc_migrate (so no
+page becomes COLD in the top level yet), the page release command, formal proofs, coverage
+figures and place and route.
 
 ## Measured results
 
