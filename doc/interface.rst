@@ -322,14 +322,16 @@ compresses each block:
 The zero bits of the COLD entry are those of the page's all-zero lines. The demotion gives up
 and leaves the page HOT if the chunks of the four blocks together are not smaller than the hot
 chunk, or if a request on the page waits or is parked at any time from the hold's grant until
-the demotion sends its commit. Otherwise it reserves quota for the block chunks like any job
-(``allocator.rst``, Quota reservations), allocates them, writes them, commits the COLD entry
-after every write has its B, frees the hot chunk, and counts DEMOTIONS. The reservation is
-needed because the charge counts whole frames, so block chunks carved from a new frame can
-raise it although they hold fewer bytes than the hot chunk. A demotion never allocates before
-its size check has passed. A refused reservation or a failed allocation also makes it give up.
-Every demotion that gives up, and every one that finds the page no longer HOT or owned by
-another tenant, counts once in DEMO_ABANDONED and leaves the entry and chunks as they were.
+the demotion sends its commit. Otherwise it allocates the block chunks, writes them, commits the
+COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
+never needs quota, because it always frees more than it takes (it reserves 0 bytes, which is
+always granted), and it never allocates before its size check has passed. Its allocations are
+charged when they are made and its free when it is applied, so between the two the tenant's
+USAGE can exceed QUOTA by the frames the demotion carved. A rewrite of the same tenant that
+reserves in that window is checked against the raised charge and may be refused, although it
+would fit after the demotion's free. An allocation that finds no space also makes the demotion
+give up. Every demotion that gives up, and every one that finds the page no longer HOT or owned
+by another tenant, counts once in DEMO_ABANDONED and leaves the entry and chunks as they were.
 
 So a write to a page during its demotion makes the demotion give up. The write then completes
 as a hot write, and the page stays HOT. A request accepted in the last few cycles before the

@@ -1,8 +1,8 @@
 // Access bits of the 256 KB regions, one bit per region in 64-bit words. A mark is one masked
-// write of its bit. The scanner's read clears its word by setting the word's stale flag instead
-// of writing it, so marks keep the RAM's only write port. The next mark to a stale word writes
-// the whole word, its own bit set and the rest cleared, and a mark that meets the read of its
-// word in the same cycle is written that way too and survives.
+// write of its bit, two cycles after it arrives. The scanner's read clears its word by setting
+// the word's stale flag instead of writing it, so marks keep the RAM's only write port. The next
+// write to a stale word writes the whole word, its own bit set and the rest cleared, and a write
+// that meets the read of its word in the same cycle is written that way too and survives.
 module imc_migrate_access #(
     parameter int WORDS = 4096,
     localparam int WORD_W = $clog2(WORDS),
@@ -22,33 +22,46 @@ module imc_migrate_access #(
     output logic [BITS_W-1:0] o_rd_bits
 );
 
-  // Mark register
+  // Mark pipeline: the mark is registered, then its word's stale flag is looked up, and the write
+  // follows a cycle later
   logic mark_valid_r;
   logic [WORD_W-1:0] mark_word_r;
   logic [BIT_IDX_W-1:0] mark_bit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_valid_r <= 1'b0;
-    end else begin
-      mark_valid_r <= i_mark_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    mark_word_r <= i_mark_region[REGION_W-1:BIT_IDX_W];
-    mark_bit_r  <= i_mark_region[BIT_IDX_W-1:0];
-  end
+  logic write_valid_r;
+  logic [WORD_W-1:0] write_word_r;
+  logic [BIT_IDX_W-1:0] write_bit_r;
+  logic write_whole_r;
 
   // Stale flags. Reset sets every flag, so the bits read as clear after reset whatever the RAM
   // holds.
   logic [WORDS-1:0] stale_r;
-  logic mark_meets_read;
-  logic mark_whole_word;
+  logic stale_next;
+  logic write_meets_read;
   logic rd_stale_r;
 
-  assign mark_meets_read = i_rd_en && (i_rd_word == mark_word_r);
-  assign mark_whole_word = stale_r[mark_word_r] || mark_meets_read;
+  // Whether the mark's word will be stale when it is written. A read of the word in this cycle
+  // sets the flag, and the write ahead of the mark to the same word clears it, which wins.
+  assign stale_next = (stale_r[mark_word_r] || (i_rd_en && (i_rd_word == mark_word_r))) &&
+      !(write_valid_r && (write_word_r == mark_word_r));
+  assign write_meets_read = i_rd_en && (i_rd_word == write_word_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r  <= 1'b0;
+      write_valid_r <= 1'b0;
+    end else begin
+      mark_valid_r  <= i_mark_valid;
+      write_valid_r <= mark_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_word_r   <= i_mark_region[REGION_W-1:BIT_IDX_W];
+    mark_bit_r    <= i_mark_region[BIT_IDX_W-1:0];
+    write_word_r  <= mark_word_r;
+    write_bit_r   <= mark_bit_r;
+    write_whole_r <= stale_next;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -57,9 +70,9 @@ module imc_migrate_access #(
       if (i_rd_en) begin
         stale_r[i_rd_word] <= 1'b1;
       end
-      // A mark that meets the read wrote the whole word, so its clear wins
-      if (mark_valid_r) begin
-        stale_r[mark_word_r] <= 1'b0;
+      // A write that meets the read of its word writes the whole word, so its clear wins
+      if (write_valid_r) begin
+        stale_r[write_word_r] <= 1'b0;
       end
     end
   end
@@ -72,23 +85,24 @@ module imc_migrate_access #(
     end
   end
 
-  // Bit RAM
-  logic [BITS_W-1:0] mark_onehot;
-  logic [BITS_W-1:0] wr_mask;
+  // Bit RAM. A stale word, or one read in the cycle of the write, is written whole with the
+  // mark's bit alone.
+  logic [BITS_W-1:0] write_onehot;
+  logic [BITS_W-1:0] write_mask;
   logic [BITS_W-1:0] rd_data;
 
-  assign mark_onehot = BITS_W'(1) << mark_bit_r;
-  assign wr_mask     = mark_whole_word ? '1 : mark_onehot;
+  assign write_onehot = BITS_W'(1) << write_bit_r;
+  assign write_mask   = (write_whole_r || write_meets_read) ? '1 : write_onehot;
 
   imc_ram_1r1w #(
       .DEPTH(WORDS),
       .WIDTH(BITS_W)
   ) u_bits (
       .i_clk    (i_clk),
-      .i_wr_en  (mark_valid_r),
-      .i_wr_addr(mark_word_r),
-      .i_wr_data(mark_onehot),
-      .i_wr_mask(wr_mask),
+      .i_wr_en  (write_valid_r),
+      .i_wr_addr(write_word_r),
+      .i_wr_data(write_onehot),
+      .i_wr_mask(write_mask),
       .i_rd_en  (i_rd_en),
       .i_rd_addr(i_rd_word),
       .o_rd_data(rd_data)

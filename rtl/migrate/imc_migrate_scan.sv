@@ -46,7 +46,6 @@ module imc_migrate_scan
   localparam int REGIONS_PER_WORD = 2 ** REGION_IDX_W;
   localparam int REGION_W = HPN_W - PAGE_IDX_W;
   localparam int WORD_W = REGION_W - REGION_IDX_W;
-  localparam int WORDS = 2 ** WORD_W;
   localparam int TOKEN_W = 16;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -170,13 +169,16 @@ module imc_migrate_scan
   assign o_tokens_left = tokens_r;
   assign o_scan_busy   = scan_busy_r;
 
-  // Word walk: the next word that overlaps an enabled partition, at or above the search pointer
+  // Word walk. The pointer steps one word per read while it lies inside a partition's words, and
+  // jumps to the next partition's first word in a cycle of its own, so no add follows the compare.
   logic search_r;
-  logic [WORD_W:0] search_from_r;
-  logic found;
-  logic [WORD_W-1:0] found_word;
+  logic [WORD_W:0] search_word_r;
+  logic word_in_part;
+  logic jump_found;
+  logic [WORD_W-1:0] jump_word;
   logic cand_valid_r;
   logic [WORD_W-1:0] cand_word_r;
+  logic cand_load;
   logic rd_issue;
   logic rd_valid_r;
   logic [WORD_W-1:0] rd_word_r;
@@ -184,20 +186,21 @@ module imc_migrate_scan
   logic fifo_room;
 
   always_comb begin
-    found      = 1'b0;
-    found_word = '1;
+    word_in_part = 1'b0;
+    jump_found = 1'b0;
+    jump_word  = '1;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic [  WORD_W:0] first_word;
-      logic [  WORD_W:0] last_word;
-      logic [WORD_W-1:0] start_word;
+      logic [WORD_W:0] first_word;
+      logic [WORD_W:0] last_word;
       first_word = {1'b0, first_region_r[t][REGION_W-1:REGION_IDX_W]};
-      last_word = {1'b0, last_region_r[t][REGION_W-1:REGION_IDX_W]};
-      start_word = (search_from_r > first_word) ? search_from_r[WORD_W-1:0] :
-          first_word[WORD_W-1:0];
-      if (part_on_r[t] && (search_from_r <= last_word)) begin
-        found = 1'b1;
-        if (start_word < found_word) begin
-          found_word = start_word;
+      last_word  = {1'b0, last_region_r[t][REGION_W-1:REGION_IDX_W]};
+      if (part_on_r[t] && (search_word_r >= first_word) && (search_word_r <= last_word)) begin
+        word_in_part = 1'b1;
+      end
+      if (part_on_r[t] && (search_word_r < first_word)) begin
+        jump_found = 1'b1;
+        if (first_word[WORD_W-1:0] < jump_word) begin
+          jump_word = first_word[WORD_W-1:0];
         end
       end
     end
@@ -205,11 +208,12 @@ module imc_migrate_scan
 
   assign rd_issue = cand_valid_r && !i_pause &&
       ((fifo_count + FIFO_COUNT_W'(rd_valid_r)) < FIFO_COUNT_W'(FIFO_DEPTH));
+  assign cand_load = search_r && word_in_part && (!cand_valid_r || rd_issue);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       search_r      <= 1'b0;
-      search_from_r <= '0;
+      search_word_r <= '0;
       cand_valid_r  <= 1'b0;
       cand_word_r   <= '0;
       rd_valid_r    <= 1'b0;
@@ -221,17 +225,23 @@ module imc_migrate_scan
       end
       if (epoch_start) begin
         search_r      <= 1'b1;
-        search_from_r <= '0;
+        search_word_r <= '0;
         cand_valid_r  <= 1'b0;
-      end else if (search_r && (!cand_valid_r || rd_issue)) begin
-        cand_valid_r <= found;
-        cand_word_r  <= found_word;
-        if (!found || (found_word == WORD_W'(WORDS - 1))) begin
-          search_r <= 1'b0;
+      end else begin
+        if (cand_load) begin
+          cand_valid_r  <= 1'b1;
+          cand_word_r   <= search_word_r[WORD_W-1:0];
+          search_word_r <= search_word_r + 1'b1;
+        end else if (rd_issue) begin
+          cand_valid_r <= 1'b0;
         end
-        search_from_r <= {1'b0, found_word} + 1'b1;
-      end else if (rd_issue) begin
-        cand_valid_r <= 1'b0;
+        if (search_r && !word_in_part) begin
+          if (jump_found) begin
+            search_word_r <= {1'b0, jump_word};
+          end else begin
+            search_r <= 1'b0;
+          end
+        end
       end
     end
   end
