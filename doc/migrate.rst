@@ -104,7 +104,7 @@ Check       Give up unless the entry is HOT and owned by the demotion's tenant.
 Load        Read and decode the chunk as for a rewrite.
 Compress    Feed the 64 rows to the compressor lanes and collect the stored images and lengths.
 Size        Give up unless the block chunks together are smaller than the hot chunk.
-Reserve     Send N, the bytes of the block chunks.
+Reserve     Send N = 0, which is always granted, because a demotion needs no quota.
 Allocate    One chunk per block that is not all zero, of the smallest class that holds it.
 Write       Write every stored image from the staging rows and wait for every B.
 Commit      Write the COLD entry.
@@ -114,8 +114,9 @@ End         End the reservation and release the hold.
 
 A demotion notes ``i_hold_waiting`` from its grant on. It gives up when the flag was seen after
 the load, after the compression and after the write-out, the last check right before the commit.
-A refused reservation or a failed allocation also makes it give up, because the charge counts
-whole frames and a block chunk can need a new one. Giving up frees the chunks it took.
+A failed allocation also makes it give up. Giving up frees the chunks it took. The block chunks
+are charged by frame as they are allocated, and the hot chunk's free only after the commit, so
+the tenant's charge can pass its quota in between, as the interface specification states.
 
 After the last completion the job waits until ``i_hold_granted`` has fallen before the buffer
 takes its next job, so a new hold request from the same buffer always follows the release.
@@ -297,8 +298,8 @@ skipped promotion     Quota refuses the promotion: the read OKAY, the write SLVE
                       chunks unchanged, PROMO_SKIPPED and ERR_SPACE once
 promotion error 0-4   Error on the lookup, a block read, a malformed block, a write and the
                       commit: SLVERR for what was not answered, JOB_ERRORS and the interrupt once
-demotion              Pages with zero, repeating, near-duplicate and random blocks become COLD;
-                      an all-random page gives up for size
+demotion              Pages with zero, repeating, near-duplicate and random blocks become COLD,
+                      also for a tenant at its quota; an all-random page gives up for size
 demotion waiting 0-2  A request waits right after the grant, during the compression and during
                       the write-out: the demotion gives up and frees its chunks
 demotion error 0-3    Error on the lookup, a hot read, a block write and the commit

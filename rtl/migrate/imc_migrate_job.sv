@@ -233,8 +233,10 @@ module imc_migrate_job
   assign smaller = cold_bytes < USAGE_W'(class_bytes(old_r.layout.hot.chunk_class));
 
   always_comb begin
+    // A demotion always frees more than it takes, so it asks for no quota. Its allocations are
+    // still charged by frame as they are made.
     if (demote_r) begin
-      new_bytes = cold_bytes;
+      new_bytes = '0;
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         need_new[b] = (cold_len[b] != '0);
       end

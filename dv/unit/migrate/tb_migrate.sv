@@ -858,7 +858,7 @@ module tb_migrate;
         for (int j = 0; j < NUM_JOBS; j++) begin
           if (reserved_valid[j] && reserved_tenant[j] == int'(resv.tenant)) total += reserved[j];
         end
-        ok = (quota[resv.tenant] == 0) || (total <= quota[resv.tenant]);
+        ok = (quota[resv.tenant] == 0) || (resv.alloc_bytes == '0) || (total <= quota[resv.tenant]);
         if (ok) begin
           reserved_valid[resv.job]  = 1;
           reserved[resv.job]        = longint'(resv.alloc_bytes);
@@ -2007,6 +2007,13 @@ module tb_migrate;
     check_chunks(what);
   endtask
 
+  // A demotion asks for no quota, so it also runs for a tenant at its quota
+  task automatic test_demote_at_quota();
+    quota[2] = usage[2] + 64 * 64;
+    test_demote(24'h1403, 2, 0);
+    quota[2] = 0;
+  endtask
+
   // A request waiting on the page makes the demotion give up: 0 right after the grant, 1
   // during the compression, 2 during the write-out
   task automatic test_demote_waiting(input int phase);
@@ -2274,6 +2281,7 @@ module tb_migrate;
     test_demote(24'h1400, 3, 0);
     test_demote(24'h1401, 0, 0);
     test_demote(24'h1402, 2, 1);
+    test_demote_at_quota();
     for (int phase = 0; phase < 3; phase++) test_demote_waiting(phase);
     for (int phase = 0; phase < 4; phase++) test_demote_error(phase);
     test_relayout_behind_demotion();
