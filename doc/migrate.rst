@@ -331,6 +331,11 @@ Known issues
   ``i_hold_waiting``. The demotion then commits and the request parks for a promotion, as the
   interface specification states. A request still in its port queue is not seen at all, which
   the ingress documents.
+* An allocation answered with ``ok`` = 0 is taken as no space, also when the allocator saw an
+  error response on its list accesses, because the answer carries no error flag. Such a job then
+  counts ERR_SPACE (and PROMO_SKIPPED for a COLD page) instead of JOB_ERRORS and ERR_MEMORY, and
+  raises no MIG_ERR, although the interface specification counts allocator accesses among the
+  job's traffic. The allocator sets META_ERR in that case.
 * Each buffer has its own four feed registers of 512 bits, although only the buffer that owns a
   codec direction uses them.
 * The write-out of a rewrite starts only after the whole chunk is packed. A rewrite of a page

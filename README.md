@@ -97,6 +97,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | After a metadata error the chunk of the failed allocation is lost until the next INIT | Found by the allocator's unit test |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A request still in a port's queue is not seen as waiting by a job's hold | A demotion can then commit, and the request parks for a promotion; found by reading the ingress |
+| An error response on the allocator's list accesses during a job's allocation ends the job as if no space were found (ERR_SPACE, PROMO_SKIPPED), not as a job error | The allocation answer carries no error flag, only `ok`; found by a top-level test of error injection on a promotion |
 | Job counters of one tenant count once when both migration buffers report the same counter in one cycle | The engine gives counts of 0 to 2, but the register unit takes one event per counter and cycle |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
