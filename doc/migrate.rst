@@ -50,7 +50,9 @@ both are offered. In the next cycle it is compared with the job table (eight ent
   takes a free entry. A queued demotion that a park joins turns into a rewrite of the page,
   because the demotion would give up anyway. A demotion that has started takes no park.
 * A demotion is dropped if its page has any entry, queued or running. Otherwise it takes a free
-  entry, as long as fewer than four entries hold demotions, so parks always find room.
+  entry. At most four entries hold demotions, so parks always find room, and a demotion is
+  taken into the input register only while that cap leaves room for it, so it never waits
+  there in front of a park.
 
 When no entry can take the registered request, the park or demotion waits, so nothing is
 dropped except a demotion for a page that already has a job.
@@ -307,6 +309,8 @@ relayout behind       A write parks while a demotion waits for its hold: the dem
 demotion              the relayout runs; a park that meets a queued demotion turns it into the
                       rewrite and only one job runs (finding 7)
 one demotion buffer   Two demotions and a rewrite: the rewrite takes the second buffer
+demotion cap          Six demotions offered while paused: four are queued, two wait at the
+                      port, and a park offered behind them is taken
 flush during job      Pause during a promotion and during a demotion: the unit is not idle until
                       the job ends, a queued job does not start, the state is consistent
                       (finding 2)

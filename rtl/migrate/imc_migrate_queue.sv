@@ -69,6 +69,7 @@ module imc_migrate_queue
   logic [QUEUE_DEPTH-1:0] same_page;
   logic [QUEUE_DEPTH-1:0] free_slots;
   logic demote_room;
+  logic demote_admit;
   logic demote_drop;
   logic [QUEUE_W-1:0] start_idx;
   logic start_any;
@@ -90,14 +91,17 @@ module imc_migrate_queue
     end
   end
 
-  // Queued demotions are capped, so parks always find room behind them
+  // Queued demotions are capped, so parks always find room behind them. A demotion is taken
+  // into the input register only while the cap leaves room for it, so it never waits there in
+  // front of a park.
   always_comb begin
     int count;
     count = 0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       count += int'(valid_r[i] && slot_r[i].demote);
     end
-    demote_room = (count < DEMOTE_ENTRIES_MAX);
+    demote_room  = (count < DEMOTE_ENTRIES_MAX);
+    demote_admit = (count + int'(park_valid_r && in_demote_r) < DEMOTE_ENTRIES_MAX);
   end
 
   assign demote_drop = in_demote_r && (same_page != '0);
@@ -139,22 +143,22 @@ module imc_migrate_queue
   assign new_entry      = park_taken && !demote_drop && !merge_hit;
   assign in_ready       = awake_r && (!park_valid_r || park_taken);
   assign o_park_ready   = in_ready;
-  assign o_demote_ready = in_ready && !i_park_valid;
+  assign o_demote_ready = in_ready && !i_park_valid && demote_admit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       park_valid_r <= 1'b0;
       in_demote_r  <= 1'b0;
     end else if (in_ready) begin
-      park_valid_r <= i_park_valid || i_demote_valid;
-      in_demote_r  <= !i_park_valid && i_demote_valid;
+      park_valid_r <= i_park_valid || (i_demote_valid && demote_admit);
+      in_demote_r  <= !i_park_valid && i_demote_valid && demote_admit;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (in_ready && i_park_valid) begin
       park_r <= i_park;
-    end else if (in_ready && i_demote_valid) begin
+    end else if (o_demote_ready && i_demote_valid) begin
       park_r        <= '0;
       park_r.tenant <= i_demote.tenant;
       park_r.hpn    <= i_demote.hpn;
@@ -333,6 +337,9 @@ module imc_migrate_queue
     i_demote_valid && !o_demote_ready |=> i_demote_valid && $stable(
       i_demote
   ));
+  a_demote_in_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_valid_r && in_demote_r && !demote_drop |-> demote_room);
   a_one_demotion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start_any |-> !(slot_r[start_idx].demote && i_job_demoting != '0));

@@ -2274,6 +2274,41 @@ module tb_migrate;
     scan_tenant_en = '0;
   endtask
 
+  // Queued demotions are capped: with six demotions offered while paused, four are queued, the
+  // rest wait at the port, and a park behind them is still taken
+  task automatic test_demote_cap();
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    int tag;
+    int count_before;
+    count_before = demotions[3];
+    pause = 1'b1;
+    for (int p = 0; p < 6; p++) begin
+      store_page(24'h1a00 + HPN_W'(p), 3, mixed_page(p));
+      push_demote(24'h1a00 + HPN_W'(p), 3);
+    end
+    store_page(24'h1a10, 3, zero_page());
+    repeat (30) @(posedge clk);
+    lines = '{rep8_line()};
+    masks = '{'1};
+    tag = park_write(24'h1a10, 3, 4, lines, masks);
+    expect_write(24'h1a10, 4, lines, masks);
+    repeat (30) @(posedge clk);
+    if (park_q.size() != 0 || park_valid) fail("demotion cap: a park waits behind demotions");
+    if (demote_q.size() + int'(demote_valid) != 2) begin
+      fail($sformatf("demotion cap: %0d demotions wait at the port, expected 2",
+                     demote_q.size() + int'(demote_valid)));
+    end
+    pause = 1'b0;
+    wait_done('{tag});
+    while (demotions[3] != count_before + 6) @(posedge clk);
+    wait_idle();
+    check_resp(tag, RESP_OKAY, "demotion cap");
+    for (int p = 0; p < 6; p++) check_cold_page(24'h1a00 + HPN_W'(p), 3, "demotion cap");
+    check_page(24'h1a10, 3, "demotion cap");
+    check_chunks("demotion cap");
+  endtask
+
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
     test_promote_skipped();
@@ -2286,6 +2321,7 @@ module tb_migrate;
     for (int phase = 0; phase < 4; phase++) test_demote_error(phase);
     test_relayout_behind_demotion();
     test_demote_one_buffer();
+    test_demote_cap();
     test_flush_during_job(0);
     test_flush_during_job(1);
     test_scan_demotions();
