@@ -183,6 +183,10 @@ module imc_migrate
   logic [NUM_JOBS-1:0][TRK_W-1:0] job_tail;
   logic [NUM_JOBS-1:0][TRK_W-1:0] info_tag;
   park_info_t [NUM_JOBS-1:0] info;
+  logic [NUM_JOBS-1:0] relink;
+  logic [NUM_JOBS-1:0][TRK_W-1:0] relink_tag;
+  logic [NUM_JOBS-1:0][TRK_W-1:0] relink_next;
+  logic [NUM_JOBS-1:0] relink_tail;
   logic queue_empty;
 
   logic [NUM_JOBS-1:0] hold_valid;
@@ -312,6 +316,10 @@ module imc_migrate
       .o_tail        (job_tail),
       .i_info_tag    (info_tag),
       .o_info        (info),
+      .i_relink      (relink),
+      .i_relink_tag  (relink_tag),
+      .i_relink_next (relink_next),
+      .i_relink_tail (relink_tail),
       .i_pause       (i_pause),
       .o_empty       (queue_empty)
   );
@@ -335,6 +343,10 @@ module imc_migrate
         .o_finish         (job_finish[j]),
         .o_info_tag       (info_tag[j]),
         .i_info           (info[j]),
+        .o_relink         (relink[j]),
+        .o_relink_tag     (relink_tag[j]),
+        .o_relink_next    (relink_next[j]),
+        .o_relink_tail    (relink_tail[j]),
         .o_hold_req_valid (hold_valid[j]),
         .i_hold_req_ready (hold_ready[j]),
         .o_hold_req       (hold_req[j]),

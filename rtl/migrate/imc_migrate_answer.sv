@@ -1,8 +1,9 @@
 // Answers of parked reads from the job buffer. We walk the park list while the page loads and
 // take each read in turn once the blocks holding its lines are ready. Its lines are copied from
-// the buffer into the tenant's read buffer, and then the read completes with OKAY. If the load
-// ends with a read still waiting on a bad block, the walk stops there, and the job completes
-// that read and every later one at its end.
+// the buffer into the tenant's read buffer, and then the read completes with OKAY. A completed
+// read frees its tracker tag, which a new park may reuse at once, so the read is unlinked from
+// the list in the cycle it completes. If the load ends with a read still waiting on a bad block,
+// the walk stops there, and the job completes that read and every later one at its end.
 module imc_migrate_answer
   import imc_pkg::*;
   import imc_migrate_pkg::*;
@@ -17,7 +18,6 @@ module imc_migrate_answer
     input  logic                  i_load_done,
     output logic                  o_finished,
     output logic                  o_stopped,
-    output logic [     TRK_W-1:0] o_stop_tag,
 
     output logic       [TRK_W-1:0] o_info_tag,
     // The link and line fields are used here
@@ -37,7 +37,15 @@ module imc_migrate_answer
 
     output logic             o_done_valid,
     input  logic             i_done_ready,
-    output logic [TRK_W-1:0] o_done_tag
+    output logic [TRK_W-1:0] o_done_tag,
+
+    // Unlink of a completed read: its predecessor, or the head if it has none, takes its link,
+    // and a read at the tail leaves its predecessor as the tail
+    output logic             o_unlink,
+    output logic             o_unlink_head,
+    output logic [TRK_W-1:0] o_unlink_prev,
+    output logic [TRK_W-1:0] o_unlink_next,
+    output logic             o_unlink_tail
 );
 
   localparam int OUT_DEPTH = 2;
@@ -54,6 +62,8 @@ module imc_migrate_answer
 
   answer_state_e state_r;
   logic [TRK_W-1:0] tag_r;
+  logic prev_valid_r;
+  logic [TRK_W-1:0] prev_r;
   logic [LINE_W:0] issued_r;
   logic [LINE_W:0] copied_r;
   logic inflight_r;
@@ -111,11 +121,19 @@ module imc_migrate_answer
   assign o_done_valid     = (state_r == A_DONE);
   assign o_done_tag       = tag_r;
 
+  assign o_unlink         = o_done_valid && i_done_ready;
+  assign o_unlink_head    = !prev_valid_r;
+  assign o_unlink_prev    = prev_r;
+  assign o_unlink_next    = i_info.next;
+  assign o_unlink_tail    = last_park;
+
   // Walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= A_IDLE;
       tag_r      <= '0;
+      prev_valid_r <= 1'b0;
+      prev_r     <= '0;
       issued_r   <= '0;
       copied_r   <= '0;
       inflight_r <= 1'b0;
@@ -130,15 +148,18 @@ module imc_migrate_answer
       case (state_r)
         A_IDLE, A_STOPPED, A_FINISHED: begin
           if (i_start) begin
-            state_r <= A_NEXT;
-            tag_r   <= i_head;
+            state_r      <= A_NEXT;
+            tag_r        <= i_head;
+            prev_valid_r <= 1'b0;
           end
         end
         A_NEXT: begin
           issued_r <= '0;
           copied_r <= '0;
           if (i_info.write) begin
-            tag_r <= i_info.next;
+            tag_r        <= i_info.next;
+            prev_valid_r <= 1'b1;
+            prev_r       <= tag_r;
             if (last_park) begin
               state_r <= A_FINISHED;
             end
@@ -172,7 +193,6 @@ module imc_migrate_answer
 
   assign o_finished = (state_r == A_FINISHED);
   assign o_stopped  = (state_r == A_STOPPED);
-  assign o_stop_tag = tag_r;
 
   // Assertions
   a_out_room :

@@ -27,6 +27,10 @@ module imc_migrate_job
     output logic                      o_finish,
     output logic       [   TRK_W-1:0] o_info_tag,
     input  park_info_t                i_info,
+    output logic                      o_relink,
+    output logic       [   TRK_W-1:0] o_relink_tag,
+    output logic       [   TRK_W-1:0] o_relink_next,
+    output logic                      o_relink_tail,
 
     // Page lock
     output logic      o_hold_req_valid,
@@ -188,8 +192,7 @@ module imc_migrate_job
   logic                                           committed_r;
   logic                                           waited_r;
   logic                                           load_fin_r;
-  logic                                           answer_ran_r;
-  logic                                           past_stop_r;
+  logic                                           list_empty_r;
   logic                                           packed_r;
   fail_cause_e                                    fail_r;
   fail_cause_e                                    fail_nxt;
@@ -204,7 +207,11 @@ module imc_migrate_job
   logic                                           load_err;
   logic                                           answer_finished;
   logic                                           answer_stopped;
-  logic        [   TRK_W-1:0]                     answer_stop_tag;
+  logic                                           unlink;
+  logic                                           unlink_head;
+  logic        [   TRK_W-1:0]                     unlink_prev;
+  logic        [   TRK_W-1:0]                     unlink_next;
+  logic                                           unlink_tail;
   logic                                           merge_done;
   logic                                           choose_done;
   layout_t                                        layout;
@@ -459,10 +466,10 @@ module imc_migrate_job
         end
       end
       J_RELEASE: begin
-        state_nxt = demote_r ? J_UNHOLD : J_DONE;
+        state_nxt = list_empty_r ? J_UNHOLD : J_DONE;
       end
       J_DONE: begin
-        if ((i_done_ready || !o_done_valid) && done_tag_r == i_tail) begin
+        if (i_done_ready && done_tag_r == i_tail) begin
           state_nxt = J_UNHOLD;
         end
       end
@@ -495,8 +502,7 @@ module imc_migrate_job
       committed_r  <= 1'b0;
       waited_r     <= 1'b0;
       load_fin_r   <= 1'b0;
-      answer_ran_r <= 1'b0;
-      past_stop_r  <= 1'b0;
+      list_empty_r <= 1'b0;
       packed_r     <= 1'b0;
       old_cold_r   <= 1'b0;
       old_mask_r   <= '0;
@@ -507,6 +513,11 @@ module imc_migrate_job
       if (i_hold_waiting && o_holding) begin
         waited_r <= 1'b1;
       end
+      if (state_r == J_IDLE) begin
+        list_empty_r <= i_start_demote;
+      end else if (unlink && unlink_head && unlink_tail) begin
+        list_empty_r <= 1'b1;
+      end
       case (state_r)
         J_IDLE: begin
           fail_r       <= FAIL_NONE;
@@ -514,7 +525,6 @@ module imc_migrate_job
           have_resv_r  <= 1'b0;
           committed_r  <= 1'b0;
           waited_r     <= 1'b0;
-          answer_ran_r <= 1'b0;
           old_cold_r   <= 1'b0;
           old_mask_r   <= '0;
         end
@@ -533,8 +543,7 @@ module imc_migrate_job
         end
         J_LOAD: begin
           if (step_start_r) begin
-            load_fin_r   <= 1'b0;
-            answer_ran_r <= !demote_r;
+            load_fin_r <= 1'b0;
           end else if (load_cold ? cold_load_done : hot_load_done) begin
             load_fin_r <= 1'b1;
           end
@@ -577,14 +586,6 @@ module imc_migrate_job
             have_resv_r <= 1'b0;
           end
         end
-        J_RELEASE: begin
-          past_stop_r <= 1'b0;
-        end
-        J_DONE: begin
-          if (answer_stopped && done_tag_r == answer_stop_tag) begin
-            past_stop_r <= 1'b1;
-          end
-        end
         default: begin
         end
       endcase
@@ -592,6 +593,9 @@ module imc_migrate_job
   end
 
   always_ff @(posedge i_clk) begin
+    if (unlink && unlink_head) begin
+      head_r <= unlink_next;
+    end
     if (state_r == J_IDLE && i_start) begin
       demote_r     <= i_start_demote;
       tenant_r     <= i_start_tenant;
@@ -610,7 +614,7 @@ module imc_migrate_job
     end
     if (state_r == J_RELEASE) begin
       done_tag_r <= head_r;
-    end else if (state_r == J_DONE && (i_done_ready || !o_done_valid)) begin
+    end else if (state_r == J_DONE && i_done_ready) begin
       done_tag_r <= i_info.next;
     end
   end
@@ -679,19 +683,20 @@ module imc_migrate_job
     end
   end
 
-  // Completions. Reads the answer walk has answered are skipped at the end, up to the read it
-  // stopped at.
+  // Completions
   logic [TRK_W-1:0] answer_info_tag;
   logic [TRK_W-1:0] merge_info_tag;
   logic answer_done_valid;
   logic [TRK_W-1:0] answer_done_tag;
-  logic skip_answered;
   logic end_done_valid;
+  assign end_done_valid = (state_r == J_DONE);
 
-  assign skip_answered = answer_ran_r && !i_info.write &&
-                         (answer_finished ||
-                          (answer_stopped && !past_stop_r && done_tag_r != answer_stop_tag));
-  assign end_done_valid = (state_r == J_DONE) && !skip_answered;
+  // An answered read leaves the park list, so the merge and the last walk never read its
+  // record, which a new park may already have taken over
+  assign o_relink      = unlink && !unlink_head;
+  assign o_relink_tag  = unlink_prev;
+  assign o_relink_next = unlink_next;
+  assign o_relink_tail = unlink && unlink_tail;
 
   always_comb begin
     case (state_r)
@@ -961,7 +966,6 @@ module imc_migrate_job
       .i_load_done     (load_fin_r),
       .o_finished      (answer_finished),
       .o_stopped       (answer_stopped),
-      .o_stop_tag      (answer_stop_tag),
       .o_info_tag      (answer_info_tag),
       .i_info          (i_info),
       .o_rd_en         (answer_rd_en),
@@ -974,13 +978,18 @@ module imc_migrate_job
       .o_rbuf_wr_data  (o_rbuf_wr_data),
       .o_done_valid    (answer_done_valid),
       .i_done_ready    (i_done_ready && state_r == J_LOAD),
-      .o_done_tag      (answer_done_tag)
+      .o_done_tag      (answer_done_tag),
+      .o_unlink        (unlink),
+      .o_unlink_head   (unlink_head),
+      .o_unlink_prev   (unlink_prev),
+      .o_unlink_next   (unlink_next),
+      .o_unlink_tail   (unlink_tail)
   );
 
   imc_migrate_merge u_merge (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_start         (step_start_r && state_r == J_MERGE),
+      .i_start         (step_start_r && state_r == J_MERGE && !list_empty_r),
       .i_head          (head_r),
       .i_tail          (i_tail),
       .o_done          (merge_done),
@@ -1195,6 +1204,9 @@ module imc_migrate_job
   a_demote_no_parks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     demote_r |-> !o_done_valid && !o_rbuf_wr_valid && !o_wbuf_rd_valid);
+  a_no_parks_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_empty_r && !demote_r |-> !o_wbuf_rd_valid && !(state_r == J_DONE));
   a_answer_stops_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == J_LOAD && answer_stopped |-> load_fin_r && load_err);

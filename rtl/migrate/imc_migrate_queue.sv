@@ -33,9 +33,13 @@ module imc_migrate_queue
     output logic [ BLOCK_W-1:0]            o_start_first_block,
     output logic [NUM_JOBS-1:0][TRK_W-1:0] o_tail,
 
-    // Park lists, one read port per engine
+    // Park lists, one read port per engine, and the unlink of answered reads
     input  logic       [NUM_JOBS-1:0][TRK_W-1:0] i_info_tag,
     output park_info_t [NUM_JOBS-1:0]            o_info,
+    input  logic       [NUM_JOBS-1:0]            i_relink,
+    input  logic       [NUM_JOBS-1:0][TRK_W-1:0] i_relink_tag,
+    input  logic       [NUM_JOBS-1:0][TRK_W-1:0] i_relink_next,
+    input  logic       [NUM_JOBS-1:0]            i_relink_tail,
 
     input  logic i_pause,
     output logic o_empty
@@ -287,6 +291,11 @@ module imc_migrate_queue
       slot_r[start_idx].running <= 1'b1;
       slot_r[start_idx].job     <= start_job;
     end
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (i_relink_tail[j]) begin
+        slot_r[job_slot_r[j]].tail <= i_relink_tag[j];
+      end
+    end
     if (park_taken && merge_hit) begin
       slot_r[merge_idx].tail <= park_r.tag;
       if (slot_r[merge_idx].demote) begin
@@ -319,6 +328,11 @@ module imc_migrate_queue
         park_mem_r[slot_r[merge_idx].tail].next <= park_r.tag;
       end
     end
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      if (i_relink[j]) begin
+        park_mem_r[i_relink_tag[j]].next <= i_relink_next[j];
+      end
+    end
   end
 
   assign o_empty = !park_valid_r && (valid_r == '0);
@@ -340,6 +354,9 @@ module imc_migrate_queue
   a_demote_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     park_valid_r && in_demote_r && !demote_drop |-> demote_room);
+  a_relink_holding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_relink[0] || i_relink_tail[0] |-> i_job_holding[0]);
   a_one_demotion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start_any |-> !(slot_r[start_idx].demote && i_job_demoting != '0));

@@ -2314,9 +2314,53 @@ module tb_migrate;
     check_chunks("demotion cap");
   endtask
 
+  // A read answered early frees its tag, and a new park may take the tag while the promotion
+  // still runs. The promotion must not follow the link of the new park: here two writes to
+  // another page reuse the read's tag, and the promotion's write must still be merged alone.
+  task automatic test_tag_reuse();
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    logic [HPN_W-1:0] page_p;
+    logic [HPN_W-1:0] page_q;
+    int rd;
+    int wr;
+    int reuse[$];
+    page_p = 24'h1b00;
+    page_q = 24'h1b01;
+    store_cold_page(page_p, 0, mixed_page(1));
+    store_page(page_q, 0, zero_page());
+    hold_block = 1;
+    rd = park_read(page_p, 0, 2, 2);
+    lines = '{random_line()};
+    masks = '{'1};
+    wr = park_write(page_p, 0, 60, lines, masks);
+    expect_write(page_p, 60, lines, masks);
+    repeat (20) @(posedge clk);
+    hold_block = 0;
+    wait_done('{rd});
+    next_tag = rd;
+    lines = '{b8d1_line()};
+    reuse.push_back(park_write(page_q, 0, 7, lines, masks));
+    expect_write(page_q, 7, lines, masks);
+    next_tag = (rd + 48) % NUM_TRACKERS;
+    lines = '{rep8_line()};
+    reuse.push_back(park_write(page_q, 0, 8, lines, masks));
+    expect_write(page_q, 8, lines, masks);
+    wait_done('{wr});
+    wait_done(reuse);
+    wait_idle();
+    check_resp(rd, RESP_OKAY, "tag reuse");
+    check_resp(wr, RESP_OKAY, "tag reuse");
+    foreach (reuse[k]) check_resp(reuse[k], RESP_OKAY, "tag reuse");
+    check_page(page_p, 0, "tag reuse");
+    check_page(page_q, 0, "tag reuse");
+    check_chunks("tag reuse");
+  endtask
+
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
     test_promote_skipped();
+    test_tag_reuse();
     for (int phase = 0; phase < 5; phase++) test_promote_error(phase);
     test_demote(24'h1400, 3, 0);
     test_demote(24'h1401, 0, 0);
