@@ -166,6 +166,13 @@ and always before the commit. If the load ends with a read still waiting on a ba
 stops there, and the job completes that read and the later ones at its end with SLVERR. A HOT or
 ZERO page makes every block ready at the end of its load.
 
+A completed read frees its tracker, and the ingress may hand the same tag to a new request that
+parks on another page while the promotion still runs, which overwrites the park record. So in
+the cycle a read completes, the walk unlinks it: its predecessor's link (or the job's head, if it
+has none) takes the read's link, and a read at the tail leaves its predecessor as the entry's
+tail. The merge and the last walk of the job then never read the record of an answered read. A
+job whose parks were all answered reads skips both.
+
 A stored length outside 0, 1 to 512 and 1,024 fails the job at the lookup, before anything is
 read, so the lanes only ever see valid lengths.
 
@@ -296,6 +303,9 @@ random                60 random parks over 16 pages of four tenants, both buffer
 promote               Four COLD pages, each with two parked reads and a parked write: reads OKAY
                       with the right lines before the commit, the block of the first requested
                       line read first, the page HOT with the write merged, cold chunks freed
+tag reuse             Two writes to another page reuse the tag of a read that a promotion has
+                      answered while the promotion still runs: both jobs merge only their own
+                      writes
 skipped promotion     Quota refuses the promotion: the read OKAY, the write SLVERR, entry and
                       chunks unchanged, PROMO_SKIPPED and ERR_SPACE once
 promotion error 0-4   Error on the lookup, a block read, a malformed block, a write and the
