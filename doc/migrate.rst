@@ -256,7 +256,7 @@ Output                      Width        Counts
 ``o_cnt_promo_skipped``     2 per tenant Rewrites of COLD pages refused for quota or space
 ``o_cnt_demotions``         2 per tenant Committed demotions
 ``o_cnt_demo_abandoned``    2 per tenant Demotions that gave up or found the page changed
-``o_cnt_relayouts``         2 per tenant Committed rewrites of HOT and ZERO pages
+``o_cnt_relayouts``         2 per tenant Committed rewrites of HOT pages (overflow relayouts)
 ``o_cnt_job_errors``        2 per tenant Jobs aborted by an error or a malformed block
 ``o_cnt_cold_line_rd``      1 per tenant Lines answered from a buffer
 ``o_cnt_err_memory``        1 per tenant SLVERR completions of jobs that failed on an error

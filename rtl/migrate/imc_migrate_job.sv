@@ -727,7 +727,7 @@ module imc_migrate_job
     o_events = '0;
     if (o_hold_release) begin
       o_events.promotion      = committed_r && old_cold_r && !demote_r;
-      o_events.relayout       = committed_r && !old_cold_r && !demote_r;
+      o_events.relayout       = committed_r && !demote_r && (old_r.ptype == PAGE_HOT);
       o_events.promo_skipped  = (fail_r == FAIL_SPACE) && old_cold_r;
       o_events.demotion       = committed_r && demote_r;
       o_events.demo_abandoned = demote_r && (fail_r == FAIL_ABANDON);

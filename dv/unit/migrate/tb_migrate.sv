@@ -1435,6 +1435,8 @@ module tb_migrate;
     line_t lines[$];
     logic [STRB_W-1:0] masks[$];
     int tag;
+    int count_before;
+    count_before = relayouts[1];
     store_page(24'h200, 1, zero_page());
     lines = '{b8d1_line(), random_line(), rep8_line()};
     masks = '{'1, 64'h00ff_0000_0000_00ff, '1};
@@ -1445,6 +1447,7 @@ module tb_migrate;
     check_resp(tag, RESP_OKAY, "zero page");
     check_page(24'h200, 1, "zero page");
     if (entries[24'h200].layout.hot.slot_size != SLOT_0) fail("zero page: expected S = 0");
+    if (relayouts[1] != count_before) fail("zero page: a first write counted as a relayout");
     check_chunks("zero page");
   endtask
 
