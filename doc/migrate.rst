@@ -336,7 +336,12 @@ migration class and background flag, that the commit finds no write of its job i
 free finds no access to its chunk in flight, and that two demotions never hold pages at once.
 
 ``make test-migrate`` runs seeds 1 to 4 in the simulator, one more from a random initial state of
-the unit, and seeds 1 to 4 in Verilator from random initial values.
+the unit, and seeds 1 to 4 in Verilator from random initial values. All of them passed when this
+document was written, except that the Verilator runs were last made before the RELAYOUTS event
+was narrowed to HOT pages. The Verilator build of the testbench takes long, because Verilator
+inlines the testbench's functions into every caller. Loops over bytes therefore run to a
+variable bound, and random draws go to variables before they index, because Verilator evaluates
+an index expression more than once.
 
 Known issues
 ------------
