@@ -246,7 +246,17 @@ module imc_top
   logic [NUM_TENANTS-1:0] cnt_hot_err_memory;
   logic [NUM_TENANTS-1:0] cnt_rd_beats;
   logic [NUM_TENANTS-1:0] cnt_wr_beats;
-  logic [NUM_TENANTS-1:0] cnt_relayouts;
+  // Demotions queued from outside the engine, used by its own testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        demote_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_TENANTS-1:0][1:0] cnt_promotions;
+  logic [NUM_TENANTS-1:0][1:0] cnt_promo_skipped;
+  logic [NUM_TENANTS-1:0][1:0] cnt_demotions;
+  logic [NUM_TENANTS-1:0][1:0] cnt_demo_abandoned;
+  logic [NUM_TENANTS-1:0][1:0] cnt_relayouts;
+  logic [NUM_TENANTS-1:0][1:0] cnt_job_errors;
+  logic [NUM_TENANTS-1:0] cnt_cold_line_rd;
   logic [NUM_TENANTS-1:0] cnt_job_err_memory;
   logic [NUM_TENANTS-1:0] cnt_job_err_space;
   logic [NUM_TENANTS-1:0] cnt_quota_refusal;
@@ -437,6 +447,9 @@ module imc_top
     .i_park_valid     (park_valid),
     .o_park_ready     (park_ready),
     .i_park           (park),
+    .i_demote_valid   (1'b0),
+    .o_demote_ready   (demote_ready),
+    .i_demote         ('0),
     .o_done_valid     (job_done_valid),
     .i_done_ready     (job_done_ready),
     .o_done           (job_done),
@@ -460,6 +473,17 @@ module imc_top
     .o_rbuf_wr_data   (rbuf_wr_data[1]),
     .i_mark_valid     (mark_valid),
     .i_mark_hpn       (mark_hpn),
+    .i_epoch_cycles   (epoch_cycles),
+    .i_epoch_cmd      (epoch_cmd),
+    .i_bits_unknown   (bits_unknown),
+    .i_tenant_en      (tenant_en),
+    .i_part_base      (part_base),
+    .i_part_limit     (part_limit),
+    .i_demote_tokens  (demote_tokens),
+    .o_tokens_left    (tokens_left),
+    .o_epoch_started  (epoch_started),
+    .o_epoch_skipped  (epoch_skipped),
+    .o_scan_busy      (scan_busy),
     .o_lookup_valid   (job_lookup_valid),
     .i_lookup_ready   (job_lookup_ready),
     .o_lookup         (job_lookup),
@@ -502,9 +526,15 @@ module imc_top
     .i_pause          (job_pause),
     .o_idle           (migrate_idle),
     .o_mig_err        (mig_err),
-    .o_cnt_relayouts  (cnt_relayouts),
-    .o_cnt_err_memory (cnt_job_err_memory),
-    .o_cnt_err_space  (cnt_job_err_space)
+    .o_cnt_promotions    (cnt_promotions),
+    .o_cnt_promo_skipped (cnt_promo_skipped),
+    .o_cnt_demotions     (cnt_demotions),
+    .o_cnt_demo_abandoned(cnt_demo_abandoned),
+    .o_cnt_relayouts     (cnt_relayouts),
+    .o_cnt_job_errors    (cnt_job_errors),
+    .o_cnt_cold_line_rd  (cnt_cold_line_rd),
+    .o_cnt_err_memory    (cnt_job_err_memory),
+    .o_cnt_err_space     (cnt_job_err_space)
   );
 
   // Allocator
@@ -631,7 +661,13 @@ module imc_top
       cnt_inc[tenant][CNT_XLAT_MISS]      = cnt_miss[tenant];
       cnt_inc[tenant][CNT_HOT_LINE_RD]    = cnt_hot_line_rd[tenant];
       cnt_inc[tenant][CNT_ZERO_LINE_RD]   = cnt_zero_line_rd[tenant];
-      cnt_inc[tenant][CNT_RELAYOUTS]      = cnt_relayouts[tenant];
+      cnt_inc[tenant][CNT_COLD_LINE_RD]   = cnt_cold_line_rd[tenant];
+      cnt_inc[tenant][CNT_PROMOTIONS]     = |cnt_promotions[tenant];
+      cnt_inc[tenant][CNT_PROMO_SKIPPED]  = |cnt_promo_skipped[tenant];
+      cnt_inc[tenant][CNT_DEMOTIONS]      = |cnt_demotions[tenant];
+      cnt_inc[tenant][CNT_DEMO_ABANDONED] = |cnt_demo_abandoned[tenant];
+      cnt_inc[tenant][CNT_RELAYOUTS]      = |cnt_relayouts[tenant];
+      cnt_inc[tenant][CNT_JOB_ERRORS]     = |cnt_job_errors[tenant];
       cnt_inc[tenant][CNT_ERR_PARTITION]  = cnt_err_partition[tenant];
       cnt_inc[tenant][CNT_ERR_DISABLED]   = cnt_err_disabled[tenant];
       cnt_inc[tenant][CNT_ERR_BURST]      = cnt_err_burst[tenant];
@@ -645,7 +681,13 @@ module imc_top
   always_comb begin
     cnt_inc_second = '0;
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      cnt_inc_second[tenant][CNT_ERR_MEMORY] = cnt_job_err_memory[tenant];
+      cnt_inc_second[tenant][CNT_ERR_MEMORY]     = cnt_job_err_memory[tenant];
+      cnt_inc_second[tenant][CNT_PROMOTIONS]     = cnt_promotions[tenant][1];
+      cnt_inc_second[tenant][CNT_PROMO_SKIPPED]  = cnt_promo_skipped[tenant][1];
+      cnt_inc_second[tenant][CNT_DEMOTIONS]      = cnt_demotions[tenant][1];
+      cnt_inc_second[tenant][CNT_DEMO_ABANDONED] = cnt_demo_abandoned[tenant][1];
+      cnt_inc_second[tenant][CNT_RELAYOUTS]      = cnt_relayouts[tenant][1];
+      cnt_inc_second[tenant][CNT_JOB_ERRORS]     = cnt_job_errors[tenant][1];
     end
   end
 
@@ -711,15 +753,6 @@ module imc_top
     .i_cnt_inc_second     (cnt_inc_second)
   );
 
-  // The epoch scanner sits in imc_migrate, whose ports for it are not in this build yet, so the
-  // scanner's status reads as idle and its configuration goes nowhere
-  assign epoch_started = 1'b0;
-  assign epoch_skipped = 1'b0;
-  assign scan_busy     = 1'b0;
-  assign tokens_left   = '0;
-
-  logic unused_scan_config;
-  assign unused_scan_config = ^{epoch_cycles, epoch_cmd, bits_unknown, demote_tokens};
 
   // Assertions
   a_hot_rbuf_accepted: assert property (@(posedge i_clk) disable iff (!i_rst_n)

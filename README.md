@@ -47,7 +47,12 @@ ASAP7 as the reference flow.
   with the write path split per tenant so one tenant's held updates never stop another's writes.
 - Rewrite-to-hot jobs for HOT and ZERO pages (overflow relayout, first nonzero write to a ZERO
   page) on two 4 KB buffers under the page hold, with merged parked writes, commit after every B,
-  and a clean abort on an error response.
+  and a clean abort on an error response or a malformed cold block. A promotion answers its
+  parked reads from the decompressed blocks before it commits, and one refused for quota leaves
+  the page COLD.
+- Demotion jobs that compress a HOT page into four LZ4 blocks (zero blocks without a chunk, raw
+  blocks above 512 B) and give up if it saves no space or a request waits, one buffer at a time.
+  Job writes ask for every burst back to back.
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting
   and coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks
   and the low-space interrupt, flush to the control block and RESTORE. A metadata error leaves
