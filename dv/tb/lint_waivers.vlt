@@ -23,3 +23,10 @@ lint_off -rule DECLFILENAME -file "*dv/tests/*.sv"
 
 // The edge count must start at 0 under a random start state too, and the top advances it
 lint_off -rule PROCASSINIT -file "*dv/tb/tb_pkg.sv" -match "*tb_cycle*"
+
+// The checkers bound into the units take whole port buses and read only the fields their
+// properties need, and their shadow models step their own variables in order within one clock
+// process and widen addresses into their arithmetic on purpose
+lint_off -rule UNUSEDSIGNAL -file "*formal/sva/*.sv"
+lint_off -rule BLKSEQ -file "*formal/sva/*.sv"
+lint_off -rule WIDTHEXPAND -file "*formal/sva/*.sv"
