@@ -37,6 +37,7 @@ module imc_alloc_props
   chunk_class_e held_class[ptr_t];
   bit held[ptr_t];
   logic [DRAM_ADDR_W:0] held_bytes;
+  logic [DRAM_ADDR_W:0] area_bytes;
   logic [NUM_JOBS-1:0] alloc_out;
   chunk_class_e [NUM_JOBS-1:0] alloc_class;
   logic map_valid;
@@ -103,6 +104,7 @@ module imc_alloc_props
       held.delete();
       held_class.delete();
       held_bytes <= '0;
+      area_bytes <= (DRAM_ADDR_W + 1)'({i_data_limit - {1'b0, i_data_base}, 12'd0});
       alloc_out  <= '0;
       map_valid  <= 1'b1;
       sum_valid  <= 1'b1;
@@ -189,7 +191,7 @@ module imc_alloc_props
   a_bytes_balance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sum_valid && o_idle && alloc_out == '0 && !i_alloc_valid && !i_free_valid |->
-        o_free_bytes + held_bytes == (DRAM_ADDR_W + 1)'({i_data_limit - {1'b0, i_data_base}, 12'd0}));
+        o_free_bytes + held_bytes == area_bytes);
 
 endmodule
 
