@@ -420,6 +420,8 @@ A request on a COLD page                      Parks and is served by the page's 
                                               HOT page.
 A request on a page under demotion            The demotion gives up, and the request runs on the
                                               HOT page after the hold is released.
+A request on a page under release             It waits for the hold and is ordered before or
+                                              after the release as Page release states.
 ============================================= ===================================================
 
 Trackers and buffers
@@ -501,16 +503,123 @@ CHUNK_BYTES shows the bytes of the chunks themselves. A rewrite job that would t
 past the quota is refused, and its parked writes get SLVERR. The rules of the reservation are
 given in ``allocator.rst`` (Charging).
 
-Page release (not built in this release)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Page release
+~~~~~~~~~~~~
 
-Software balloons by handing pages back. Zero writes alone cannot do that at the quota: on a cold
-page they need a rewrite that the quota refuses, and on a hot page they only set zero bits. A
-release command will therefore take a tenant and an HPN range in registers. For each page of the
-range a migration job takes the hold, commits the all-zero entry and then frees the page's chunks,
-with no quota check because it never allocates. Requests on a page under release wait for the
-hold as for any job and then see an all-zero page. A release never fails for space, and an error
-response on its entry update leaves the page as it was and sets MIG_ERR.
+Software balloons by handing pages back. Zero writes alone cannot do that at the quota: on a COLD
+page they park for a rewrite that the quota refuses, and on a HOT page they only set zero bits
+while the chunk stays. The release command takes a tenant and a range of its pages and turns
+every page of the range into a ZERO page with no storage.
+
+Software writes RELEASE_TENANT, RELEASE_FIRST and RELEASE_LIMIT (the range is the HPNs
+``[RELEASE_FIRST, RELEASE_LIMIT)``) and then CTRL.RELEASE. The command is checked in the cycle
+of the CTRL write and refused when any of the following holds:
+
+* the tenant is not enabled (its TENANT_EN bit is clear, or READY is clear);
+* the range is empty (RELEASE_FIRST is not below RELEASE_LIMIT);
+* the range is not inside the tenant's partition (RELEASE_FIRST below PART_BASE, or
+  RELEASE_LIMIT above PART_LIMIT).
+
+A refused command releases nothing and changes no page, counter or chunk. It sets
+STATUS.RELEASE_ERR, STATUS.RELEASE_DONE and IRQ RELEASE_DONE, leaves RELEASE_BUSY clear and
+sets RELEASE_NEXT to RELEASE_FIRST. A command that is taken clears RELEASE_DONE and RELEASE_ERR,
+sets RELEASE_BUSY and RELEASE_NEXT to RELEASE_FIRST, and copies the tenant and the range, so
+later writes to the three registers (and to TENANT_EN or the partition) do not change a release
+that runs. A RELEASE written while RELEASE_BUSY is set is ignored.
+
+The pages are released one at a time in ascending HPN order. For each page a migration job is
+queued with the page's tenant and HPN, like a demotion, and the next page is queued only after
+the job of the previous one has released its hold. The job takes the page's hold, reads the
+entry under it and acts on the type it finds:
+
+============ ======================================================================== ===========
+Type found   Action                                                                   Counted
+============ ======================================================================== ===========
+HOT          Commit the ZERO entry, then free the hot chunk                           yes
+COLD         Commit the ZERO entry, then free every block chunk (blocks of length 0   yes
+             have none)
+ZERO         Nothing; the entry stays as it is and nothing is freed                   no
+============ ======================================================================== ===========
+
+A page never written since INIT has the ZERO entry and so is left as it is. An entry whose owner
+field names another tenant is also left as it is and not counted (this cannot happen while
+partitions are kept apart). The ZERO entry is the all-zero entry of the mapping table, and the
+chunks are freed only after the commit has been answered by the translation cache, as for every
+job. The job reserves no quota and allocates nothing, so it is never refused for quota or space.
+RELEASED_PAGES of the tenant counts each page in the "counted" column once, when its job
+releases the hold. USAGE falls by the rules of the allocator (``allocator.rst``, Charging): by
+4 KB for every frame that the frees leave without any chunk of the tenant. For example, a HOT page
+in a 4 KB chunk and a COLD page whose four blocks are the only chunks in one carved frame each
+give back 4 KB. CHUNK_BYTES falls by the bytes of every freed chunk. A release sets no access
+bit, and its traffic is background traffic of the tenant, like any job's.
+
+After the job of the last page has released its hold, RELEASE_BUSY clears, RELEASE_DONE is set,
+IRQ RELEASE_DONE is set and RELEASE_NEXT equals RELEASE_LIMIT. While the release runs,
+RELEASE_NEXT is the HPN of the page whose job is queued or running. So the pages from
+RELEASE_FIRST up to RELEASE_NEXT have been released, and the pages from RELEASE_NEXT on have not
+been touched.
+
+Buffers
+  A release job runs on one of the two migration buffers and uses none of its RAM or the cold
+  codec. At most one release job is queued or running at a time, so a release takes at most one
+  buffer and the other buffer stays free for rewrites and promotions. A release job does not
+  count against the four queue entries that demotions may take.
+
+Requests on the page
+  Requests on a page under release wait for the hold as for any job (see the table above). A
+  release is placed in the order of the requests on its page when its job requests the hold. A
+  request that is ACTIVE then (it has its W data and no conflict or hold keeps it back) completes
+  first, on the old content, and the hold is granted after it. Every other request on the page
+  runs after the release: a read
+  returns zeros and counts in ZERO_LINE_RD, and a write makes the page nonzero again as the first
+  write to a ZERO page always does (it parks and a rewrite lays the page out, under the quota). So
+  requests on overlapping lines keep their acceptance order, and each request sees the page
+  wholly before or wholly after the release. As seen at the ports:
+
+  * a request whose response has arrived before the CTRL write of the release is ordered before
+    it;
+  * a request accepted after the release of its page has finished (RELEASE_NEXT above its HPN, or
+    RELEASE_BUSY clear) is ordered after it;
+  * a write whose W data is withheld until the release of its page has finished is ordered after
+    it, and so is every later request on lines it covers (they wait behind it);
+  * any other request accepted while the release runs may fall on either side.
+
+Parked requests
+  A request that has parked on the page (a write that overflowed or met a ZERO page, or any
+  request on a COLD page) is served by its own job and never by the release. A park never joins
+  a release job, and a release never joins a queued job. The two jobs run one after the other
+  under the hold. A job that holds the page when the release is queued runs first, and the release
+  then frees what it committed. When both are queued and neither holds the page, they may run in
+  either order. A rewrite or promotion that runs after the release finds the page ZERO, so a
+  promotion then answers its parked reads with zeros and lays out its parked writes as the first
+  write to a ZERO page, under the quota. A release queued while a demotion of its page runs waits for the
+  demotion's hold, and then frees the COLD blocks if the demotion committed or the hot chunk if
+  it gave up. A demotion that the scanner queues for a page whose release is queued is dropped,
+  as for any page with a job.
+
+Errors
+  An error response on the entry read or the commit, or a COLD entry with a block length outside
+  0 to 512 and 1,024, aborts the page's job as described in Errors on migration jobs: the entry
+  and the chunks stay as they were, STATUS.MIG_ERR and its interrupt are set, and JOB_ERRORS of
+  the tenant counts once. The release then stops. RELEASE_BUSY clears, RELEASE_ERR, RELEASE_DONE
+  and IRQ RELEASE_DONE are set, and RELEASE_NEXT names the page that failed, so the pages below it
+  were released and it and the pages above it were not. An error response on the allocator's own
+  writes for a free happens after the commit. The page is then released and counted, and the
+  allocator reports the error as a metadata error (STATUS.META_ERR), as for the free of any job.
+
+Flush
+  FLUSH pauses a release like any job. The running page's job finishes, no further page job
+  starts, and the flush completes with RELEASE_BUSY still set (unless that job was the one of the
+  last page). The DRAM image after FLUSH_DONE
+  holds the pages below RELEASE_NEXT released and the others untouched. RESUME lets the release
+  go on from RELEASE_NEXT.
+
+Reset
+  A reset ends a release at once and clears RELEASE_BUSY, RELEASE_DONE, RELEASE_ERR, RELEASE_NEXT
+  and the counters like every register. As for any job, DRAM keeps a consistent image only up to
+  the last completed flush, so the pages a release handled after that flush are lost with the
+  reset, and RESTORE brings back the image of that flush. After the reset every tenant is
+  disabled until INIT or RESTORE, so a RELEASE written before then is refused.
 
 Translation ceiling
 ~~~~~~~~~~~~~~~~~~~

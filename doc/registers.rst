@@ -19,16 +19,17 @@ Offset  Name           Access Reset        Fields
 ======= ============== ====== ============ ======================================================
 0x000   ID             RO     0x494D4301   [31:0] block identifier
 0x004   CTRL           WO     0            Write 1 to start: [0] INIT, [1] FLUSH, [2] RESTORE,
-                                           [3] EPOCH, [4] RESUME. Reads 0.
+                                           [3] EPOCH, [4] RESUME, [5] RELEASE. Reads 0.
 0x008   STATUS         RO     0x100        [0] INIT_BUSY, [1] FLUSH_BUSY, [2] RESTORE_BUSY,
                                            [3] READY, [4] JOBS_PAUSED, [5] META_ERR (sticky),
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
                                            request, job or memory access in flight),
-                                           [9] SCAN_BUSY
+                                           [9] SCAN_BUSY, [10] RELEASE_BUSY, [11] RELEASE_DONE,
+                                           [12] RELEASE_ERR
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
                                            [3] USAGE_WMARK, [4] FLUSH_DONE, [5] INIT_DONE,
-                                           [6] RESTORE_DONE
-0x010   IRQ_ENABLE     RW     0            [6:0] enables, same bits as IRQ_STATUS
+                                           [6] RESTORE_DONE, [7] RELEASE_DONE
+0x010   IRQ_ENABLE     RW     0            [7:0] enables, same bits as IRQ_STATUS
 0x014   TENANT_EN      RW     0            [3:0] one enable per tenant
 0x020   MAP_BASE       RW     0x00000      [22:0] page number of the mapping table
 0x024   REC_BASE       RW     0x20000      [22:0] page number of the frame records
@@ -46,7 +47,11 @@ Offset  Name           Access Reset        Fields
                                            The live watermark conditions.
 0x048   EPOCH_COUNT    RO     0            [31:0] epochs whose scan started, wrapping
 0x04C   EPOCH_SKIPPED  RO     0            [31:0] epochs skipped, wrapping
-0x050   (reserved)     RO     0            0x050 to 0x05C, reserved for later use
+0x050   RELEASE_TENANT RW     0            [1:0] tenant of the next page release
+0x054   RELEASE_FIRST  RW     0            [23:0] first host page number of the release range
+0x058   RELEASE_LIMIT  RW     0            [23:0] end of the release range (exclusive)
+0x05C   RELEASE_NEXT   RO     0            [23:0] page of the running release's current job;
+                                           the pages below it are released
 ======= ============== ====== ============ ======================================================
 
 Page numbers are DRAM byte addresses shifted right by 12. The offsets 0x018 and 0x01C and the
@@ -113,13 +118,13 @@ the low word and then the high word, and gets a 36-bit value that the figure act
 Counters
 --------
 
-Each tenant has 21 counters of 64 bits. Counter ``k`` of tenant ``t`` has its low word at
+Each tenant has 22 counters of 64 bits. Counter ``k`` of tenant ``t`` has its low word at
 ``0x1000 + 0x200 * t + 8 * k`` and its high word 4 bytes above. Reading a low word also latches
 that counter's high word, and the next read of any high word returns the latched value. So
 software reads a counter as the low word followed by the high word, and gets a 64-bit value that
 the counter actually held. A high word read without a low word read first returns whatever was
 latched last. The counters are cleared by reset only, and writes to them are ignored.
-Addresses in a tenant's counter range above the last counter (``+0xA8`` to ``+0x1FF``) and the
+Addresses in a tenant's counter range above the last counter (``+0xB0`` to ``+0x1FF``) and the
 range from 0x1800 up are not mapped.
 
 === ====================== ===================================================================
@@ -146,10 +151,11 @@ k   Name                   Counts
 18  ERR_SPACE              SLVERR because no space was found
 19  QUOTA_REFUSALS         Rewrites refused for quota
 20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
+21  RELEASED_PAGES         HOT and COLD pages turned ZERO by a page release
 === ====================== ===================================================================
 
 Every event is counted, also when several units report events of the same counter in one cycle,
-and all 84 counters can step in the same cycle.
+and all 88 counters can step in the same cycle.
 
 Commands
 --------
@@ -184,6 +190,24 @@ EPOCH
   Access bits and epochs). It does not restart the timer. It takes no time of its own, so it can
   be written while another command runs, and it is then skipped and counted like any epoch that
   starts while the jobs are paused.
+
+RELEASE
+  Starts a page release of the tenant in RELEASE_TENANT over the host pages from RELEASE_FIRST
+  up to RELEASE_LIMIT (see the interface specification, Page release, for the checks, the jobs
+  and the ordering). It is sequenced apart from the other commands. A RELEASE is taken while
+  FLUSH runs or the jobs are paused, and its jobs then wait for RESUME. A RELEASE written while
+  RELEASE_BUSY is set is ignored, and one written in the same CTRL write as INIT or RESTORE is
+  refused. INIT and RESTORE written while RELEASE_BUSY is set are ignored, because they would
+  rebuild the mapping table and the allocator under the release.
+
+RELEASE_BUSY is set from the cycle after a taken RELEASE until the job of its last page, or of the
+page that failed, has released its hold, and RELEASE_DONE and IRQ RELEASE_DONE are set as it
+clears. A refused RELEASE sets them in the cycle after its CTRL write and never sets
+RELEASE_BUSY. RELEASE_ERR is set with
+RELEASE_DONE when the release was refused or stopped on an error, and RELEASE_DONE and
+RELEASE_ERR are both cleared when the next RELEASE is taken. RELEASE_NEXT is set to RELEASE_FIRST
+by every RELEASE that is taken or refused, steps by one as each page's job releases its hold, and
+stays at the failed page when a job fails.
 
 TENANT_EN takes effect only while READY is set. So after reset, and from the start of an INIT or
 RESTORE until it succeeds, every tenant port is disabled whatever TENANT_EN holds.
