@@ -226,7 +226,7 @@ Verification
 register after reset, writes and reads back every writable field including the clamped ones,
 checks that read-only and reserved words ignore writes and that unmapped and unaligned addresses
 give PSLVERR, and checks that the configuration outputs follow the registers. It counts random
-increments on all 80 counters, and reads one counter while it carries from the low into the high
+increments on all 88 counters, and reads one counter while it carries from the low into the high
 word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
 while another runs are ignored. It checks every interrupt source, W1C, the enables and the
@@ -236,5 +236,10 @@ carry between the low-word and high-word reads of USAGE and CHUNK_BYTES is not s
 WMARK_STATUS follows the conditions, and that LOW_SPACE and USAGE_WMARK are set as a condition
 starts, stay clear after W1C while it holds, and are set again by a new start or by a second
 tenant.
+For the page release it writes and reads back RELEASE_TENANT, RELEASE_FIRST and RELEASE_LIMIT
+and checks their outputs, that RELEASE_NEXT shows its input and ignores writes, that CTRL.RELEASE
+gives one command pulse and is refused in the same write as INIT or RESTORE, that INIT and
+RESTORE are ignored while RELEASE_BUSY is set, and that the three status bits and IRQ
+RELEASE_DONE follow their inputs. The walk and its checks are tested in ``tb_migrate``.
 ``check_header.py`` (run by ``make test-regs``) compares every offset, bit, reset value and
 counter index in the C header with the RTL register package and ``counter_e``.

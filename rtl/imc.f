@@ -67,6 +67,7 @@ rtl/migrate/imc_migrate_write.sv
 rtl/migrate/imc_migrate_job.sv
 rtl/migrate/imc_migrate_access.sv
 rtl/migrate/imc_migrate_scan.sv
+rtl/migrate/imc_migrate_release.sv
 rtl/migrate/imc_migrate.sv
 rtl/regs/imc_regs_pkg.sv
 rtl/regs/imc_regs_counters.sv

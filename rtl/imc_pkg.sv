@@ -343,10 +343,11 @@ package imc_pkg;
     CNT_ERR_MEMORY     = 5'd17,
     CNT_ERR_SPACE      = 5'd18,
     CNT_QUOTA_REFUSALS = 5'd19,
-    CNT_JOB_ERRORS     = 5'd20
+    CNT_JOB_ERRORS     = 5'd20,
+    CNT_RELEASED_PAGES = 5'd21
   } counter_e;
 
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 22;
 
   // Helpers
   function automatic logic [DRAM_ADDR_W-1:0] chunk_addr(input logic [CHUNK_PTR_W-1:0] ptr);

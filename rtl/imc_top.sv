@@ -126,6 +126,19 @@ module imc_top
   logic [NUM_TENANTS-1:0][15:0] demote_tokens;
   logic [NUM_TENANTS-1:0][15:0] tokens_left;
 
+  // Page release
+  logic                release_cmd;
+  logic                release_refuse;
+  logic [TENANT_W-1:0] release_tenant;
+  logic [HPN_W-1:0]    release_first;
+  logic [HPN_W-1:0]    release_limit;
+  logic                release_busy;
+  logic                release_done;
+  logic                release_err;
+  logic [HPN_W-1:0]    release_next;
+  logic                release_irq;
+  logic [NUM_TENANTS-1:0] cnt_released;
+
   // Status
   logic                                  ingress_idle;
   logic                                  xlat_idle;
@@ -479,6 +492,17 @@ module imc_top
     .o_epoch_started  (epoch_started),
     .o_epoch_skipped  (epoch_skipped),
     .o_scan_busy      (scan_busy),
+    .i_release_cmd    (release_cmd),
+    .i_release_refuse (release_refuse),
+    .i_release_tenant (release_tenant),
+    .i_release_first  (release_first),
+    .i_release_limit  (release_limit),
+    .o_release_busy   (release_busy),
+    .o_release_done   (release_done),
+    .o_release_err    (release_err),
+    .o_release_next   (release_next),
+    .o_release_irq    (release_irq),
+    .o_cnt_released   (cnt_released),
     .o_lookup_valid   (job_lookup_valid),
     .i_lookup_ready   (job_lookup_ready),
     .o_lookup         (job_lookup),
@@ -669,6 +693,7 @@ module imc_top
       cnt_inc[tenant][CNT_ERR_MEMORY]     = cnt_hot_err_memory[tenant] | cnt_job_err_memory[tenant];
       cnt_inc[tenant][CNT_ERR_SPACE]      = cnt_job_err_space[tenant];
       cnt_inc[tenant][CNT_QUOTA_REFUSALS] = cnt_quota_refusal[tenant];
+      cnt_inc[tenant][CNT_RELEASED_PAGES] = cnt_released[tenant];
     end
   end
 
@@ -715,6 +740,16 @@ module imc_top
     .i_migrate_idle       (migrate_idle),
     .i_alloc_idle         (alloc_idle),
     .i_block_idle         (ingress_idle && xlat_idle && hot_idle && memport_idle && migrate_idle && alloc_idle),
+    .o_release_cmd        (release_cmd),
+    .o_release_refuse     (release_refuse),
+    .o_release_tenant     (release_tenant),
+    .o_release_first      (release_first),
+    .o_release_limit      (release_limit),
+    .i_release_busy       (release_busy),
+    .i_release_done       (release_done),
+    .i_release_err        (release_err),
+    .i_release_next       (release_next),
+    .i_release_irq        (release_irq),
     .i_meta_err           (xlat_meta_err | alloc_meta_err),
     .i_mig_err            (mig_err),
     .i_free_bytes         (free_bytes),

@@ -60,6 +60,19 @@ module imc_migrate
     output logic                            o_epoch_skipped,
     output logic                            o_scan_busy,
 
+    // Page release
+    input  logic                   i_release_cmd,
+    input  logic                   i_release_refuse,
+    input  logic [   TENANT_W-1:0] i_release_tenant,
+    input  logic [      HPN_W-1:0] i_release_first,
+    input  logic [      HPN_W-1:0] i_release_limit,
+    output logic                   o_release_busy,
+    output logic                   o_release_done,
+    output logic                   o_release_err,
+    output logic [      HPN_W-1:0] o_release_next,
+    output logic                   o_release_irq,
+    output logic [NUM_TENANTS-1:0] o_cnt_released,
+
     output logic           o_lookup_valid,
     input  logic           i_lookup_ready,
     output job_lookup_t    o_lookup,
@@ -164,10 +177,55 @@ module imc_migrate
       .o_demote       (scan_demote)
   );
 
+  // Release walk, the last source of the demotion input
+  logic release_valid;
+  logic release_ready;
+  demote_req_t release_req;
+  logic release_job_end;
+  logic release_job_failed;
+  logic release_pick;
+  logic release_turn_r;
+
+  imc_migrate_release u_release (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd       (i_release_cmd),
+      .i_cmd_refuse(i_release_refuse),
+      .i_tenant    (i_release_tenant),
+      .i_first     (i_release_first),
+      .i_limit     (i_release_limit),
+      .i_tenant_en (i_tenant_en),
+      .i_part_base (i_part_base),
+      .i_part_limit(i_part_limit),
+      .o_req_valid (release_valid),
+      .i_req_ready (release_ready),
+      .o_req       (release_req),
+      .i_job_end   (release_job_end),
+      .i_job_failed(release_job_failed),
+      .o_busy      (o_release_busy),
+      .o_done      (o_release_done),
+      .o_err       (o_release_err),
+      .o_next      (o_release_next),
+      .o_done_pulse(o_release_irq)
+  );
+
+  // A release that was offered keeps the input until taken, so the queue sees it stable
+  assign release_pick = release_valid &&
+                        (release_turn_r || (!scan_demote_valid && !i_demote_valid));
+  assign release_ready = release_pick && queue_demote_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_turn_r <= 1'b0;
+    end else begin
+      release_turn_r <= release_pick && !queue_demote_ready;
+    end
+  end
+
   // The scanner's demotions go first
-  assign queue_demote_valid = scan_demote_valid || i_demote_valid;
-  assign scan_demote_ready  = queue_demote_ready;
-  assign o_demote_ready     = queue_demote_ready && !scan_demote_valid;
+  assign queue_demote_valid = scan_demote_valid || i_demote_valid || release_valid;
+  assign scan_demote_ready  = queue_demote_ready && !release_pick;
+  assign o_demote_ready     = queue_demote_ready && !scan_demote_valid && !release_pick;
 
   // Job engine signals
   logic [NUM_JOBS-1:0] job_busy;
@@ -176,6 +234,7 @@ module imc_migrate
   logic [NUM_JOBS-1:0] job_finish;
   logic [NUM_JOBS-1:0] job_start;
   logic start_demote;
+  logic start_release;
   logic [TENANT_W-1:0] start_tenant;
   logic [HPN_W-1:0] start_hpn;
   logic [TRK_W-1:0] start_head;
@@ -298,13 +357,15 @@ module imc_migrate
       .i_park        (i_park),
       .i_demote_valid(queue_demote_valid),
       .o_demote_ready(queue_demote_ready),
-      .i_demote      (scan_demote_valid ? scan_demote : i_demote),
+      .i_demote      (release_pick ? release_req : scan_demote_valid ? scan_demote : i_demote),
+      .i_demote_release(release_pick),
       .i_job_busy    (job_busy),
       .i_job_demoting(job_demoting),
       .i_job_holding (job_holding),
       .i_job_finish  (job_finish),
       .o_start       (job_start),
       .o_start_demote(start_demote),
+      .o_start_release(start_release),
       .o_start_tenant(start_tenant),
       .o_start_hpn   (start_hpn),
       .o_start_head  (start_head),
@@ -324,6 +385,7 @@ module imc_migrate
         .i_rst_n          (i_rst_n),
         .i_start          (job_start[j]),
         .i_start_demote   (start_demote),
+        .i_start_release  (start_release),
         .i_start_tenant   (start_tenant),
         .i_start_hpn      (start_hpn),
         .i_start_head     (start_head),
@@ -786,9 +848,35 @@ module imc_migrate
     end
   end
 
+  // Release jobs, one at a time
+  logic [NUM_JOBS-1:0] ev_released;
+  logic [NUM_JOBS-1:0] ev_release_end;
+
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_release_events
+    assign ev_released[j]    = events[j].released;
+    assign ev_release_end[j] = events[j].release_end;
+  end
+
+  assign release_job_end    = |ev_release_end;
+  assign release_job_failed = |(ev_release_end & ev_job_error);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cnt_released <= '0;
+    end else begin
+      o_cnt_released <= '0;
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (ev_released[j]) begin
+          o_cnt_released[job_tenant[j]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // While paused, queued jobs cannot start, so a flush only waits for the running ones and the
-  // scanner
-  assign o_idle = (queue_empty || i_pause) && (job_busy == '0) && scan_idle;
+  // scanner. A release between two pages is not idle unless paused.
+  assign o_idle = (queue_empty || i_pause) && (job_busy == '0) && scan_idle &&
+                  (!o_release_busy || i_pause);
 
   // Assertions
   a_wbuf_rsp_expected :
@@ -824,6 +912,13 @@ module imc_migrate
   a_release_before_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hold_req_valid |-> (o_hold_release & (NUM_JOBS'(1) << o_hold_req.job)) == '0);
+  a_one_release_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ev_release_end));
+  a_release_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_pick && !queue_demote_ready |=> release_pick && $stable(
+      release_req
+  ));
   a_park_read_cold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid |-> i_park.write || i_park.reason == PARK_COLD);

@@ -16,6 +16,7 @@ module imc_migrate_job
     // Queue
     input  logic                      i_start,
     input  logic                      i_start_demote,
+    input  logic                      i_start_release,
     input  logic       [TENANT_W-1:0] i_start_tenant,
     input  logic       [   HPN_W-1:0] i_start_hpn,
     input  logic       [   TRK_W-1:0] i_start_head,
@@ -172,6 +173,7 @@ module imc_migrate_job
   job_state_e                                     state_nxt;
   logic                                           step_start_r;
   logic                                           demote_r;
+  logic                                           release_r;
   logic        [TENANT_W-1:0]                     tenant_r;
   logic        [   HPN_W-1:0]                     hpn_r;
   logic        [   TRK_W-1:0]                     head_r;
@@ -278,7 +280,7 @@ module imc_migrate_job
         new_entry.layout.cold.block[b].len = cold_len[b];
         new_entry.layout.cold.block[b].ptr = (cold_len[b] != '0) ? new_ptr_r[b] : '0;
       end
-    end else if (!layout.zero_page) begin
+    end else if (!layout.zero_page && !release_r) begin
       new_entry.ptype                  = PAGE_HOT;
       new_entry.owner                  = tenant_r;
       new_entry.zero_map               = layout.zero_map;
@@ -337,6 +339,13 @@ module imc_migrate_job
                                     i_entry.entry.owner != tenant_r)) begin
             fail_nxt  = FAIL_ABANDON;
             state_nxt = J_FREE_NEW;
+          end else if (release_r) begin
+            // A release commits the ZERO entry at once and leaves other tenants' pages alone
+            if (i_entry.entry.ptype == PAGE_ZERO || i_entry.entry.owner != tenant_r) begin
+              state_nxt = J_RESV_END;
+            end else begin
+              state_nxt = J_COMMIT;
+            end
           end else begin
             state_nxt = J_LOAD;
           end
@@ -459,7 +468,7 @@ module imc_migrate_job
         end
       end
       J_RELEASE: begin
-        state_nxt = demote_r ? J_UNHOLD : J_DONE;
+        state_nxt = (demote_r || release_r) ? J_UNHOLD : J_DONE;
       end
       J_DONE: begin
         if ((i_done_ready || !o_done_valid) && done_tag_r == i_tail) begin
@@ -594,6 +603,7 @@ module imc_migrate_job
   always_ff @(posedge i_clk) begin
     if (state_r == J_IDLE && i_start) begin
       demote_r     <= i_start_demote;
+      release_r    <= i_start_release;
       tenant_r     <= i_start_tenant;
       hpn_r        <= i_start_hpn;
       head_r       <= i_start_head;
@@ -721,9 +731,11 @@ module imc_migrate_job
   always_comb begin
     o_events = '0;
     if (o_hold_release) begin
-      o_events.promotion      = committed_r && old_cold_r && !demote_r;
-      o_events.relayout       = committed_r && !old_cold_r && !demote_r;
+      o_events.promotion      = committed_r && old_cold_r && !demote_r && !release_r;
+      o_events.relayout       = committed_r && !old_cold_r && !demote_r && !release_r;
       o_events.promo_skipped  = (fail_r == FAIL_SPACE) && old_cold_r;
+      o_events.released       = committed_r && release_r;
+      o_events.release_end    = release_r;
       o_events.demotion       = committed_r && demote_r;
       o_events.demo_abandoned = demote_r && (fail_r == FAIL_ABANDON);
       o_events.job_error      = (fail_r == FAIL_MEMORY);

@@ -60,6 +60,8 @@ package imc_migrate_pkg;
     logic demo_abandoned;
     logic relayout;
     logic job_error;
+    logic released;
+    logic release_end;
   } job_events_t;
 
   // Memory context of a job read: the buffer row of its first beat

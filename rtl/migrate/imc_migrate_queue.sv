@@ -19,6 +19,7 @@ module imc_migrate_queue
     input  logic        i_demote_valid,
     output logic        o_demote_ready,
     input  demote_req_t i_demote,
+    input  logic        i_demote_release,
 
     // Job engines
     input  logic [NUM_JOBS-1:0]            i_job_busy,
@@ -27,6 +28,7 @@ module imc_migrate_queue
     input  logic [NUM_JOBS-1:0]            i_job_finish,
     output logic [NUM_JOBS-1:0]            o_start,
     output logic                           o_start_demote,
+    output logic                           o_start_release,
     output logic [TENANT_W-1:0]            o_start_tenant,
     output logic [   HPN_W-1:0]            o_start_hpn,
     output logic [   TRK_W-1:0]            o_start_head,
@@ -44,6 +46,7 @@ module imc_migrate_queue
   typedef struct packed {
     logic running;
     logic demote;
+    logic release_page;
     logic [JOB_W-1:0] job;
     logic [TENANT_W-1:0] tenant;
     logic [HPN_W-1:0] hpn;
@@ -59,6 +62,7 @@ module imc_migrate_queue
 
   logic park_valid_r;
   logic in_demote_r;
+  logic in_release_r;
   // The park reason is not kept once a park is queued
   /* verilator lint_off UNUSEDSIGNAL */
   park_req_t park_r;
@@ -84,7 +88,7 @@ module imc_migrate_queue
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       same_page[i] = valid_r[i] && (slot_r[i].hpn == park_r.hpn);
       // A demotion that starts in this cycle can no longer take a park
-      match[i] = same_page[i] && !in_demote_r &&
+      match[i] = same_page[i] && !in_demote_r && !slot_r[i].release_page &&
                  !(slot_r[i].running && (i_job_holding[slot_r[i].job] || slot_r[i].demote)) &&
                  !(start_any && start_idx == QUEUE_W'(i) && slot_r[i].demote);
     end
@@ -100,7 +104,7 @@ module imc_migrate_queue
     demote_room = (count < DEMOTE_ENTRIES_MAX);
   end
 
-  assign demote_drop = in_demote_r && (same_page != '0);
+  assign demote_drop = in_demote_r && !in_release_r && (same_page != '0);
   assign free_slots = ~valid_r;
 
   always_comb begin
@@ -135,7 +139,8 @@ module imc_migrate_queue
   logic new_entry;
 
   assign park_taken     = park_valid_r && (demote_drop || merge_hit ||
-                                            (free_hit && (!in_demote_r || demote_room)));
+                                            (free_hit && (!in_demote_r || in_release_r ||
+                                                          demote_room)));
   assign new_entry      = park_taken && !demote_drop && !merge_hit;
   assign in_ready       = awake_r && (!park_valid_r || park_taken);
   assign o_park_ready   = in_ready;
@@ -145,9 +150,11 @@ module imc_migrate_queue
     if (!i_rst_n) begin
       park_valid_r <= 1'b0;
       in_demote_r  <= 1'b0;
+      in_release_r <= 1'b0;
     end else if (in_ready) begin
       park_valid_r <= i_park_valid || i_demote_valid;
       in_demote_r  <= !i_park_valid && i_demote_valid;
+      in_release_r <= !i_park_valid && i_demote_valid && i_demote_release;
     end
   end
 
@@ -235,6 +242,7 @@ module imc_migrate_queue
   end
 
   assign o_start_demote = slot_r[start_idx].demote;
+  assign o_start_release = slot_r[start_idx].release_page;
   assign o_start_first_block = slot_r[start_idx].first_block;
   assign o_start_tenant = slot_r[start_idx].tenant;
   assign o_start_hpn    = slot_r[start_idx].hpn;
@@ -293,7 +301,8 @@ module imc_migrate_queue
     end
     if (new_entry) begin
       slot_r[free_idx].running    <= 1'b0;
-      slot_r[free_idx].demote     <= in_demote_r;
+      slot_r[free_idx].demote     <= in_demote_r && !in_release_r;
+      slot_r[free_idx].release_page <= in_release_r;
       slot_r[free_idx].job        <= '0;
       slot_r[free_idx].tenant     <= park_r.tenant;
       slot_r[free_idx].hpn        <= park_r.hpn;

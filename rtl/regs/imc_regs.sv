@@ -52,6 +52,18 @@ module imc_regs
     input  logic i_alloc_idle,
     input  logic i_block_idle,
 
+    // Page release, walked in imc_migrate
+    output logic                o_release_cmd,
+    output logic                o_release_refuse,
+    output logic [TENANT_W-1:0] o_release_tenant,
+    output logic [   HPN_W-1:0] o_release_first,
+    output logic [   HPN_W-1:0] o_release_limit,
+    input  logic                i_release_busy,
+    input  logic                i_release_done,
+    input  logic                i_release_err,
+    input  logic [   HPN_W-1:0] i_release_next,
+    input  logic                i_release_irq,
+
     // Events
     input logic                                i_meta_err,
     input logic                                i_mig_err,
@@ -94,6 +106,9 @@ module imc_regs
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] quota_r;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage_wmark_r;
   logic [DRAM_ADDR_W:0] free_wmark_r;
+  logic [TENANT_W-1:0] release_tenant_r;
+  logic [HPN_W-1:0] release_first_r;
+  logic [HPN_W-1:0] release_limit_r;
   logic low_space_r;
   logic [NUM_TENANTS-1:0] usage_over_r;
   logic [USAGE_W-33:0] wide_high_r;
@@ -123,7 +138,7 @@ module imc_regs
     tenant = '0;
     counter_idx = '0;
     counter_high_word = i_paddr[2];
-    if (i_paddr <= REG_RESERVED_LAST) begin
+    if (i_paddr <= REG_RELEASE_NEXT) begin
       // 0x018 and 0x01C are not part of the map
       if (i_paddr[15:2] != 14'h006 && i_paddr[15:2] != 14'h007) begin
         area = AREA_GLOBAL;
@@ -184,8 +199,8 @@ module imc_regs
   imc_regs_cmd u_cmd (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_init               (ctrl_write && i_pwdata[CTRL_INIT]),
-      .i_restore            (ctrl_write && i_pwdata[CTRL_RESTORE]),
+      .i_init               (ctrl_write && i_pwdata[CTRL_INIT] && !i_release_busy),
+      .i_restore            (ctrl_write && i_pwdata[CTRL_RESTORE] && !i_release_busy),
       .i_flush              (ctrl_write && i_pwdata[CTRL_FLUSH]),
       .i_resume             (ctrl_write && i_pwdata[CTRL_RESUME]),
       .o_xlat_init_start    (o_xlat_init_start),
@@ -230,6 +245,9 @@ module imc_regs
     status[STATUS_MIG_ERR] = mig_err_r;
     status[STATUS_RESTORE_ERR] = restore_err;
     status[STATUS_IDLE] = i_block_idle;
+    status[STATUS_RELEASE_BUSY] = i_release_busy;
+    status[STATUS_RELEASE_DONE] = i_release_done;
+    status[STATUS_RELEASE_ERR] = i_release_err;
   end
 
   always_comb begin
@@ -268,6 +286,10 @@ module imc_regs
           REG_FREE_WMARK_LO: read_value = free_wmark_r[31:0];
           REG_FREE_WMARK_HI: read_value = APB_DATA_W'(free_wmark_r[DRAM_ADDR_W:32]);
           REG_WMARK_STATUS: read_value = wmark_status;
+          REG_RELEASE_TENANT: read_value = APB_DATA_W'(release_tenant_r);
+          REG_RELEASE_FIRST: read_value = APB_DATA_W'(release_first_r);
+          REG_RELEASE_LIMIT: read_value = APB_DATA_W'(release_limit_r);
+          REG_RELEASE_NEXT: read_value = APB_DATA_W'(i_release_next);
           default: read_value = '0;
         endcase
       end
@@ -359,6 +381,9 @@ module imc_regs
       quota_r <= '0;
       usage_wmark_r <= '0;
       free_wmark_r <= '0;
+      release_tenant_r <= '0;
+      release_first_r <= '0;
+      release_limit_r <= '0;
     end else if (write_access) begin
       if (area == AREA_GLOBAL) begin
         case (i_paddr)
@@ -378,6 +403,9 @@ module imc_regs
           end
           REG_FREE_WMARK_LO: free_wmark_r[31:0] <= wdata;
           REG_FREE_WMARK_HI: free_wmark_r[DRAM_ADDR_W:32] <= wdata[DRAM_ADDR_W-32:0];
+          REG_RELEASE_TENANT: release_tenant_r <= wdata[TENANT_W-1:0];
+          REG_RELEASE_FIRST: release_first_r <= wdata[HPN_W-1:0];
+          REG_RELEASE_LIMIT: release_limit_r <= wdata[HPN_W-1:0];
           default: ;
         endcase
       end
@@ -415,6 +443,7 @@ module imc_regs
     irq_set[IRQ_FLUSH_DONE] = flush_done;
     irq_set[IRQ_INIT_DONE] = init_done;
     irq_set[IRQ_RESTORE_DONE] = restore_done;
+    irq_set[IRQ_RELEASE_DONE] = i_release_irq;
     irq_clear = (write_access && i_paddr == REG_IRQ_STATUS) ? wdata[NUM_IRQS-1:0] : '0;
   end
 
@@ -453,6 +482,14 @@ module imc_regs
   assign o_data_base = data_base_r;
   assign o_data_limit = data_limit_r;
   assign o_bg_share = bg_share_r;
+
+  // The release is checked in the cycle of the CTRL write. INIT and RESTORE start in the next
+  // cycle and would clear READY under it, so a release written with either is refused.
+  assign o_release_cmd = ctrl_write && i_pwdata[CTRL_RELEASE];
+  assign o_release_refuse = i_pwdata[CTRL_INIT] || i_pwdata[CTRL_RESTORE];
+  assign o_release_tenant = release_tenant_r;
+  assign o_release_first = release_first_r;
+  assign o_release_limit = release_limit_r;
 
   always_comb begin
     for (int index = 0; index < NUM_TENANTS; index++) begin

@@ -21,7 +21,10 @@ package imc_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FREE_WMARK_LO = 16'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_FREE_WMARK_HI = 16'h040;
   localparam logic [APB_ADDR_W-1:0] REG_WMARK_STATUS = 16'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_RESERVED_LAST = 16'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_TENANT = 16'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_FIRST = 16'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_LIMIT = 16'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_NEXT = 16'h05C;
 
   // Per-tenant registers at TENANT_BASE + TENANT_STRIDE * tenant
   localparam logic [APB_ADDR_W-1:0] TENANT_BASE = 16'h100;
@@ -53,6 +56,7 @@ package imc_regs_pkg;
   localparam int CTRL_RESTORE = 2;
   localparam int CTRL_EPOCH = 3;
   localparam int CTRL_RESUME = 4;
+  localparam int CTRL_RELEASE = 5;
 
   // STATUS bits
   localparam int STATUS_INIT_BUSY = 0;
@@ -64,6 +68,9 @@ package imc_regs_pkg;
   localparam int STATUS_MIG_ERR = 6;
   localparam int STATUS_RESTORE_ERR = 7;
   localparam int STATUS_IDLE = 8;
+  localparam int STATUS_RELEASE_BUSY = 10;
+  localparam int STATUS_RELEASE_DONE = 11;
+  localparam int STATUS_RELEASE_ERR = 12;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int IRQ_META_ERR = 0;
@@ -73,7 +80,8 @@ package imc_regs_pkg;
   localparam int IRQ_FLUSH_DONE = 4;
   localparam int IRQ_INIT_DONE = 5;
   localparam int IRQ_RESTORE_DONE = 6;
-  localparam int NUM_IRQS = 7;
+  localparam int IRQ_RELEASE_DONE = 7;
+  localparam int NUM_IRQS = 8;
 
   // WMARK_STATUS bits, the live conditions behind IRQ LOW_SPACE and USAGE_WMARK
   localparam int WMARK_LOW_SPACE = 0;

@@ -19,7 +19,10 @@
 #define IMC_REG_FREE_WMARK_LO   0x03Cu
 #define IMC_REG_FREE_WMARK_HI   0x040u
 #define IMC_REG_WMARK_STATUS    0x044u
-#define IMC_REG_RESERVED_LAST   0x05Cu
+#define IMC_REG_RELEASE_TENANT  0x050u
+#define IMC_REG_RELEASE_FIRST   0x054u
+#define IMC_REG_RELEASE_LIMIT   0x058u
+#define IMC_REG_RELEASE_NEXT    0x05Cu
 
 #define IMC_ID_VALUE            0x494D4301u
 
@@ -29,6 +32,7 @@
 #define IMC_CTRL_RESTORE        2
 #define IMC_CTRL_EPOCH          3
 #define IMC_CTRL_RESUME         4
+#define IMC_CTRL_RELEASE        5
 
 /* STATUS bits */
 #define IMC_STATUS_INIT_BUSY    0
@@ -40,6 +44,9 @@
 #define IMC_STATUS_MIG_ERR      6
 #define IMC_STATUS_RESTORE_ERR  7
 #define IMC_STATUS_IDLE         8
+#define IMC_STATUS_RELEASE_BUSY 10
+#define IMC_STATUS_RELEASE_DONE 11
+#define IMC_STATUS_RELEASE_ERR  12
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define IMC_IRQ_META_ERR        0
@@ -49,6 +56,7 @@
 #define IMC_IRQ_FLUSH_DONE      4
 #define IMC_IRQ_INIT_DONE       5
 #define IMC_IRQ_RESTORE_DONE    6
+#define IMC_IRQ_RELEASE_DONE    7
 
 /* WMARK_STATUS bits; USAGE_OVER is one bit per tenant from this bit up */
 #define IMC_WMARK_LOW_SPACE     0
@@ -113,6 +121,7 @@
 #define IMC_CNT_ERR_SPACE       18
 #define IMC_CNT_QUOTA_REFUSALS  19
 #define IMC_CNT_JOB_ERRORS      20
-#define IMC_NUM_COUNTERS        21
+#define IMC_CNT_RELEASED_PAGES  21
+#define IMC_NUM_COUNTERS        22
 
 #endif

@@ -122,6 +122,17 @@ module tb_migrate;
   logic           [NUM_TENANTS-1:0] cnt_cold_line_rd;
   logic           [NUM_TENANTS-1:0] cnt_err_memory;
   logic           [NUM_TENANTS-1:0] cnt_err_space;
+  logic                             release_cmd = 1'b0;
+  logic                             release_refuse = 1'b0;
+  logic           [   TENANT_W-1:0] release_tenant = '0;
+  logic           [      HPN_W-1:0] release_first = '0;
+  logic           [      HPN_W-1:0] release_limit = '0;
+  logic                             release_busy;
+  logic                             release_done;
+  logic                             release_err;
+  logic           [      HPN_W-1:0] release_next;
+  logic                             release_irq;
+  logic           [NUM_TENANTS-1:0] cnt_released;
 
   imc_migrate u_dut (
       .i_clk            (clk),
@@ -166,6 +177,17 @@ module tb_migrate;
       .o_epoch_started  (epoch_started),
       .o_epoch_skipped  (epoch_skipped),
       .o_scan_busy      (scan_busy),
+      .i_release_cmd    (release_cmd),
+      .i_release_refuse (release_refuse),
+      .i_release_tenant (release_tenant),
+      .i_release_first  (release_first),
+      .i_release_limit  (release_limit),
+      .o_release_busy   (release_busy),
+      .o_release_done   (release_done),
+      .o_release_err    (release_err),
+      .o_release_next   (release_next),
+      .o_release_irq    (release_irq),
+      .o_cnt_released   (cnt_released),
       .o_lookup_valid   (lookup_valid),
       .i_lookup_ready   (lookup_ready),
       .o_lookup         (lookup),
@@ -353,9 +375,13 @@ module tb_migrate;
   int err_memory[NUM_TENANTS];
   int err_space[NUM_TENANTS];
   int mig_errs = 0;
+  int released[NUM_TENANTS];
+  int release_irqs = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) released[t] += int'(cnt_released[t]);
+      release_irqs += int'(release_irq);
       for (int t = 0; t < NUM_TENANTS; t++) begin
         relayouts[t] += int'(cnt_relayouts[t]);
         promotions[t] += int'(cnt_promotions[t]);
@@ -386,6 +412,9 @@ module tb_migrate;
   } hold_t;
   hold_t holds[NUM_JOBS];
   bit demote_pages[logic [HPN_W-1:0]];
+  bit release_range_on = 0;
+  logic [HPN_W-1:0] release_range_first;
+  logic [HPN_W-1:0] release_range_limit;
   longint hold_seq = 0;
   line_t wbuf_data[NUM_TENANTS][BUF_LINES];
   logic [STRB_W-1:0] wbuf_mask[NUM_TENANTS][BUF_LINES];
@@ -474,6 +503,12 @@ module tb_migrate;
       if (holds[0].valid && holds[1].valid && holds[0].hpn != holds[1].hpn &&
           demote_pages.exists(holds[0].hpn) && demote_pages.exists(holds[1].hpn)) begin
         fail("both buffers hold a demotion");
+      end
+      if (holds[0].valid && holds[1].valid && release_range_on &&
+          holds[0].hpn >= release_range_first && holds[0].hpn < release_range_limit &&
+          holds[1].hpn >= release_range_first && holds[1].hpn < release_range_limit &&
+          holds[0].hpn != holds[1].hpn) begin
+        fail("both buffers hold a page release");
       end
       if (active > holds_max) holds_max = active;
       hold_req_ready <= chance(ready_pct);
@@ -801,6 +836,7 @@ module tb_migrate;
   } resv_answer_t;
   alloc_answer_t alloc_q[$];
   resv_answer_t  resv_q [$];
+  int resv_requests = 0;
 
   function automatic longint take_chunk(input int cclass, input int tenant);
     longint size;
@@ -853,6 +889,7 @@ module tb_migrate;
       if (resv_valid && resv_ready) begin
         longint total;
         bit ok;
+        resv_requests++;
         if (reserved_valid[resv.job]) fail("second reservation of a job");
         total = usage[resv.tenant] + longint'(resv.alloc_bytes);
         for (int j = 0; j < NUM_JOBS; j++) begin
@@ -1806,6 +1843,43 @@ module tb_migrate;
     check_chunks("reset");
   endtask
 
+  // Reset in mid-release: the walk and its status clear, and a release written in the first
+  // cycle after the reset runs
+  task automatic test_release_reset();
+    logic [HPN_W-1:0] base;
+    base = 24'h3500;
+    set_partition(1, base, base + 24'h10);
+    for (int k = 0; k < 4; k++) store_page(base + HPN_W'(k), 1, mixed_page(k));
+    start_release(1, base, base + 4);
+    while (!hold_requests.exists(base + 1)) @(posedge clk);
+    repeat ($urandom % 8) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (6) @(posedge clk);
+    if (release_busy || release_done || release_err || release_next != '0) begin
+      fail("release reset: status not cleared");
+    end
+    entries.delete();
+    live.delete();
+    model_lines.delete();
+    done_resp.delete();
+    park_q.delete();
+    foreach (usage[t]) usage[t] = 0;
+    foreach (reserved_valid[j]) reserved_valid[j] = 0;
+    hold_requests.delete();
+    store_page(base + 8, 1, mixed_page(1));
+    store_cold_page(base + 9, 1, mixed_page(2));
+    rst_n <= 1'b1;
+    start_release(1, base + 8, base + 10);
+    wait_release();
+    if (release_err || !release_done) fail("release reset: release after the reset failed");
+    for (int k = 8; k < 10; k++) begin
+      if (entry_of(base + HPN_W'(k)) !== '0) fail("release reset: page not released");
+    end
+    check_chunks("release reset");
+    scan_tenant_en   = '0;
+    release_range_on = 0;
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // Cold page tests
   task automatic push_demote(input logic [HPN_W-1:0] hpn, input int tenant);
@@ -2274,6 +2348,252 @@ module tb_migrate;
     scan_tenant_en = '0;
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // Page release
+  task automatic start_release(input int tenant, input logic [HPN_W-1:0] first,
+                               input logic [HPN_W-1:0] limit, input bit refuse = 0);
+    release_tenant <= TENANT_W'(tenant);
+    release_first  <= first;
+    release_limit  <= limit;
+    release_refuse <= refuse;
+    release_cmd    <= 1'b1;
+    @(posedge clk);
+    release_cmd    <= 1'b0;
+    release_refuse <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_release();
+    while (release_busy) @(posedge clk);
+    wait_idle();
+  endtask
+
+  task automatic set_partition(input int tenant, input logic [HPN_W-1:0] base,
+                               input logic [HPN_W-1:0] limit);
+    scan_part_base[tenant]  = base;
+    scan_part_limit[tenant] = limit;
+    scan_tenant_en[tenant]  = 1'b1;
+    release_range_on        = 1;
+    release_range_first     = base;
+    release_range_limit     = limit;
+  endtask
+
+  // A release turns HOT and COLD pages ZERO and frees their chunks, leaves ZERO pages and pages
+  // never written alone, asks for no quota and allocates nothing
+  task automatic test_release_range();
+    logic [HPN_W-1:0] base;
+    int pages_before;
+    int irqs;
+    int resvs;
+    longint ptr_before;
+    string what;
+    what = "release range";
+    base = 24'h3000;
+    set_partition(2, base, base + 24'h20);
+    quota[2] = usage[2];
+    store_page(base + 0, 2, mixed_page(0));
+    store_cold_page(base + 1, 2, mixed_page(1));
+    store_page(base + 2, 2, zero_page());
+    store_cold_page(base + 4, 2, mixed_page(3));
+    store_page(base + 5, 2, mixed_page(2));
+    store_page(base + 6, 2, mixed_page(1));
+    quota[2] = usage[2];
+    pages_before = released[2];
+    irqs = release_irqs;
+    resvs = resv_requests;
+    ptr_before = next_ptr;
+    start_release(2, base, base + 6);
+    if (!release_busy || release_done || release_err) fail({what, ": not started"});
+    wait_release();
+    if (release_err || !release_done) fail({what, ": not done cleanly"});
+    if (release_next != base + 6) fail({what, ": RELEASE_NEXT not at the limit"});
+    if (released[2] != pages_before + 4) begin
+      fail($sformatf("%s: %0d pages counted, expected 4", what, released[2] - pages_before));
+    end
+    if (release_irqs != irqs + 1) fail({what, ": done pulse not given once"});
+    if (resv_requests != resvs || next_ptr != ptr_before) fail({what, ": quota or space taken"});
+    for (int k = 0; k < 6; k++) begin
+      if (entry_of(base + HPN_W'(k)) !== '0) fail($sformatf("%s: page %0d not ZERO", what, k));
+      set_model(base + HPN_W'(k), zero_page());
+      check_page(base + HPN_W'(k), 2, what);
+    end
+    if (entry_of(base + 6).ptype != PAGE_HOT) fail({what, ": a page past the limit released"});
+    check_page(base + 6, 2, what);
+    check_chunks(what);
+    quota[2] = 0;
+  endtask
+
+  // Refused commands: a disabled tenant, a range outside the partition or empty, a command with
+  // the forced refusal, and a command while a release runs, which is ignored
+  task automatic test_release_refused();
+    logic [HPN_W-1:0] base;
+    int irqs;
+    int requests;
+    entry_t old_entry;
+    string what;
+    what = "release refused";
+    base = 24'h3100;
+    set_partition(1, base, base + 24'h10);
+    store_page(base + 1, 1, mixed_page(2));
+    old_entry = entries[base+1];
+    requests = hold_order.size();
+    for (int kind = 0; kind < 5; kind++) begin
+      irqs = release_irqs;
+      scan_tenant_en[1] = (kind != 0);
+      case (kind)
+        0: start_release(1, base, base + 4);
+        1: start_release(1, base - 1, base + 4);
+        2: start_release(1, base, base + 24'h11);
+        3: start_release(1, base + 4, base + 4);
+        default: start_release(1, base, base + 4, 1);
+      endcase
+      repeat (2) @(posedge clk);
+      if (release_busy || !release_done || !release_err) begin
+        fail($sformatf("%s: command %0d not refused", what, kind));
+      end
+      if (release_next != ((kind == 1) ? base - 1 : (kind == 3) ? base + 4 : base)) begin
+        fail($sformatf("%s: RELEASE_NEXT after refusal %0d", what, kind));
+      end
+      if (release_irqs != irqs + 1) fail($sformatf("%s: no done pulse for %0d", what, kind));
+    end
+    repeat (20) @(posedge clk);
+    if (hold_order.size() != requests) fail({what, ": a refused release took a hold"});
+    if (entries[base+1] !== old_entry) fail({what, ": a page changed"});
+
+    // A second command while one runs is ignored
+    hold_block = 1;
+    start_release(1, base + 1, base + 2);
+    start_release(1, base + 5, base + 6);
+    if (!release_busy || release_next != base + 1) fail({what, ": running release disturbed"});
+    hold_block = 0;
+    wait_release();
+    if (release_err || entry_of(base + 1) !== '0) fail({what, ": the first release did not run"});
+    if (hold_requests.exists(base + 5)) fail({what, ": the ignored command ran"});
+    check_chunks(what);
+  endtask
+
+  // An error on a page's lookup or commit stops the release on that page: the pages below are
+  // released, it and the pages above are not, and the job counts as an aborted job
+  task automatic test_release_error(input int phase);
+    logic [HPN_W-1:0] base;
+    entry_t kept[3];
+    int errs;
+    int jobs;
+    int pages_before;
+    string what;
+    what = $sformatf("release error %0d", phase);
+    base = 24'h3200 + HPN_W'(16 * phase);
+    set_partition(3, base, base + 24'h10);
+    store_page(base + 0, 3, mixed_page(0));
+    store_cold_page(base + 1, 3, mixed_page(1));
+    store_page(base + 2, 3, mixed_page(2));
+    for (int k = 0; k < 3; k++) kept[k] = entries[base+HPN_W'(k)];
+    errs = mig_errs;
+    jobs = job_errors[3];
+    pages_before = released[3];
+    start_release(3, base, base + 3);
+    while (!hold_requests.exists(base + 1)) @(posedge clk);
+    if (phase == 0) lookup_err_armed = 1;
+    else commit_err_armed = 1;
+    wait_release();
+    if (!release_done || !release_err) fail({what, ": the release did not stop with an error"});
+    if (release_next != base + 1) fail({what, ": RELEASE_NEXT does not name the failed page"});
+    if (mig_errs != errs + 1 || job_errors[3] != jobs + 1) fail({what, ": error not reported"});
+    if (released[3] != pages_before + 1) fail({what, ": released pages miscounted"});
+    if (entry_of(base) !== '0) fail({what, ": the page below was not released"});
+    if (entries[base+1] !== kept[1] || entries[base+2] !== kept[2]) begin
+      fail({what, ": the failed page or the one above changed"});
+    end
+    if (hold_requests.exists(base + 2)) fail({what, ": the release went on past the error"});
+    check_chunks(what);
+  endtask
+
+  // Parks on a page under release. A read and a write parked on a COLD page before the release
+  // are served by the promotion, whose hold is older, and the release then frees what it
+  // committed. A read and a write parked while the release holds its page run after it: the
+  // read sees zeros and the write lays the page out again.
+  task automatic test_release_parks();
+    logic [HPN_W-1:0] base;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    int tags[$];
+    int released_before;
+    string what;
+    what = "release with parks";
+    base = 24'h3300;
+    set_partition(0, base, base + 24'h10);
+    store_cold_page(base, 0, mixed_page(2));
+    store_page(base + 1, 0, mixed_page(3));
+    released_before = released[0];
+    hold_block = 1;
+    lines = '{rep8_line()};
+    masks = '{'1};
+    tags.push_back(park_write(base, 0, 5, lines, masks));
+    tags.push_back(park_read(base, 0, 20, 2));
+    repeat (10) @(posedge clk);
+    start_release(0, base, base + 2);
+    repeat (10) @(posedge clk);
+    hold_block = 0;
+    while (!(holds[0].granted && holds[0].hpn == base + 1) &&
+           !(holds[1].granted && holds[1].hpn == base + 1)) @(posedge clk);
+    hold_block = 1;
+    repeat (4) @(posedge clk);
+    set_model(base + 1, zero_page());
+    lines = '{b8d1_line()};
+    tags.push_back(park_write(base + 1, 0, 7, lines, masks));
+    expect_write(base + 1, 7, lines, masks);
+    tags.push_back(park_read(base + 1, 0, 30, 1));
+    repeat (10) @(posedge clk);
+    hold_block = 0;
+    wait_release();
+    wait_done(tags);
+    wait_idle();
+    foreach (tags[k]) check_resp(tags[k], RESP_OKAY, what);
+    if (entry_of(base) !== '0) fail({what, ": the promoted page was not released"});
+    set_model(base, zero_page());
+    check_page(base, 0, what);
+    check_page(base + 1, 0, what);
+    if (released[0] != released_before + 2) fail({what, ": released pages miscounted"});
+    check_chunks(what);
+  endtask
+
+  // Pause during a release: the running page's job ends, the walk waits with the unit idle, and
+  // goes on after the pause
+  task automatic test_release_pause();
+    logic [HPN_W-1:0] base;
+    string what;
+    what = "release paused";
+    base = 24'h3400;
+    set_partition(1, base, base + 24'h10);
+    for (int k = 0; k < 4; k++) store_page(base + HPN_W'(k), 1, mixed_page(k));
+    start_release(1, base, base + 4);
+    while (!hold_requests.exists(base + 1)) @(posedge clk);
+    pause = 1'b1;
+    while (!idle) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (!idle || !release_busy) fail({what, ": not idle and waiting while paused"});
+    if (hold_requests.exists(base + 3)) fail({what, ": the release ran on while paused"});
+    if (entry_of(base) !== '0) fail({what, ": the first page was not released"});
+    pause = 1'b0;
+    wait_release();
+    for (int k = 0; k < 4; k++) begin
+      if (entry_of(base + HPN_W'(k)) !== '0) fail($sformatf("%s: page %0d kept", what, k));
+    end
+    if (release_err) fail({what, ": error"});
+    check_chunks(what);
+  endtask
+
+  task automatic test_release();
+    test_release_range();
+    test_release_refused();
+    test_release_error(0);
+    test_release_error(1);
+    test_release_parks();
+    test_release_pause();
+    scan_tenant_en   = '0;
+    release_range_on = 0;
+  endtask
+
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
     test_promote_skipped();
@@ -2318,8 +2638,10 @@ module tb_migrate;
     test_random(24'hB00, 20);
     ready_pct = 70;
     test_cold();
+    test_release();
     test_reset(0);
     test_reset(1);
+    test_release_reset();
     $display("tb_migrate: %0d cycles", cycle);
     if (errors == 0) $display("tb_migrate PASSED");
     else $display("tb_migrate FAILED with %0d errors", errors);

@@ -57,6 +57,16 @@ module tb_regs;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage_wmark;
   logic [DRAM_ADDR_W:0] free_wmark;
   logic [NUM_TENANTS-1:0][NUM_COUNTERS-1:0] cnt_inc;
+  logic release_cmd;
+  logic release_refuse;
+  logic [TENANT_W-1:0] release_tenant;
+  logic [HPN_W-1:0] release_first;
+  logic [HPN_W-1:0] release_limit;
+  logic release_busy = 1'b0;
+  logic release_done = 1'b0;
+  logic release_err = 1'b0;
+  logic [HPN_W-1:0] release_next = '0;
+  logic release_irq = 1'b0;
 
   imc_regs dut (
       .i_clk                (clk),
@@ -100,6 +110,16 @@ module tb_regs;
       .i_migrate_idle       (migrate_idle),
       .i_alloc_idle         (alloc_idle),
       .i_block_idle         (block_idle),
+      .o_release_cmd        (release_cmd),
+      .o_release_refuse     (release_refuse),
+      .o_release_tenant     (release_tenant),
+      .o_release_first      (release_first),
+      .o_release_limit      (release_limit),
+      .i_release_busy       (release_busy),
+      .i_release_done       (release_done),
+      .i_release_err        (release_err),
+      .i_release_next       (release_next),
+      .i_release_irq        (release_irq),
       .i_meta_err           (meta_err),
       .i_mig_err            (mig_err),
       .i_free_bytes         (free_bytes),
@@ -310,7 +330,11 @@ module tb_regs;
     expect_read(16'h03C, 32'h0, "FREE_WMARK_LO");
     expect_read(16'h040, 32'h0, "FREE_WMARK_HI");
     expect_read(16'h044, 32'h0, "WMARK_STATUS");
-    for (int addr = 16'h048; addr <= 16'h05C; addr += 4) expect_read(16'(addr), 32'h0, "reserved");
+    for (int addr = 16'h048; addr <= 16'h04C; addr += 4) expect_read(16'(addr), 32'h0, "reserved");
+    expect_read(16'h050, 32'h0, "RELEASE_TENANT");
+    expect_read(16'h054, 32'h0, "RELEASE_FIRST");
+    expect_read(16'h058, 32'h0, "RELEASE_LIMIT");
+    expect_read(16'h05C, 32'h0, "RELEASE_NEXT");
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       expect_read(treg(tenant, 16'h00), 32'h0, "PART_BASE");
       expect_read(treg(tenant, 16'h04), 32'h0, "PART_LIMIT");
@@ -375,7 +399,7 @@ module tb_regs;
     wr(16'h034, 32'hFFFF_FFFF);
     expect_read(16'h034, 32'h1FFF, "BG_SHARE all ones");
     wr(16'h010, 32'hFFFF_FFFF);
-    expect_read(16'h010, 32'h7F, "IRQ_ENABLE");
+    expect_read(16'h010, 32'hFF, "IRQ_ENABLE");
     wr(16'h010, 32'h0);
     wr(16'h014, 32'hFFFF_FFFF);
     expect_read(16'h014, 32'hF, "TENANT_EN");
@@ -445,7 +469,7 @@ module tb_regs;
     expect_error(16'h0FC);
     expect_error(16'h200);
     expect_error(16'h0FFC);
-    expect_error(16'h1000 + 16'h0A8);
+    expect_error(16'h1000 + 16'h0B0);
     expect_error(16'h1000 + 16'h1FC);
     expect_error(16'h1800);
     expect_error(16'hFFFC);
@@ -754,6 +778,86 @@ module tb_regs;
     $display("reset in mid-command: checked");
   endtask
 
+  // Page release: the range registers, the command pulse and its refusal, the status bits, the
+  // interrupt, and INIT and RESTORE held off while a release runs. The walk itself is in
+  // imc_migrate, so its outputs are driven here.
+  int release_cmds = 0;
+  int release_refusals = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && release_cmd) begin
+      release_cmds++;
+      if (release_refuse) release_refusals++;
+    end
+  end
+
+  task automatic test_release();
+    logic [31:0] status;
+    logic err;
+    int starts;
+
+    wr(16'h050, 32'hFFFF_FFFE);
+    wr(16'h054, 32'hFFAB_CDEF);
+    wr(16'h058, 32'h0123_4567);
+    expect_read(16'h050, 32'h2, "RELEASE_TENANT");
+    expect_read(16'h054, 32'hAB_CDEF, "RELEASE_FIRST");
+    expect_read(16'h058, 32'h23_4567, "RELEASE_LIMIT");
+    if (release_tenant != 2'd2 || release_first != 24'hAB_CDEF || release_limit != 24'h23_4567)
+      fail("release outputs do not follow the registers");
+    release_next <= 24'h12_3456;
+    wr(16'h05C, 32'hFFFF_FFFF);
+    expect_read(16'h05C, 32'h12_3456, "RELEASE_NEXT shows its input and ignores writes");
+    if (release_cmds != 0) fail("release command without a CTRL write");
+
+    // one pulse per CTRL write, refused with INIT or RESTORE in the same write
+    run_command(32'h20);
+    wait_cycles(1);
+    if (release_cmds != 1 || release_refusals != 0) fail("RELEASE did not give one clean pulse");
+    run_command(32'h21);
+    wait_cycles(1);
+    if (release_cmds != 2 || release_refusals != 1) fail("RELEASE with INIT not refused");
+    wait_status_clear(0, 20);
+    run_command(32'h24);
+    wait_cycles(1);
+    if (release_cmds != 3 || release_refusals != 2) fail("RELEASE with RESTORE not refused");
+    wait_status_clear(2, 20);
+    run_command(32'h1E);
+    wait_cycles(1);
+    if (release_cmds != 3) fail("release pulse without its bit");
+    wait_status_clear(2, 20);
+    run_command(32'h10);
+
+    // status bits and the interrupt
+    release_busy <= 1'b1;
+    @(posedge clk);
+    apb_read(16'h008, status, err);
+    if (status[12:10] != 3'b001) fail("STATUS RELEASE_BUSY");
+    starts = xlat_init_starts + restore_starts;
+    run_command(32'h1);
+    run_command(32'h4);
+    wait_cycles(20);
+    if (xlat_init_starts + restore_starts != starts) fail("INIT or RESTORE ran during a release");
+    wr(16'h00C, 32'hFF);
+    wr(16'h010, 32'h80);
+    release_busy <= 1'b0;
+    release_done <= 1'b1;
+    release_err  <= 1'b1;
+    release_irq  <= 1'b1;
+    @(posedge clk);
+    release_irq <= 1'b0;
+    wait_cycles(2);
+    apb_read(16'h008, status, err);
+    if (status[12:10] != 3'b110) fail("STATUS RELEASE_DONE and RELEASE_ERR");
+    expect_read(16'h00C, 32'h80, "IRQ RELEASE_DONE");
+    if (!irq) fail("RELEASE_DONE interrupt missing");
+    wr(16'h00C, 32'h80);
+    wait_cycles(2);
+    if (irq) fail("RELEASE_DONE interrupt not cleared by W1C");
+    release_done <= 1'b0;
+    release_err  <= 1'b0;
+    $display("release: checked");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -784,6 +888,7 @@ module tb_regs;
     test_interrupts();
     test_watermarks();
     test_reset_mid_command();
+    test_release();
 
     if (errors != 0) $fatal(1, "FAIL: tb_regs, %0d errors", errors);
     $display("PASS: tb_regs");
