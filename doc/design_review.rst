@@ -129,5 +129,8 @@ test does not exist yet says so.
        page need a rewrite that the quota refuses, and on a hot page they only set zero bits.
      - M
      - An APB command releases a page range: a job under the hold commits the all-zero entry and
-       frees the chunks, without a quota check.
-     - Not built yet. The rule is in the specification and the case in the test plan.
+       frees the chunks, without a quota check. Release jobs run one at a time, so a release
+       never takes both buffers from promotions.
+     - ``tb_migrate`` release tests (unit): a range of HOT, COLD, ZERO and unwritten pages at the
+       quota with no reservation or allocation, refusals, errors, parks and a pause. The top-level
+       case of the test plan (page release) is not in this tree yet.

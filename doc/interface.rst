@@ -463,7 +463,8 @@ reset only after a completed flush with the ports idle.
 Flush
 ~~~~~
 
-FLUSH stops the epoch timer and the scanner and pauses the migration jobs, waits until both
+FLUSH stops the epoch timer and the scanner and pauses the migration jobs (page releases
+included), waits until both
 migration buffers and every allocator operation are idle, writes back every dirty mapping entry, and writes the allocator state to the control
 block last. After FLUSH_DONE the DRAM image is self-consistent. Jobs, the scanner and the epoch
 timer stay paused until RESUME. A scan that was under way goes on from where it stopped, and

@@ -8,7 +8,9 @@ and the promotion of a COLD page. It loads the page by the type it finds under t
 the parked reads from the buffer, merges the parked writes, lays the page out hot and commits it.
 A demotion, queued by the epoch scanner, loads a HOT page, compresses its four 1 KB blocks with
 the cold codec and commits the page COLD if that saves space and nothing waits on the page. The
-two buffers run at the same time, each on its own page, and at most one of them demotes.
+two buffers run at the same time, each on its own page, and at most one of them demotes. A
+page release, the third kind, commits the ZERO entry of one page and frees its chunks without
+touching the buffer.
 
 Modules
 -------
@@ -35,6 +37,7 @@ Module                           Job
 ``imc_migrate_pack``             Second encoding pass, slots packed into staging beats
 ``imc_migrate_write``            Write-out of staging rows: AW back to back, W beats, B count
 ``imc_migrate_arb``              Round-robin arbiter that keeps an untaken grant
+``imc_migrate_release``          Page release walk: command check, one release job per page
 ================================ ===============================================================
 
 The line codec (``imc_hot_enc`` and ``imc_hot_dec``) is shared with the hot codec and is
@@ -52,8 +55,19 @@ both are offered. In the next cycle it is compared with the job table (eight ent
 * A demotion is dropped if its page has any entry, queued or running. Otherwise it takes a free
   entry, as long as fewer than four entries hold demotions, so parks always find room.
 
+* A release takes a free entry of its own. It never joins an entry and no park joins it, and it
+  does not count against the four demotion entries.
+
 When no entry can take the registered request, the park or demotion waits, so nothing is
 dropped except a demotion for a page that already has a job.
+
+Releases come from the release walk (``imc_migrate_release``), which offers one page of its
+range at a time on the demotion input, with a flag that marks it as a release. The next page is
+offered only after the job of the previous one has released its hold, so at most one release
+entry exists. A release that has been offered keeps the input until the queue takes it, and
+otherwise the scanner and ``i_demote`` go first. The walk checks the command in the cycle of the
+CTRL write against the tenant's enable and partition, counts the page, and stops on a job that
+ends with ``job_error``, as the interface specification (Page release) states.
 
 Demotions come from the epoch scanner (``imc_migrate_scan``), which sits inside the engine and
 shares its lookup port with the two jobs through a three-way round robin. Answers with id
@@ -111,6 +125,18 @@ Commit      Write the COLD entry.
 Free        The hot chunk.
 End         End the reservation and release the hold.
 =========== ====================================================================================
+
+=========== ====================================================================================
+Step        Release
+=========== ====================================================================================
+Check       End at once, with nothing changed, for a ZERO page or one owned by another tenant.
+Commit      Write the ZERO entry.
+Free        The hot chunk, or every stored block of a COLD page.
+End         Release the hold. There are no parks to complete.
+=========== ====================================================================================
+
+A release reserves nothing, allocates nothing and uses no buffer row. An error on the lookup or
+the commit, or a malformed COLD entry, fails it like any job.
 
 A demotion notes ``i_hold_waiting`` from its grant on. It gives up when the flag was seen after
 the load, after the compression and after the write-out, the last check right before the commit.
@@ -249,6 +275,8 @@ Output                      Width        Counts
 ``o_cnt_demo_abandoned``    2 per tenant Demotions that gave up or found the page changed
 ``o_cnt_relayouts``         2 per tenant Committed rewrites of HOT and ZERO pages
 ``o_cnt_job_errors``        2 per tenant Jobs aborted by an error or a malformed block
+``o_cnt_released``          1 per tenant HOT and COLD pages turned ZERO by a release (one
+                                         release job runs at a time)
 ``o_cnt_cold_line_rd``      1 per tenant Lines answered from a buffer
 ``o_cnt_err_memory``        1 per tenant SLVERR completions of jobs that failed on an error
 ``o_cnt_err_space``         1 per tenant SLVERR completions of jobs refused for space
@@ -313,13 +341,29 @@ flush during job      Pause during a promotion and during a demotion: the unit i
 scan                  An epoch command with one marked and one clear region in a partition: the
                       first two HOT pages of the clear region are demoted within two tokens, and
                       the marked region is left alone
+release range         HOT, COLD, ZERO and unwritten pages of a tenant at its quota: HOT and COLD
+                      pages become ZERO with their chunks freed, ZERO pages are left alone and
+                      not counted, no reservation or allocation, one done pulse, the page past
+                      the limit kept
+release refused       A disabled tenant, a range starting below or ending above the partition,
+                      an empty range and a forced refusal take no hold; a second command while
+                      one runs is ignored
+release error 0-1     Error on the lookup and on the commit of the second page: the first page
+                      released, the failed page and the one above unchanged, JOB_ERRORS and the
+                      interrupt once, RELEASE_NEXT on the failed page
+release with parks    A read and a write parked on a COLD page before the release are served by
+                      the promotion, then the page is released; a read and a write parked while
+                      the release holds its page run after it on the ZERO page
+release paused        Pause in mid-range: the unit goes idle with the walk waiting, and the rest
+                      of the range is released after the pause
 reset                 Reset during a page load and a write-out, then a park in the first cycle
 ===================== ===========================================================================
 
 The testbench also checks that every request holds its valid and payload until taken, that no
 handshake signal is asserted during reset, that no request is longer than 16 beats or lacks the
 migration class and background flag, that the commit finds no write of its job in flight, that a
-free finds no access to its chunk in flight, and that two demotions never hold pages at once.
+free finds no access to its chunk in flight, that two demotions never hold pages at once, and
+that the buffers never hold two different pages of a release range at once.
 
 ``make test-migrate`` runs seeds 1 to 4 in the simulator, one more from a random initial state of
 the unit, and seeds 1 to 4 in Verilator from random initial values.

@@ -60,10 +60,12 @@ ASAP7 as the reference flow.
   counters, the interrupt, and the C header `sw/include/imc_regs.h`.
 - The cold codec (imc_cold): four compressor and four decompressor lanes writing and reading the
   LZ4 block format, shared by the two migration buffers.
+- Page release (CTRL.RELEASE): a tenant hands a range of its pages back, each HOT or COLD page
+  becoming ZERO with its chunks freed by a job under the page hold, one page at a time, with no
+  quota check, a done status and interrupt, and the RELEASED_PAGES counter.
 
 Not built yet: the connection of the epoch registers to the scanner inside imc_migrate (so no
-page becomes COLD in the top level yet), the page release command, formal proofs, coverage
-figures and place and route.
+page becomes COLD in the top level yet), formal proofs, coverage figures and place and route.
 
 ## Measured results
 
@@ -101,6 +103,7 @@ state counts are in doc/page_lock_model.rst (`make model`).
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 | CI takes about 12 minutes, over its ten-minute aim | Both simulators run the whole top-level regression |
+| Page release has unit tests only | The top-level release tests of the test plan are not in this tree yet; the release rate per page has not been measured |
 
 ## Documents
 
