@@ -201,9 +201,9 @@ RELEASE
   rebuild the mapping table and the allocator under the release.
 
 RELEASE_BUSY is set from the cycle after a taken RELEASE until the job of its last page, or of the
-page that failed, has released its hold, and RELEASE_DONE and IRQ RELEASE_DONE are set as it
-clears. A refused RELEASE sets them in the cycle after its CTRL write and never sets
-RELEASE_BUSY. RELEASE_ERR is set with
+page that failed, has released its hold. RELEASE_DONE is set as it clears, and IRQ
+RELEASE_DONE a cycle later. A refused RELEASE sets RELEASE_DONE in the cycle after its CTRL
+write, IRQ RELEASE_DONE a cycle after that, and never sets RELEASE_BUSY. RELEASE_ERR is set with
 RELEASE_DONE when the release was refused or stopped on an error, and RELEASE_DONE and
 RELEASE_ERR are both cleared when the next RELEASE is taken. RELEASE_NEXT is set to RELEASE_FIRST
 by every RELEASE that is taken or refused, steps by one as each page's job releases its hold, and
