@@ -1392,8 +1392,13 @@ module tb_migrate;
           1: page[16*b+i] = {8{word}};
           2: begin
             line_t line;
-            line = (i < 4) ? random_line() : page[16*b+$urandom%4];
-            line[8*($urandom%64)+:8] = 8'($urandom);
+            int source;
+            int position;
+            // Random draws go to variables first, so that an index never holds a call
+            source   = $urandom % 4;
+            position = $urandom % 64;
+            line = (i < 4) ? random_line() : page[16*b+source];
+            line[8*position+:8] = 8'($urandom);
             page[16*b+i] = line;
           end
           default: page[16*b+i] = random_line();
