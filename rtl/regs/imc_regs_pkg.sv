@@ -23,8 +23,10 @@ package imc_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_WMARK_STATUS = 16'h044;
   localparam logic [APB_ADDR_W-1:0] REG_EPOCH_COUNT = 16'h048;
   localparam logic [APB_ADDR_W-1:0] REG_EPOCH_SKIPPED = 16'h04C;
-  localparam logic [APB_ADDR_W-1:0] REG_RESERVED_FIRST = 16'h050;
-  localparam logic [APB_ADDR_W-1:0] REG_RESERVED_LAST = 16'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_TENANT = 16'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_FIRST = 16'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_LIMIT = 16'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_RELEASE_NEXT = 16'h05C;
 
   // Per-tenant registers at TENANT_BASE + TENANT_STRIDE * tenant
   localparam logic [APB_ADDR_W-1:0] TENANT_BASE = 16'h100;
@@ -58,6 +60,7 @@ package imc_regs_pkg;
   localparam int CTRL_RESTORE = 2;
   localparam int CTRL_EPOCH = 3;
   localparam int CTRL_RESUME = 4;
+  localparam int CTRL_RELEASE = 5;
 
   // STATUS bits
   localparam int STATUS_INIT_BUSY = 0;
@@ -70,6 +73,9 @@ package imc_regs_pkg;
   localparam int STATUS_RESTORE_ERR = 7;
   localparam int STATUS_IDLE = 8;
   localparam int STATUS_SCAN_BUSY = 9;
+  localparam int STATUS_RELEASE_BUSY = 10;
+  localparam int STATUS_RELEASE_DONE = 11;
+  localparam int STATUS_RELEASE_ERR = 12;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int IRQ_META_ERR = 0;
@@ -79,7 +85,8 @@ package imc_regs_pkg;
   localparam int IRQ_FLUSH_DONE = 4;
   localparam int IRQ_INIT_DONE = 5;
   localparam int IRQ_RESTORE_DONE = 6;
-  localparam int NUM_IRQS = 7;
+  localparam int IRQ_RELEASE_DONE = 7;
+  localparam int NUM_IRQS = 8;
 
   // WMARK_STATUS bits, the live conditions behind IRQ LOW_SPACE and USAGE_WMARK
   localparam int WMARK_LOW_SPACE = 0;
