@@ -289,7 +289,17 @@ package tb_axi_master_pkg;
                  t.resp_seen
                  ));
       check_resp(t, resp, $sformatf("beat %0d", k));
-      if (resp == RESP_OKAY && t.exp_resp == RESP_OKAY) begin
+
+      // A read with a second allowed outcome must match one of the two over the whole burst
+      if (resp == RESP_OKAY && t.exp_resp == RESP_OKAY && t.alt_data.size() > 0) begin
+        for (int b = 0; b < STRB_W; b++) begin
+          if (t.exp_mask[k][b] && data[8*b+:8] != t.exp_data[k][8*b+:8]) t.exp_missed = 1'b1;
+          if (t.exp_mask[k][b] && data[8*b+:8] != t.alt_data[k][8*b+:8]) t.alt_missed = 1'b1;
+        end
+        if (k == t.beats() - 1 && t.exp_missed && t.alt_missed)
+          tb_error($sformatf(
+                   "port %0d: %s matches neither allowed outcome", port, t.describe()));
+      end else if (resp == RESP_OKAY && t.exp_resp == RESP_OKAY) begin
         bit [STRB_W-1:0] mask = t.exp_mask[k];
         for (int b = 0; b < STRB_W; b++) begin
           if (mask[b] && model.errors_expected && model.unknown_at(

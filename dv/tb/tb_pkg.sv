@@ -146,6 +146,9 @@ package tb_pkg;
     bit [DATA_W-1:0] exp_data[$];
     bit [STRB_W-1:0] exp_mask[$];
     bit [1:0] exp_resp;
+    bit [DATA_W-1:0] alt_data[$];
+    bit exp_missed;
+    bit alt_missed;
     bit error_allowed;
     bit accepted;
     bit w_done;
@@ -406,6 +409,44 @@ package tb_pkg;
         longint key = line_key(t.port, line << 6);
         line_unknown[key] = '1;
         if (!line_data.exists(key)) line_data[key] = '0;
+      end
+    endfunction
+
+    // Page release: every line of the page reads zero from now on
+    function void release_page(int tenant, longint unsigned hpn);
+      for (longint unsigned line = 0; line < 64; line++) begin
+        longint key = line_key(tenant, (hpn << 12) + 64 * line);
+        line_data.delete(key);
+        line_unknown.delete(key);
+      end
+    endfunction
+
+    // A write that the specification orders after a later event takes effect again here
+    function void apply_write(axi_txn t);
+      for (int k = 0; k < t.beats(); k++) begin
+        bit [STRB_W-1:0] lanes = beat_lanes(t, k) & t.wstrb[k];
+        longint unsigned base = beat_addr(t, k) & ~64'd63;
+        for (int b = 0; b < STRB_W; b++)
+        if (lanes[b]) write_byte(t.port, base + b, t.wdata[k][8*b+:8], 1'b0);
+      end
+    endfunction
+
+    // Expected data of an accepted read, taken again from the image as it is now
+    function void expect_read(axi_txn t);
+      if (t.exp_resp != RESP_OKAY) return;
+      for (int k = 0; k < t.beats(); k++) begin
+        bit [DATA_W-1:0] data = '0;
+        bit [STRB_W-1:0] mask = beat_lanes(t, k);
+        longint unsigned base = beat_addr(t, k) & ~64'd63;
+        for (int b = 0; b < STRB_W; b++) begin
+          bit unknown;
+          if (mask[b]) begin
+            data[8*b+:8] = read_byte(t.port, base + b, unknown);
+            if (unknown) mask[b] = 1'b0;
+          end
+        end
+        t.exp_data[k] = data;
+        t.exp_mask[k] = mask;
       end
     endfunction
 
