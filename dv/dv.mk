@@ -43,7 +43,8 @@ DV_REGRESSION := \
   space_exhausted:1 \
   low_space_irq:1 \
   class_empty:1 \
-  $(DV_COLD_TESTS)
+  $(DV_COLD_TESTS) \
+  $(DV_RELEASE_TESTS)
 
 # Cold pages, demotion, promotion and the epoch scanner
 DV_COLD_TESTS := \
@@ -63,6 +64,16 @@ DV_COLD_TESTS := \
   reset_mid_job:1 \
   promote_preloaded:1 \
   promotion_skipped:1
+
+# Page release
+DV_RELEASE_TESTS := \
+  release_quota:1 \
+  release_queued:1 \
+  release_migrating:1 \
+  release_zero_range:1 \
+  release_flush_reset:1 \
+  release_refused:1 \
+  release_buffers:1
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 

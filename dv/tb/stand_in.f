@@ -10,5 +10,6 @@ dv/tb/tb_apb.sv
 dv/tb/tb_dram.sv
 dv/tb/tb_env.sv
 dv/tests/tb_tests_cold.sv
+dv/tests/tb_tests_release.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv

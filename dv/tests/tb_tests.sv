@@ -1093,6 +1093,7 @@ package tb_tests_pkg;
       default: begin
         bit found;
         tb_tests_cold_pkg::run_cold_test(env, found);
+        if (!found) tb_tests_release_pkg::run_release_test(env, found);
         if (!found) tb_error($sformatf("unknown test %s", env.test_name));
       end
     endcase
