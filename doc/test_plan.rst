@@ -352,6 +352,78 @@ reset_mid_job              Reset during a promotion and during a demotion, each 
                            and promoted again.
 ========================== ============================================================ ==========
 
+Page release
+------------
+
+These tests drive the page release command from its registers (RELEASE_TENANT, RELEASE_FIRST,
+RELEASE_LIMIT, CTRL.RELEASE) and judge it by STATUS, RELEASE_NEXT, the RELEASED_PAGES counter,
+USAGE, CHUNK_BYTES, the host ports and the flushed image. The model zeroes every page of a range
+at the CTRL write, since each request the tests let run on either side of the release is judged
+as the specification orders it. A write whose W data is withheld until its page is released
+takes effect again after the zeroing, and a read queued behind it is judged again. A read that
+may fall on either side carries the page's old data as a second allowed outcome, and it must
+match one of the two over its whole burst. Pages of COLD type are made by the epoch scanner, as
+in the cold-page tests.
+
+========================== ============================================================ ==========
+Test                       Stimulus and checks                                          Covers
+========================== ============================================================ ==========
+release_quota              DATA_LIMIT eight frames above DATA_BASE. Tenant 0 has four   Release at
+                           COLD pages in one frame of blocks and three raw HOT pages,   the quota
+                           with QUOTA at four frames. A FREE_WMARK of five frames must
+                           set LOW_SPACE in WMARK_STATUS, IRQ_STATUS and o_irq. Two
+                           raw pages on ZERO pages must be refused. A release of pages
+                           0 to 7 (four COLD, two HOT, two never written) must end with
+                           RELEASE_DONE, its interrupt and RELEASE_NEXT at the limit,
+                           RELEASED_PAGES 6, USAGE and CHUNK_BYTES 4,096 and LOW_SPACE
+                           clear. The two refused pages must then be written OKAY.
+release_queued             Six raw pages. A read done before the CTRL write sees the    Ordering
+                           old data. A two-line write whose W data is withheld until    on the
+                           RELEASE_NEXT passes its page is ordered after the release,   page
+                           and a read of its lines queued behind it must not finish
+                           before the data and must see zeros and the write. Reads of
+                           every page issued while the release runs must see each page
+                           wholly before or wholly after it. Then a write to a
+                           released page, and all pages read back. RELEASED_PAGES 6.
+release_migrating          A release queued while a promotion holds the COLD page: the  Release
+                           parked read gets the old data, PROMOTIONS 1, and the page    meets a
+                           ends ZERO with USAGE 0. Then a release queued at a           job
+                           demotion's first line read, and one once all its block
+                           writes have their B. Either way the page ends ZERO,
+                           RELEASED_PAGES rises by 1, USAGE and CHUNK_BYTES read 0.
+release_zero_range         One HOT page released alone, then pages 0 to 15 with two     ZERO and
+                           HOT pages, one already released, one written with zeros      unwritten
+                           only and the rest never written, then the same range again,  pages
+                           then
+                           48 pages never written. RELEASED_PAGES must read 1, 3, 3, 3.
+                           A read of a released page counts 64 in ZERO_LINE_RD.
+release_flush_reset        FLUSH 0 to 300 cycles after a release of 12 raw pages. The   Flush and
+                           flushed image must hold the pages below RELEASE_NEXT ZERO    reset
+                           and the others HOT, RELEASE_NEXT must not move for 2,000
+                           cycles, and RESUME finishes it. Then FLUSH, a release of
+                           eight pages and a reset once RELEASE_NEXT has moved, with
+                           requests valid in the first cycle after it. The release
+                           bits, RELEASE_NEXT and RELEASED_PAGES must read 0, a
+                           RELEASE before RESTORE must be refused, and after RESTORE
+                           the eight pages must read back whole.
+release_refused            Tenant 1 with six raw pages. RELEASE_FIRST below PART_BASE,  Refused
+                           RELEASE_LIMIT above PART_LIMIT, an empty range, FIRST above  commands
+                           LIMIT, tenant 2's pages, and tenant 1 disabled must each
+                           set RELEASE_DONE, RELEASE_ERR and the interrupt with
+                           RELEASE_NEXT at RELEASE_FIRST, and change no counter, USAGE
+                           or data. A taken release of 40 pages must clear DONE and
+                           ERR at once and ignore a second RELEASE, new register values
+                           and TENANT_EN written while it runs. RELEASE written with
+                           INIT is refused.
+release_buffers            A release of 40 raw pages with 150-cycle DRAM writes, and    One buffer
+                           reads of two COLD pages 100 cycles after its start. Both     left to
+                           reads must end and both pages be promoted before             promotions
+                           RELEASE_BUSY clears.
+========================== ============================================================ ==========
+
+Release errors (an error response on the entry read, the commit or the allocator's writes) are
+not tested yet.
+
 Measurements
 ------------
 
