@@ -362,21 +362,23 @@ at the CTRL write, since each request the tests let run on either side of the re
 as the specification orders it. A write whose W data is withheld until its page is released
 takes effect again after the zeroing, and a read queued behind it is judged again. A read that
 may fall on either side carries the page's old data as a second allowed outcome, and it must
-match one of the two over its whole burst. Pages of COLD type are made by the epoch scanner, as
-in the cold-page tests.
+match one of the two over its whole burst. COLD pages are loaded by RESTORE, as in
+promote_preloaded, except in the demotion rounds of release_migrating, where the epoch scanner
+makes them.
 
 ========================== ============================================================ ==========
 Test                       Stimulus and checks                                          Covers
 ========================== ============================================================ ==========
-release_quota              DATA_LIMIT eight frames above DATA_BASE. Tenant 0 has four   Release at
-                           COLD pages in one frame of blocks and three raw HOT pages,   the quota
-                           with QUOTA at four frames. A FREE_WMARK of five frames must
-                           set LOW_SPACE in WMARK_STATUS, IRQ_STATUS and o_irq. Two
-                           raw pages on ZERO pages must be refused. A release of pages
-                           0 to 7 (four COLD, two HOT, two never written) must end with
-                           RELEASE_DONE, its interrupt and RELEASE_NEXT at the limit,
-                           RELEASED_PAGES 6, USAGE and CHUNK_BYTES 4,096 and LOW_SPACE
-                           clear. The two refused pages must then be written OKAY.
+release_quota              DATA_LIMIT eight frames above DATA_BASE. Tenant 0 starts     Release at
+                           with 16 COLD pages loaded by RESTORE (frame 0 of 64 B        the quota
+                           blocks) and writes three raw HOT pages, with QUOTA at four
+                           frames. A FREE_WMARK of five frames must set LOW_SPACE in
+                           WMARK_STATUS, IRQ_STATUS and o_irq. Two raw pages on ZERO
+                           pages must be refused. A release of pages 0 to 23 (16 COLD,
+                           two HOT, six never written) must end with RELEASE_DONE, its
+                           interrupt and RELEASE_NEXT at the limit, RELEASED_PAGES 18,
+                           USAGE and CHUNK_BYTES 4,096 and LOW_SPACE clear. The two
+                           refused pages must then be written OKAY.
 release_queued             Six raw pages. A read done before the CTRL write sees the    Ordering
                            old data. A two-line write whose W data is withheld until    on the
                            RELEASE_NEXT passes its page is ordered after the release,   page
@@ -385,10 +387,11 @@ release_queued             Six raw pages. A read done before the CTRL write sees
                            every page issued while the release runs must see each page
                            wholly before or wholly after it. Then a write to a
                            released page, and all pages read back. RELEASED_PAGES 6.
-release_migrating          A release queued while a promotion holds the COLD page: the  Release
-                           parked read gets the old data, PROMOTIONS 1, and the page    meets a
-                           ends ZERO with USAGE 0. Then a release queued at a           job
-                           demotion's first line read, and one once all its block
+release_migrating          A release queued while a promotion holds a preloaded COLD    Release
+                           page: the parked read gets the old data, PROMOTIONS reads 1, meets a
+                           and the page ends ZERO with only the promoted chunk freed.   job
+                           The other COLD pages are released. Then a release queued at
+                           a demotion's first line read, and one once all its block
                            writes have their B. Either way the page ends ZERO,
                            RELEASED_PAGES rises by 1, USAGE and CHUNK_BYTES read 0.
 release_zero_range         One HOT page released alone, then pages 0 to 15 with two     ZERO and
@@ -416,9 +419,9 @@ release_refused            Tenant 1 with six raw pages. RELEASE_FIRST below PART
                            and TENANT_EN written while it runs. RELEASE written with
                            INIT is refused.
 release_buffers            A release of 40 raw pages with 150-cycle DRAM writes, and    One buffer
-                           reads of two COLD pages 100 cycles after its start. Both     left to
-                           reads must end and both pages be promoted before             promotions
-                           RELEASE_BUSY clears.
+                           reads of two preloaded COLD pages 100 cycles after its       left to
+                           start. Both reads must end and both pages be promoted        promotions
+                           before RELEASE_BUSY clears.
 ========================== ============================================================ ==========
 
 Release errors (an error response on the entry read, the commit or the allocator's writes) are

@@ -187,26 +187,19 @@ package tb_tests_release_pkg;
     longint unsigned base;
     longint unsigned usage;
     longint unsigned chunk_bytes;
-    longint unsigned cold_bytes;
     bit [31:0] wmark;
     axi_txn refused[2];
     bit ok;
     env.data_limit = env.data_base + 8;
     env.write_reg(REG_DATA_LIMIT, env.data_limit);
-    setup_cold(env, 1);
+
+    // Pages 0 to 15 COLD, their 64 B blocks filling frame 0
+    preload_cold(env);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     base = env.page_of(0, 0);
+    expect_usage(env, 0, 4096, 4096, "release_quota with the COLD pages");
 
-    // Pages 0 to 3 COLD, their blocks in one frame of 128 B chunks
-    for (int i = 0; i < 4; i++) env.issue(candidate_page(env, 0, base + i, CANDIDATE_PLAIN));
-    demote_pages(env, 0, 4, "release_quota", ok);
-    if (!ok) return;
-    usage_of(env, 0, usage, cold_bytes);
-    if (usage != 4096)
-      tb_error($sformatf("release_quota: USAGE %0d with four COLD pages, expected one frame", usage
-               ));
-
-    // Raw HOT pages 4, 6 and 8 take the tenant to a quota of four frames, and the free frames
+    // Raw HOT pages 20, 22 and 24 take the tenant to a quota of four frames, and the free frames
     // fall below a watermark of five
     env.set_quota(0, 4 * 4096);
     env.write_reg(REG_IRQ_STATUS, '1);
@@ -216,13 +209,13 @@ package tb_tests_release_pkg;
     env.cycles(4);
     env.read_reg(REG_WMARK_STATUS, wmark);
     if (wmark[WMARK_LOW_SPACE]) tb_error("release_quota: LOW_SPACE with seven frames free");
-    env.issue(raw_page(env, 0, base + 4));
-    env.issue(raw_page(env, 0, base + 6));
+    env.issue(raw_page(env, 0, base + 20));
+    env.issue(raw_page(env, 0, base + 22));
     env.wait_idle();
-    env.issue(raw_page(env, 0, base + 8));
+    env.issue(raw_page(env, 0, base + 24));
     env.wait_idle();
     env.cycles(10);
-    expect_usage(env, 0, 4 * 4096, 3 * 4096 + cold_bytes, "release_quota at the quota");
+    expect_usage(env, 0, 4 * 4096, 4 * 4096, "release_quota at the quota");
     env.read_reg(REG_WMARK_STATUS, wmark);
     if (!wmark[WMARK_LOW_SPACE])
       tb_error($sformatf("release_quota: WMARK_STATUS %08h without LOW_SPACE at four frames free",
@@ -239,18 +232,18 @@ package tb_tests_release_pkg;
 
     // Raw pages on ZERO pages need a frame each and are refused
     for (int i = 0; i < 2; i++) begin
-      refused[i] = raw_page(env, 0, base + 10 + i);
+      refused[i] = raw_page(env, 0, base + 30 + i);
       refused[i].refusal_expected = 1'b1;
       env.issue(refused[i]);
     end
     env.wait_idle();
     expect_count(env, 0, CNT_QUOTA_REFUSALS, 2, "release_quota before the release");
 
-    // Pages 0 to 7: four COLD, two HOT, two never written
-    release_range(env, 0, base, base + 8, "release_quota", ok);
+    // Pages 0 to 23: 16 COLD, two HOT, six never written
+    release_range(env, 0, base, base + 24, "release_quota", ok);
     if (!ok) return;
     check_done_irq(env, "release_quota");
-    expect_released(env, 0, 6, "release_quota");
+    expect_released(env, 0, 18, "release_quota");
     expect_usage(env, 0, 4096, 4096, "release_quota after the release");
     env.read_reg(REG_WMARK_STATUS, wmark);
     if (wmark[WMARK_LOW_SPACE])
@@ -258,13 +251,13 @@ package tb_tests_release_pkg;
                          wmark));
 
     // The same writes now fit
-    for (int i = 0; i < 2; i++) env.issue(raw_page(env, 0, base + 10 + i));
+    for (int i = 0; i < 2; i++) env.issue(raw_page(env, 0, base + 30 + i));
     env.wait_idle();
     expect_count(env, 0, CNT_QUOTA_REFUSALS, 2, "release_quota after the release");
     expect_usage(env, 0, 3 * 4096, 3 * 4096, "release_quota, refused pages written again");
-    env.read_back(0, base, 12);
+    env.read_back(0, base, 32);
     env.wait_idle();
-    for (int i = 0; i < 8; i++) env.expect_layout(0, base + i, "zero");
+    for (int i = 0; i < 24; i++) env.expect_layout(0, base + i, "zero");
     env.write_reg(REG_IRQ_ENABLE, '0);
   endtask
 
@@ -356,12 +349,9 @@ package tb_tests_release_pkg;
     axi_txn read;
     bit ok;
     bit seen;
-    setup_cold(env, 1);
+    preload_cold(env);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     base = env.page_of(0, 0);
-    env.issue(candidate_page(env, 0, base, CANDIDATE_PLAIN));
-    demote_pages(env, 0, 1, "release_migrating", ok);
-    if (!ok) return;
 
     // The promotion holds the page when the release is queued, so it runs first
     read = line_read(env, 0, base, 0, 64);
@@ -377,11 +367,16 @@ package tb_tests_release_pkg;
     wait_quiet(env, "release_migrating, promotion");
     expect_count(env, 0, CNT_PROMOTIONS, 1, "release_migrating");
     expect_released(env, 0, 1, "release_migrating, promotion");
-    expect_usage(env, 0, 0, 0, "release_migrating, promotion");
+    expect_usage(env, 0, 4096, 15 * 256, "release_migrating, promotion");
+
+    // The other preloaded pages go, so the demoted pages are all the tenant holds
+    release_range(env, 0, base + 1, base + 16, "release_migrating, preloaded pages", ok);
+    if (!ok) return;
+    expect_usage(env, 0, 0, 0, "release_migrating, preloaded pages");
 
     // Demotions caught at their first line read and once every block write has its B
     for (int round = 0; round < 2; round++) begin
-      longint unsigned hpn = base + 1 + round;
+      longint unsigned hpn = base + 16 + round;
       env.issue(candidate_page(env, 0, hpn, CANDIDATE_PLAIN));
       env.wait_idle();
       epoch(env);
@@ -400,7 +395,7 @@ package tb_tests_release_pkg;
       job_counts(env, 0, counts);
       $display("release_migrating: round %0d, %0d demotions and %0d given up so far", round,
                counts.demotions, counts.abandoned);
-      expect_released(env, 0, 2 + round, "release_migrating, demotion");
+      expect_released(env, 0, 17 + round, "release_migrating, demotion");
       usage_of(env, 0, usage, chunk_bytes);
       if (usage != 0 || chunk_bytes != 0)
         tb_error($sformatf(
@@ -409,12 +404,12 @@ package tb_tests_release_pkg;
                  chunk_bytes
                  ));
     end
-    if (counts.demotions + counts.abandoned < 3)
-      tb_error($sformatf("release_migrating: %0d demotions and %0d given up, expected 3 in all",
+    if (counts.demotions + counts.abandoned != 2)
+      tb_error($sformatf("release_migrating: %0d demotions and %0d given up, expected 2 in all",
                          counts.demotions, counts.abandoned));
-    env.read_back(0, base, 3);
+    env.read_back(0, base + 15, 3);
     env.wait_idle();
-    for (int i = 0; i < 3; i++) env.expect_layout(0, base + i, "zero");
+    for (int i = 0; i < 18; i++) env.expect_layout(0, base + i, "zero");
   endtask
 
   // Ranges over ZERO pages, pages never written and an already released page
@@ -648,13 +643,10 @@ package tb_tests_release_pkg;
     axi_txn reads[2];
     bit [31:0] status;
     bit ok;
-    setup_cold(env, 2);
+    preload_cold(env);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
-    base = env.page_of(0, 0);
-    cold = env.page_of(0, 64);
-    for (int i = 0; i < 2; i++) env.issue(candidate_page(env, 0, cold + i, CANDIDATE_PLAIN));
-    demote_pages(env, 0, 2, "release_buffers", ok);
-    if (!ok) return;
+    base = env.page_of(0, 16);
+    cold = env.page_of(0, 0);
     for (int i = 0; i < 40; i++) env.issue(raw_page(env, 0, base + i));
     env.wait_idle();
 
