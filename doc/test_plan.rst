@@ -364,7 +364,9 @@ takes effect again after the zeroing, and a read queued behind it is judged agai
 may fall on either side carries the page's old data as a second allowed outcome, and it must
 match one of the two over its whole burst. COLD pages are loaded by RESTORE, as in
 promote_preloaded, except in the demotion rounds of release_migrating, where the epoch scanner
-makes them.
+makes them. USAGE and CHUNK_BYTES are read once STATUS.IDLE is set after a release, because the
+specification does not say that the frees of the last page have reached them when RELEASE_BUSY
+clears.
 
 ========================== ============================================================ ==========
 Test                       Stimulus and checks                                          Covers

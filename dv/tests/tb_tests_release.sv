@@ -119,11 +119,19 @@ package tb_tests_release_pkg;
     tb_error($sformatf("%s: RELEASE_BUSY still set after %0d cycles", what, release_wait_cycles));
   endtask
 
+  // The specification does not say that the frees of the last page have reached USAGE when
+  // RELEASE_BUSY clears, so the figures are read once the block is idle
+  task automatic settle(tb_env env, string what);
+    wait_quiet(env, what);
+  endtask
+
   task automatic release_range(tb_env env, int t, longint unsigned first, longint unsigned limit,
                                string what, output bit ok);
     start_release(env, t, first, limit);
     wait_release(env, what, ok);
-    if (ok) check_release(env, what, 1'b0, 1'b1, 1'b0, limit);
+    if (!ok) return;
+    check_release(env, what, 1'b0, 1'b1, 1'b0, limit);
+    settle(env, what);
   endtask
 
   // RELEASE_DONE in IRQ_STATUS and, enabled, on the interrupt line, then cleared
@@ -501,6 +509,7 @@ package tb_tests_release_pkg;
     wait_release(env, "release_flush_reset", ok);
     if (!ok) return;
     check_release(env, "release_flush_reset after RESUME", 1'b0, 1'b1, 1'b0, base + 12);
+    settle(env, "release_flush_reset");
     expect_released(env, 0, 12, "release_flush_reset");
     expect_usage(env, 0, 8 * 4096, 8 * 4096, "release_flush_reset");
 
@@ -611,6 +620,7 @@ package tb_tests_release_pkg;
     wait_release(env, "release_refused", ok);
     if (!ok) return;
     check_release(env, "release_refused, taken", 1'b0, 1'b1, 1'b0, first + 40);
+    settle(env, "release_refused");
     check_done_irq(env, "release_refused, taken");
     expect_released(env, 1, 6, "release_refused, taken");
     expect_released(env, 2, 0, "release_refused, second RELEASE ignored");
