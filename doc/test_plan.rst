@@ -426,8 +426,12 @@ release_buffers            A release of 40 raw pages with 150-cycle DRAM writes,
                            before RELEASE_BUSY clears.
 ========================== ============================================================ ==========
 
-Release errors (an error response on the entry read, the commit or the allocator's writes) are
-not tested yet.
+The release command is not in this tree yet, so the seven tests fail here and are listed in
+``dv/tests/known_issues.txt``. Against RTL that has the command, in the simulator on seed 1
+(and seed 2 for release_queued, release_flush_reset and release_buffers), every test passed
+except release_migrating, which stopped at its first demotion because that RTL does not demote
+at the top level. Each took 23 to 63 s. The tests have not run in Verilator yet. Release errors
+(an error response on the entry read, the commit or the allocator's writes) are not tested yet.
 
 Measurements
 ------------
