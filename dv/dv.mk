@@ -24,6 +24,16 @@ DV_COLD_TESTS := \
   promote_preloaded:1 \
   promotion_skipped:1
 
+# Page release
+DV_RELEASE_TESTS := \
+  release_quota:1 \
+  release_queued:1 \
+  release_migrating:1 \
+  release_zero_range:1 \
+  release_flush_reset:1 \
+  release_refused:1 \
+  release_buffers:1
+
 # Regression list, NAME:SEED, with :random for a random start state
 DV_REGRESSION := \
   smoke:1 \
@@ -67,7 +77,8 @@ DV_REGRESSION := \
   err_memory_two_paths:1 \
   alloc_error_exact:1 \
   quota_race:1 \
-  $(DV_COLD_TESTS)
+  $(DV_COLD_TESTS) \
+  $(DV_RELEASE_TESTS)
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
