@@ -17,7 +17,6 @@ package tb_tests_release_pkg;
   localparam int ST_RELEASE_DONE = 11;
   localparam int ST_RELEASE_ERR = 12;
   localparam int IRQ_RELEASE_DONE = 7;
-  localparam int CNT_RELEASED_PAGES = 21;
 
   int release_wait_cycles = 80000;
 
@@ -26,7 +25,7 @@ package tb_tests_release_pkg;
   task automatic released_pages(tb_env env, int t, output longint unsigned value);
     bit [31:0] low;
     bit [31:0] high;
-    bit [15:0] addr = REG_COUNTER_BASE + REG_COUNTER_STRIDE * 16'(t) + 16'(8 * CNT_RELEASED_PAGES);
+    bit [15:0] addr = REG_COUNTER_BASE + REG_COUNTER_STRIDE * 16'(t) + 16'(8 * int'(CNT_RELEASED_PAGES));
     env.read_reg(addr, low);
     env.read_reg(addr + 4, high);
     value = {high, low};
@@ -151,7 +150,8 @@ package tb_tests_release_pkg;
   function automatic bit [255:0] entry_in_dram(tb_env env, longint unsigned hpn);
     longint unsigned addr = (longint'(env.map_base) << 12) + 32 * hpn;
     bit [DATA_W-1:0] line = env.dram.peek(addr >> 6);
-    return line[8*(addr%64)+:256];
+    bit [5:0] lane = 6'(addr % 64);
+    return line[8*lane+:256];
   endfunction
 
   // Stimulus
