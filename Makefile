@@ -44,7 +44,7 @@ MUTANT_UNITS := alloc cold hot ingress memport migrate regs xlat
 test: test-top test-top-verilator test-dv-selftest
 lint: lint-dv
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 # Synthesis read of the whole design and of the codec, which joins the top later
 elab:

@@ -84,7 +84,7 @@ DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
 # Verilator runs the same testbench, for coverage
 DV_VERILATOR_DIR := $(DV_BUILD)/verilator
-DV_VERILATOR_FLAGS := --binary --timing --assert --coverage -Wno-fatal -Wno-lint -Wno-style \
+DV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -j 0
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 
