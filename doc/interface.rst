@@ -655,7 +655,10 @@ give back 4 KB. CHUNK_BYTES falls by the bytes of every freed chunk. A release s
 bit, and its traffic is background traffic of the tenant, like any job's.
 
 After the job of the last page has released its hold, RELEASE_BUSY clears, RELEASE_DONE is set,
-IRQ RELEASE_DONE is set and RELEASE_NEXT equals RELEASE_LIMIT. While the release runs,
+IRQ RELEASE_DONE is set and RELEASE_NEXT equals RELEASE_LIMIT. The frees of the last page may
+still be on their way to the allocator then, so USAGE and CHUNK_BYTES are final only once
+STATUS.IDLE is set after RELEASE_BUSY has cleared. No bound is stated for how long a rewrite or
+promotion waits while a release runs, beyond the release taking at most one buffer. While the release runs,
 RELEASE_NEXT is the HPN of the page whose job is queued or running. So the pages from
 RELEASE_FIRST up to RELEASE_NEXT have been released, and the pages from RELEASE_NEXT on have not
 been touched.
