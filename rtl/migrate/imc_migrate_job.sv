@@ -523,7 +523,7 @@ module imc_migrate_job
         waited_r <= 1'b1;
       end
       if (state_r == J_IDLE) begin
-        list_empty_r <= i_start_demote;
+        list_empty_r <= i_start_demote || i_start_release;
       end else if (unlink && unlink_head && unlink_tail) begin
         list_empty_r <= 1'b1;
       end

@@ -2432,6 +2432,8 @@ module tb_migrate;
     check_page(page_p, 0, "tag reuse");
     check_page(page_q, 0, "tag reuse");
     check_chunks("tag reuse");
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // Page release
   task automatic start_release(input int tenant, input logic [HPN_W-1:0] first,

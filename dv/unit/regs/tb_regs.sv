@@ -434,8 +434,8 @@ module tb_regs;
     expect_read(16'h000, 32'h494D_4301, "ID after write");
     wr(16'h008, 32'hFFFF_FFFF);
     expect_read(16'h008, status_word(0, 0, 0, 0, 0, 0, 0, 0), "STATUS after write");
-    wr(16'h050, 32'hFFFF_FFFF);
-    expect_read(16'h050, 32'h0, "reserved after write");
+    wr(16'h048, 32'hFFFF_FFFF);
+    expect_read(16'h048, 32'h0, "EPOCH_COUNT after write");
     wr(16'h044, 32'hFFFF_FFFF);
     expect_read(16'h044, 32'h0, "WMARK_STATUS after write");
 
