@@ -31,8 +31,8 @@ test does not exist yet says so.
      - H
      - Flush pauses job starts and the epoch timer, waits for both buffers and every allocator
        write, writes back the entries, then the allocator state last.
-     - ``flush_during_relayout`` (top level), ``tb_migrate`` flush during a promotion and during
-       a demotion (unit)
+     - ``flush_during_relayout`` and ``flush_cold`` (top level), ``tb_migrate`` flush during a
+       promotion and during a demotion (unit)
    * - 3
      - The DRAM reorders a job's late writes after its commit, or a late free-list header write
        after the chunk was handed out again, and stale bytes overwrite live data.
@@ -47,14 +47,17 @@ test does not exist yet says so.
      - An error response on any job access aborts the job before its commit, frees what it took,
        answers its requests with SLVERR and sets a sticky bit, a counter and the interrupt.
      - ``job_error`` (top level) covers errors on relayout reads and writes. ``tb_migrate``
-       errors on every phase of a rewrite, a promotion and a demotion (unit)
+       errors on every phase of a rewrite, a promotion and a demotion (unit). The top-level
+       ``cold_job_error`` fails as a listed known issue (an allocator read error is counted as no
+       space)
    * - 5
      - The background limiter counted at issue, so late returns bunched into one window, and job
        metadata was not counted at all.
      - H
      - Every job and allocator access is background; beats are counted at R and W, and a request
        is admitted only if transferred, outstanding and own beats stay within the share.
-     - ``bg_window`` (top level), ``tb_memport`` (unit)
+     - ``bg_window`` (top level), ``tb_memport`` (unit). The top-level ``bg_window_cold`` fails as
+       a listed known issue (its promotions did not all finish in time)
    * - 6
      - With pipelined acceptance, a same-ID request and a conflicting request accepted on
        consecutive cycles missed each other in the searches.
@@ -68,7 +71,8 @@ test does not exist yet says so.
      - A rewrite job acts on the type it reads under its hold, and a demotion gives up if a
        request on its page is parked or waiting.
      - ``tb_migrate`` relayout behind a demotion, and a waiting request at three phases of a
-       demotion (unit). The top-level test of a write during a demotion needs the scanner.
+       demotion (unit). The top-level ``demote_write_phase`` and ``relayout_behind_demotion``
+       fail as listed known issues (a write accepted early in a demotion did not stop it)
    * - 8
      - The quota check counted old bytes of jobs in flight, refusing a write that fits, and two
        rewrites could pass together and overrun the quota.
@@ -102,8 +106,8 @@ test does not exist yet says so.
      - 1R1W register files with bit write masks, one masked write per mark. The scanner's read
        clears its word through a stale flag instead of a write, and a mark that meets the read
        writes the whole word with only its own bit set.
-     - ``tb_scan`` tests ``marks_every_cycle`` and ``mark_offsets`` (unit). Not run at the top
-       level yet.
+     - ``tb_scan`` tests ``marks_every_cycle`` and ``mark_offsets`` (unit), ``marks_during_scan``
+       (top level)
    * - 13
      - One tenant's half-empty frames cannot coalesce after it frees chunks, and its quota only
        counts chunk bytes, so it can occupy far more frames than its quota. Other tenants then
@@ -139,7 +143,8 @@ test does not exist yet says so.
        never takes both buffers from promotions.
      - ``tb_migrate`` release tests (unit): a range of HOT, COLD, ZERO and unwritten pages at the
        quota with no reservation or allocation, refusals, errors, parks and a pause. The top-level
-       case of the test plan (page release) is not in this tree yet.
+       tests ``release_quota``, ``release_queued``, ``release_migrating``, ``release_zero_range``,
+       ``release_flush_reset``, ``release_refused`` and ``release_buffers``.
    * - 17
      - The hot unit answers a host read SLVERR for a memory error while a failed job answers a
        parked write of the same tenant SLVERR in the same cycle. ERR_MEMORY took the OR of the
@@ -148,7 +153,7 @@ test does not exist yet says so.
      - The counter bank takes two events per counter and cycle, and ERR_MEMORY gets the job's
        pulse on its second input.
      - ``test_counter_two_events`` in ``tb_regs`` (unit). The top-level test with errors on two
-       paths at once: not in this tree yet.
+       paths at once: ``err_memory_two_paths``, which failed before the fix.
    * - 18
      - An allocation popped its chunk and pushed the split halves before it read the frame
        record. An error on that read, or a B error of any earlier write arriving meanwhile,
@@ -159,7 +164,7 @@ test does not exist yet says so.
        as it was. A B error no longer changes the outcome of any operation. A free whose record
        or buddy read fails pushes the chunk at the size it has reached.
      - ``test_error_injection`` in ``tb_alloc`` (unit). The top-level test of free bytes and usage
-       after a failed job: not in this tree yet.
+       after a failed job: ``alloc_error_exact``, which failed before the fix.
    * - 19
      - A read on a page under demotion waits in its port queue for read buffer lines. The hold
        sees no waiting request, the demotion commits, and the read then parks and promotes the
