@@ -623,6 +623,20 @@ module tb_scan;
     run_scan();
   endtask
 
+  // A partition that starts at the last region of one word and runs into the next
+  task automatic test_word_cross();
+    logic [HPN_W-1:0] pages[$];
+    start_test("word_cross");
+    for (int t = 1; t < NUM_TENANTS; t++) tenant_en[t] <= 1'b0;
+    set_partition(0, 24'h000FC0, 24'h001100, 400);
+    tick(2);
+    forget_bits();
+    pages.push_back(24'h001080);
+    mark_pages(pages);
+    run_scan();
+    run_scan();
+  endtask
+
   task automatic test_only_clear();
     logic [HPN_W-1:0] pages[$];
     start_test("only_clear");
@@ -828,6 +842,7 @@ module tb_scan;
     tick(2);
 
     test_basic();
+    test_word_cross();
     test_only_clear();
     test_tokens();
     test_marks_every_cycle();

@@ -87,12 +87,13 @@ Not built yet: place and route and the checks that follow it.
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate, on an earlier tree (before the per-class paths, the cold-page jobs, the scanner and the release joined the top) | +183.6 ps (no failing endpoint) | 0 | `make synth` |
-| The same without wire loads | +606.9 ps | 0 | `make synth` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (915,343 cells, 184 macros) | -29.6 ps (30 of 217,391 endpoints) | 0 | `make synth` |
+| The same without wire loads | +602.6 ps (none failing) | 0 | `make synth` |
 
-The synthesis figures are from one run on an earlier tree of this release, and doc/synthesis.rst
-lists its worst paths and the derate. The units changed since then were run alone
-(doc/synthesis.rst). The formal proofs and their results are in doc/formal.rst (`make formal`), and the
+The synthesis figures are from one run on this tree before its last fix, which only changed how a
+release job starts its park list. All 30 failing endpoints run from the hot read scheduler's line
+position (`u_hot.u_rd_sched.cur_line_r`) into its burst table (`bursts_r`). doc/synthesis.rst
+describes the flow and the derate; its unit tables come from earlier trees. The formal proofs and their results are in doc/formal.rst (`make formal`), and the
 models of the page lock protocol and their state counts in doc/page_lock_model.rst
 (`make model`).
 
@@ -107,8 +108,8 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried (`make formal`) |
 | The responses, page-lock and chunk-ownership proofs are bounded at 9, 12 and 20 cycles | Deeper runs did not finish; doc/formal.rst says what each depth holds (`make formal`) |
 | The grant proof's harness models the memory port's arbiter with four requesters per channel | The port now has eight read requesters (a fill path per tenant); the proof is undecided in either form |
-| Whole-design synthesis was not run on this tree | The figures above come from a tree before the per-class paths, the cold-page jobs, the scanner and the release command joined the top; the units that changed were run alone |
-| Synthesis timing with estimated wire loads meets only with the 10 % derate | Without it the whole design missed by 259.7 ps on the allocator's list counts and the hot read scheduler (`make synth SYNTH_DERATE=0`, on an earlier tree); no path is checked after placement because place and route has not run |
+| Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); this path was cut once before and missed again after the per-tenant write paths joined; every path meets without wire loads, and none is checked after placement because place and route has not run |
+| Without the derate the whole design missed by 259.7 ps on an earlier tree | On the allocator's list counts and the hot read scheduler (`make synth SYNTH_DERATE=0`); the allocator's paths were cut since, and the run was not repeated on this tree |
 | The cold codec alone misses the clock with the derate | -45.1 ps on 7 endpoints of the decompressor's parser (`make synth-unit UNIT=cold`, on an earlier tree); it met with +117.8 ps without the derate, and after two attempts the parser was not cut again |
 | The migration engine with its scanner and codec misses the clock as a unit | -735.0 ps in the scanner's access bits and -262.4 ps on the line encoder's first stage (`make synth-unit UNIT=migrate`, on the engine's own tree before the merge, without the derate); the scanner alone met with +455.4 ps |
 | Cold compression one page at a time, start after the done pulses, takes up to 1,028 cycles per generated page | The drain of the last sequence adds to each page; with the early start of doc/cold_codec.rst the rate is 1,024 (`make test-cold`) |
