@@ -108,7 +108,7 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried (`make formal`) |
 | The responses, page-lock and chunk-ownership proofs are bounded at 9, 12 and 20 cycles | Deeper runs did not finish; doc/formal.rst says what each depth holds (`make formal`) |
 | The grant proof's harness models the memory port's arbiter with four requesters per channel | The port now has eight read requesters (a fill path per tenant); the proof is undecided in either form |
-| Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); this path was cut once before and missed again after the per-tenant write paths joined; every path meets without wire loads, and none is checked after placement because place and route has not run |
+| Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); the same paths met with +216.5 ps on an earlier tree with the derate and miss since the hot unit's per-tenant paths and the cold-page logic joined; every path meets without wire loads, and none is checked after placement because place and route has not run |
 | Without the derate the whole design missed by 259.7 ps on an earlier tree | On the allocator's list counts and the hot read scheduler (`make synth SYNTH_DERATE=0`); the allocator's paths were cut since, and the run was not repeated on this tree |
 | The cold codec alone misses the clock with the derate | -45.1 ps on 7 endpoints of the decompressor's parser (`make synth-unit UNIT=cold`, on an earlier tree); it met with +117.8 ps without the derate, and after two attempts the parser was not cut again |
 | The migration engine with its scanner and codec misses the clock as a unit | -735.0 ps in the scanner's access bits and -262.4 ps on the line encoder's first stage (`make synth-unit UNIT=migrate`, on the engine's own tree before the merge, without the derate); the scanner alone met with +455.4 ps |
