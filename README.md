@@ -128,6 +128,7 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
 | While four demotions fill their share of the migration queue, a release can wait behind them | Found by reading the queue; no test shows it |
+| Line and branch coverage are not shown to meet 90 % | Two top-level tests on an earlier tree gave 89.2 % of lines and 86.9 % of branches in Verilator; `make coverage` prints the figure of the whole regression, and the exclusions list is empty |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 
