@@ -234,29 +234,27 @@ F4   grant        ``imc_memport_drr.sv``          The turn stays with a blocked 
 Results
 -------
 
-One run of ``make formal`` (four runs at a time) on the tree of this release gave the figures
-below. The machine was shared and heavily loaded (a load average of about 45 on 8 cores), so the
-wall-clock times are far above the process times that SymbiYosys reports for its tools.
+One run of ``make formal`` (four runs at a time) inside ``.ci/run`` on the tree of this release
+gave the figures below. The grant proof and its deliberate test bug F4 stop at their 600 s limit.
 
-=========== ========================= ============= ============ ==========
-Run         Outcome                   Deepest step  Wall clock   Process
-=========== ========================= ============= ============ ==========
-responses   Pass                      8             120 s        109 s
-locks       Pass                      11            307 s        166 s
-ownership   Pass                      19            315 s        176 s
-grant       Time limit (1,200 s),     PDR frame 83  1,201 s      not known
-            not decided, known issue
-F1          Counterexample            6             308 s        66 s
-F2          Counterexample            5             220 s        44 s
-F3          Counterexample            16            979 s        136 s
-F4          Time limit (1,200 s), no  not known     1,201 s      not known
+=========== ========================= ============= ============
+Run         Outcome                   Deepest step  Wall clock
+=========== ========================= ============= ============
+responses   Pass                      8             99 s
+locks       Pass                      11            187 s
+ownership   Pass                      19            100 s
+grant       Time limit (600 s), not   not known     600 s
+            decided, known issue
+F1          Counterexample            6             37 s
+F2          Counterexample            5             32 s
+F3          Counterexample            16            56 s
+F4          Time limit (600 s), no    not known     600 s
             counterexample, known
             issue
-=========== ========================= ============= ============ ==========
+=========== ========================= ============= ============
 
-The whole target took 1,630 s (27 minutes) and passed, with the two known issues. Together with
-the rest of CI on four jobs this misses the aim of half an hour on this machine, because two runs
-sit at their 1,200 s limit.
+The target passed with the two known issues. Its wall clock is set by the two runs that sit at
+their limit.
 
 Known issues
 ------------

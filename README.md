@@ -105,7 +105,7 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | Top-level test `epoch_skip` fails | STATUS.SCAN_BUSY stays set for over 60,000 cycles in both of its epochs; the cause is not found yet |
 | Top-level test `cold_job_error` fails | An error on a promotion's allocator read counts ERR_SPACE instead of JOB_ERRORS and ERR_MEMORY, because the allocator's answer carries only `ok`; and the test's scanner error case saw no scanner lookup reach the DRAM |
 | Top-level test `bg_window_cold` fails | Only 8 of 14 promotions of tenant 0 finished within the test's 60,000 cycles at its background share; not yet told whether the test waits too little or the jobs run too slowly |
-| The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried (`make formal`) |
+| The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried; both stop at their 600 s limit (`make formal`) |
 | The responses, page-lock and chunk-ownership proofs are bounded at 9, 12 and 20 cycles | Deeper runs did not finish; doc/formal.rst says what each depth holds (`make formal`) |
 | The grant proof's harness models the memory port's arbiter with four requesters per channel | The port now has eight read requesters (a fill path per tenant); the proof is undecided in either form |
 | Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); the same paths met with +216.5 ps on an earlier tree with the derate and miss since the hot unit's per-tenant paths and the cold-page logic joined; every path meets without wire loads, and none is checked after placement because place and route has not run |
