@@ -87,6 +87,7 @@ Not built yet: place and route and the checks that follow it.
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
+| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.5 % of lines, 97.4 % of branches | 90 % each | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (915,343 cells, 184 macros) | -29.6 ps (30 of 217,391 endpoints) | 0 | `make synth` |
 | The same without wire loads | +602.6 ps (none failing) | 0 | `make synth` |
 
@@ -128,7 +129,7 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
 | While four demotions fill their share of the migration queue, a release can wait behind them | Found by reading the queue; no test shows it |
-| Line and branch coverage are not shown to meet 90 % | Two top-level tests on an earlier tree gave 89.2 % of lines and 86.9 % of branches in Verilator; `make coverage` prints the figure of the whole regression, and the exclusions list is empty |
+| CI takes about 34 minutes, over its half-hour aim | One clean-clone run of `.ci/run` on this machine; the top-level testbench's Verilator build takes about 20 minutes of it |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 
