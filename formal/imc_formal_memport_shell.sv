@@ -10,29 +10,42 @@ module imc_formal_memport_shell
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic [NUM_MEM_SRC-1:0]               i_rd_valid,
-    input  logic [NUM_MEM_SRC-1:0][TENANT_W-1:0] i_rd_tenant,
-    input  logic [NUM_MEM_SRC-1:0][         1:0] i_rd_class,
-    input  logic [NUM_MEM_SRC-1:0]               i_rd_bg,
-    input  logic [NUM_MEM_SRC-1:0][         3:0] i_rd_len,
-    output logic [NUM_MEM_SRC-1:0]               o_rd_ready,
-    input  logic [NUM_MEM_SRC-1:0]               i_wr_valid,
-    input  logic [NUM_MEM_SRC-1:0][TENANT_W-1:0] i_wr_tenant,
-    input  logic [NUM_MEM_SRC-1:0][         1:0] i_wr_class,
-    input  logic [NUM_MEM_SRC-1:0]               i_wr_bg,
-    input  logic [NUM_MEM_SRC-1:0][         3:0] i_wr_len,
-    output logic [NUM_MEM_SRC-1:0]               o_wr_ready,
+    input  logic [NUM_MEM_RD_SRC-1:0]               i_rd_valid,
+    input  logic [NUM_MEM_RD_SRC-1:0][TENANT_W-1:0] i_rd_tenant,
+    input  logic [NUM_MEM_RD_SRC-1:0][         1:0] i_rd_class,
+    input  logic [NUM_MEM_RD_SRC-1:0]               i_rd_bg,
+    input  logic [NUM_MEM_RD_SRC-1:0][         3:0] i_rd_len,
+    output logic [NUM_MEM_RD_SRC-1:0]               o_rd_ready,
+    input  logic [   NUM_MEM_SRC-1:0]               i_wr_valid,
+    input  logic [   NUM_MEM_SRC-1:0][TENANT_W-1:0] i_wr_tenant,
+    input  logic [   NUM_MEM_SRC-1:0][         1:0] i_wr_class,
+    input  logic [   NUM_MEM_SRC-1:0]               i_wr_bg,
+    input  logic [   NUM_MEM_SRC-1:0][         3:0] i_wr_len,
+    output logic [   NUM_MEM_SRC-1:0]               o_wr_ready,
 
     input logic                  i_ar_room,
     input logic                  i_aw_room,
     input logic [NUM_GROUPS-1:0] i_rd_group_free,
     input logic [NUM_GROUPS-1:0] i_wr_group_free,
-    input logic [ BG_USED_W-1:0] i_bg_room,
+    input logic [ BG_USED_W-1:0] i_bg_rd_room,
+    input logic [ BG_USED_W-1:0] i_bg_wr_room,
 
-    input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] i_weight
+    input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] i_weight,
+
+    // Arbiter state for the proof's invariants
+    output logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] o_deficit,
+    output logic [   TENANT_W-1:0]                o_turn,
+    output logic                                  o_refill,
+    output logic                                  o_advance,
+    output logic                                  o_rd_charge,
+    output logic [   TENANT_W-1:0]                o_rd_charge_tenant,
+    output logic [    BEATS_W-1:0]                o_rd_charge_beats,
+    output logic                                  o_wr_charge,
+    output logic [   TENANT_W-1:0]                o_wr_charge_tenant,
+    output logic [    BEATS_W-1:0]                o_wr_charge_beats
 );
 
-  mem_req_t [NUM_MEM_SRC-1:0] rd_req;
+  mem_req_t [NUM_MEM_RD_SRC-1:0] rd_req;
   mem_req_t [NUM_MEM_SRC-1:0] wr_req;
   logic rd_grant_valid;
   mem_req_t rd_grant_req;
@@ -46,8 +59,9 @@ module imc_formal_memport_shell
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
 
+  // Request payloads
   always_comb begin
-    for (int src = 0; src < NUM_MEM_SRC; src++) begin
+    for (int src = 0; src < NUM_MEM_RD_SRC; src++) begin
       rd_req[src] = '{
           addr: '0,
           len: MEM_LEN_W'(i_rd_len[src]),
@@ -56,6 +70,8 @@ module imc_formal_memport_shell
           bg: i_rd_bg[src],
           ctx: '0
       };
+    end
+    for (int src = 0; src < NUM_MEM_SRC; src++) begin
       wr_req[src] = '{
           addr: '0,
           len: MEM_LEN_W'(i_wr_len[src]),
@@ -68,14 +84,15 @@ module imc_formal_memport_shell
   end
 
   imc_memport_issue #(
-      .WRITE(1'b0)
+      .WRITE  (1'b0),
+      .NUM_SRC(NUM_MEM_RD_SRC)
   ) u_rd_issue (
       .i_valid      (i_rd_valid),
       .i_req        (rd_req),
       .i_room       (i_ar_room),
       .i_group_free (i_rd_group_free),
       .i_group_slot ('0),
-      .i_bg_room    (i_bg_room),
+      .i_bg_room    (i_bg_rd_room),
       .i_allow      (allow),
       .i_borrow     (borrow),
       .i_turn       (turn),
@@ -89,14 +106,15 @@ module imc_formal_memport_shell
   );
 
   imc_memport_issue #(
-      .WRITE(1'b1)
+      .WRITE  (1'b1),
+      .NUM_SRC(NUM_MEM_SRC)
   ) u_wr_issue (
       .i_valid      (i_wr_valid),
       .i_req        (wr_req),
       .i_room       (i_aw_room),
       .i_group_free (i_wr_group_free),
       .i_group_slot ('0),
-      .i_bg_room    (i_bg_room),
+      .i_bg_room    (i_bg_wr_room),
       .i_allow      (allow),
       .i_borrow     (borrow),
       .i_turn       (turn),
@@ -128,5 +146,17 @@ module imc_formal_memport_shell
       .o_borrow   (borrow),
       .o_turn     (turn)
   );
+
+  // Arbiter state
+  assign o_deficit = u_drr.deficit_r;
+  assign o_turn = u_drr.turn_r;
+  assign o_refill = u_drr.refill_r;
+  assign o_advance = u_drr.advance;
+  assign o_rd_charge = u_drr.rd_charge_r;
+  assign o_rd_charge_tenant = u_drr.rd_tenant_r;
+  assign o_rd_charge_beats = u_drr.rd_beats_r;
+  assign o_wr_charge = u_drr.wr_charge_r;
+  assign o_wr_charge_tenant = u_drr.wr_tenant_r;
+  assign o_wr_charge_beats = u_drr.wr_beats_r;
 
 endmodule

@@ -1,14 +1,20 @@
 [tasks]
-equal full
-mixed full
-small_equal small
-small_mixed small
+small_equal small prove
+small_mixed small prove
+small_any small prove
+equal full prove
+mixed full prove
+small_cover small cover
 
 [options]
-mode prove
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 full: read_slang --ignore-assertions -f rtl/imc.f -f rtl/macros.f imc_formal_memport_shell.sv --top imc_formal_memport_shell
@@ -17,6 +23,8 @@ equal: read_verilog -formal -sv imc_formal_memport.sv
 mixed: read_verilog -formal -sv -DMIXED_WEIGHTS imc_formal_memport.sv
 small_equal: read_verilog -formal -sv -DSMALL imc_formal_memport.sv
 small_mixed: read_verilog -formal -sv -DSMALL -DMIXED_WEIGHTS imc_formal_memport.sv
+small_any: read_verilog -formal -sv -DSMALL -DANY_WEIGHTS imc_formal_memport.sv
+small_cover: read_verilog -formal -sv -DSMALL -DCOVER imc_formal_memport.sv
 prep -top imc_formal_memport
 flatten
 techmap

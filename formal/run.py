@@ -21,7 +21,8 @@ PROOFS = {
     "responses": ("ingress.sby", "responses", 1800),
     "locks": ("ingress.sby", "locks", 1800),
     "ownership": ("alloc.sby", "", 1800),
-    "grant": ("memport.sby", "small_equal", 600),
+    "grant": ("memport.sby", "small_any", 600),
+    "grant-cover": ("memport.sby", "small_cover", 600),
 }
 
 # sby return codes
