@@ -26,9 +26,10 @@ Page locks       imc_ingress  6 trackers, port 0, 4 pages,     Bounded,       sm
                               both hold slots                  depth 12
 Chunk ownership  imc_alloc    2 frames of data area            Bounded,       smtbmc yices
                                                                depth 20
-Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      abc pdr
-                 arbiter      weight, debt limit 2, bursts of  (PDR), not
-                              1 beat, equal weights            decided
+Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      smtbmc
+                 arbiter      weight, debt limit 2, bursts of  (k-induction,  bitwuzla
+                              1 beat, 8 read and 4 write       depth 6)
+                              requesters, every weight setting
 ================ ============ ================================ ============== ==============
 
 ``make formal`` runs the four proofs and then the deliberate test bugs of ``formal/bugs.tsv``
@@ -155,27 +156,105 @@ Grant bound
 -----------
 
 The interface specification (Tenant isolation) states that while a request of tenant *t* stays
-ready, some request of *t* is granted within N\ :sub:`t` cycles, and derives N\ :sub:`t` from the
-weights, the quantum, the debt limit and the longest burst. The harness counts the cycles in which
-a request of the watched tenant (any of the four) is ready and none of its requests is granted,
-and asserts that the count stays below N\ :sub:`t`. A request is ready when a slot of its group or
-a shared slot is free, its AR or AW queue has room, and a background request fits the limiter.
+ready, some request of *t* is granted within N\ :sub:`t` cycles, and the memory port
+specification (Grant bound) derives N\ :sub:`t` from the weights, the quantum, the debt limit
+and the longest burst. The harness watches one tenant (a free constant, so any of the four),
+counts the cycles in which a request of that tenant is ready and none of its requests is
+granted, and asserts that the count stays below N\ :sub:`t`. It computes N\ :sub:`t` with the
+specification's formula from the weights, quantum, debt limit and burst of the run. A request is
+ready when a slot of its group or a shared slot is free, its AR or AW queue has room, and a
+background request fits its channel's limiter room. The queue's room is what a ready DRAM port
+gives the arbiter, since a granted request goes into the two-entry AR or AW queue.
 
 The proof runs on the arbiter of ``imc_memport``: both channels' request selection
-(``imc_memport_issue``) and the deficit round robin (``imc_memport_drr``), wired as in
-``imc_memport``. Free slots, queue room and the limiter's room are free inputs each cycle, which
-covers every behaviour of the slot pools, queues and limiter. The requests of all four requesters
-on both channels are free, steady until granted, of any tenant, class and background flag.
+(``imc_memport_issue``, with the product's eight read and four write requesters) and the deficit
+round robin (``imc_memport_drr``), wired as in ``imc_memport``. Free slots, queue room and the
+limiter's room of each channel are free inputs every cycle. That covers every behaviour of the
+slot pools, the queues and the limiter, so the proof holds at every background share, which
+enters the property only through readiness. The requests of all twelve requesters are free
+every cycle, of any tenant, class, background flag and length. They need not stay up until
+granted, so the proof covers more than the requester interface allows.
 
-The derivation holds for any quantum unit, debt limit and burst length, so we run the proof at a
-small size through the arbiter's parameters: one beat per unit of weight, a debt limit of 2
-beats and single-beat bursts. With all weights at 1 that gives k = 6 and N = 87.
+The derivation holds for any quantum unit, debt limit and burst length, so we prove it at a small
+size through the arbiter's parameters: one beat per unit of weight, a debt limit of 2 beats and
+single-beat bursts, which puts the deepest debt at 5 beats. In ``make formal`` the four weights
+are free constants from 0 to 15 (task ``small_any``), so the one run covers every weight setting
+and every watched tenant. The other tasks of ``formal/memport.sby`` are run by hand, and their
+outcomes were:
 
-This proof is not decided. A bounded proof says nothing below a depth of N, and the check at a
-wait of N cycles is too hard for the engines here: BMC stalled at frame N (171 at a debt limit of
-4 with two-beat bursts, 87 at the size above), and PDR ran past its time limit at every size tried.
-It stays in ``make formal`` as a listed known issue. With only tenants 0 and 1 sending
-requests, PDR did not close within 50 minutes either.
+=============== ============================== ========= ======== ===================================
+Task            Weights (tenants 0 to 3)       t         N(t)     Outcome
+=============== ============================== ========= ======== ===================================
+``small_any``   Free constants, 0 to 15        any       32 to    Proved (``make formal``)
+                                                         381
+``small_equal`` 1, 1, 1, 1                     any       87       Proved by hand
+``small_mixed`` 1, 15, 15, 15                  0         381      Proved by hand
+                                               1 to 3    88
+``equal``       1, 1, 1, 1 at the shipped      any       3,720    Not decided, stopped after 14
+                quantum, debt limit and burst                     minutes (yices)
+``mixed``       1, 15, 15, 15 at the shipped   0         30,600   Not run
+                sizes
+=============== ============================== ========= ======== ===================================
+
+The proof tasks use the bitwuzla solver and the cover task yices. With yices, ``small_any``
+stayed undecided for 15 minutes at depth 6 and again at depth 2, while ``small_equal`` and
+``small_mixed`` closed with either solver.
+
+A counter compared against N\ :sub:`t` cannot be proved by BMC or by induction on its own,
+because both would have to look at least N\ :sub:`t` cycles deep. The harness therefore keeps
+ghost counters that follow the derivation, all cleared whenever the watched tenant is not
+waiting: the cycles in which each other tenant was granted, the cycles without such a grant, the
+refills of each tenant and the turn arrivals. It asserts the steps of the derivation as lemmas,
+with *t* the watched tenant and *v* any other:
+
+======================== =============================================================================
+Lemma                    Statement
+======================== =============================================================================
+Deficit cap              Every deficit is at most its tenant's quantum.
+Deficit floor            Every deficit, less the charges still in the charge registers, is at least
+                         -(D - 1 + 4L).
+Charges                  Each charge register holds 1 to L beats.
+Cycles                   The wait is at most the cycles with a grant to some *v* plus the cycles
+                         without one.
+Grants of *v*            The cycles with a grant to *v*, plus its deficit less its charges in flight,
+                         are at most (refills of *v* + 1) Q\ :sub:`v`.
+Refill order             Refills of *v* are at most the refills of *t*, plus one once the turn has
+                         passed *v* since the last refill of *t*.
+Cycles without a grant   At most the turn arrivals plus the refills, and the refills plus a pending
+                         refill are at most the arrivals plus one.
+Turn arrivals            At most 4 times the refills of *t*, plus the place of the turn in the round
+                         that ends with the next refill of *t*.
+Deficit of *t*           Never charged while it waits, so its deficit less its charges in flight is
+                         positive or at least r Q\ :sub:`t` - (D - 1 + 4L) after r refills.
+Refills of *t*           At most k\ :sub:`t`, and after the k\ :sub:`t`-th the turn is at *t*
+                         with its refill done, so *t* is granted in that cycle.
+======================== =============================================================================
+
+Together the lemmas bound the wait below N\ :sub:`t` in every state that satisfies them, and each
+lemma holds after a cycle in which all of them held, so the set is inductive. SymbiYosys proves it
+by k-induction in ``make formal`` (``grant``, task ``small_any`` of ``formal/memport.sby``). The
+lemmas were written to close in one step, and the induction also closed at a depth of 2 when we
+tried it by hand. The depth is 6 so that the base case, a BMC over the first six cycles, is deep
+enough to catch F4 (below).
+
+Assumptions:
+
+* Reset is held in the first cycle, and not again.
+* The weights are constant for the whole run. A weight written during a wait is not covered, and
+  the specification states the bound for unchanged weights.
+* Every request has a class of the three defined and at most L beats.
+
+Its deliberate test bug F4 keeps the turn with a blocked tenant while a tenant that cannot borrow
+waits. The base case finds it in cycle 4 as a failure of the lemma on cycles without a grant: the
+watched tenant is in debt below -D, the turn tenant holds credit but has nothing ready, and a
+cycle passes without a grant and without a move of the turn. The trace breaks a lemma, not the
+bound itself, which would fail only after N\ :sub:`t` cycles.
+
+The cover task ``small_cover`` (``grant-cover`` in ``make formal``, cover mode, depth 24) checks
+that the harness is not vacuous. It reaches a wait of at least 12 cycles through two refills of the
+watched tenant that ends in its grant, a waiting cycle in which both channels are granted to
+other tenants, a waiting cycle in which the turn leaves a blocked tenant that still holds credit,
+and the watched tenant at the deepest debt of -(D - 1 + 4L) while it waits.
 
 Assertions in simulation
 ------------------------

@@ -555,6 +555,10 @@ request waiting at the port. Background requests never hold up a foreground requ
 between a unit and the memory port, because the requesters that issue both classes hand them over
 on separate paths. The derivation is in ``memport.rst`` (Grant bound).
 
+BG_SHARE enters the grant bound only through readiness, because a background request that does not
+fit the share is not ready. N\ :sub:`t` therefore holds at every share. It is stated for weights
+that are not written during the wait.
+
 **Mapping-entry fills.** A lookup of tenant *t* that misses in the translation cache takes a miss
 register of *t* and reads its entry from the mapping table. Each tenant's fills have their own path
 to the memory port, so another tenant's fills, the jobs' fills and the background share never

@@ -183,6 +183,17 @@ Weights (t first, then the others)   k(t)     N(t)
 1, 15, 15, 15                       9        30,600
 =================================== ======== ============
 
+The background share enters N\ :sub:`t` only through readiness. A background request of *t* is
+ready only while its beats fit the limiter's room, so a share that holds it back delays the start
+of the wait, and the wait itself is bounded as above. Background requests of the other tenants
+are charged to their deficits like any other grant and are counted in the first kind of cycle.
+N\ :sub:`t` therefore holds at every share and has no term of its own for it. The weights are
+taken as constant during the wait. A weight written while *t* waits is not covered by the bound.
+
+Each step of this derivation is a lemma of the grant proof (``formal.rst``, Grant bound), which
+proves the bound by induction at a small quantum, debt limit and burst, at every setting of the
+four weights.
+
 The bound is per tenant, not per request. A tenant's reads and writes draw on one deficit, so its
 own write grants can hold its reads back. Within the tenant the rank puts foreground before
 background and metadata before data, so a tenant without writes at the port is granted its
