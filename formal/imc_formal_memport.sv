@@ -54,18 +54,36 @@ module imc_formal_memport (
 `endif
   (* anyconst *) reg [1:0] watched;
 
-  // Turns out of the deepest debt at a quantum, floor(FLOOR / quantum) + 1
+  // Turns out of the deepest debt at a quantum, floor(FLOOR / quantum) + 1. Free weights take
+  // the loop, which needs no divider, and fixed weights the division, which folds to a constant.
   function automatic [7:0] turns_of(input [10:0] quantum);
     integer step;
     begin
+`ifdef ANY_WEIGHTS
       turns_of = 8'd1;
       for (step = 1; step <= FLOOR; step = step + 1) begin
         if (step * quantum <= FLOOR) turns_of = turns_of + 8'd1;
       end
+`else
+      turns_of = FLOOR / quantum + 1;
+`endif
     end
   endfunction
 
-  // Quantum of each tenant and the bound of the tenant watched
+  function automatic [15:0] bound_of(input [1:0] tenant, input [3:0][10:0] quantum);
+    integer other;
+    reg [7:0] turns;
+    begin
+      turns = turns_of(quantum[tenant]);
+      bound_of = 16'd1 + 16'd2 * (16'd4 * turns + 16'd1);
+      for (other = 0; other < 4; other = other + 1) begin
+        if (other != tenant) bound_of = bound_of + (turns + 16'd1) * quantum[other] + FLOOR;
+      end
+    end
+  endfunction
+
+  // Quantum of each tenant and the bound of the tenant watched. With fixed weights the bound is
+  // taken from a table of all four tenants, so that no arithmetic depends on the free choice.
   reg [3:0][10:0] quantum;
   reg [7:0] watched_turns;
   reg [15:0] bound;
@@ -74,13 +92,22 @@ module imc_formal_memport (
     for (v = 0; v < 4; v = v + 1) begin
       quantum[v] = {7'd0, (weights[4*v+:4] == 4'd0) ? 4'd1 : weights[4*v+:4]} << UNIT_LOG2;
     end
+`ifdef ANY_WEIGHTS
     watched_turns = turns_of(quantum[watched]);
     bound = 16'd1 + 16'd2 * (16'd4 * watched_turns + 16'd1);
     for (v = 0; v < 4; v = v + 1) begin
-      if (v != watched) begin
-        bound = bound + (watched_turns + 16'd1) * quantum[v] + FLOOR;
+      if (v != watched) bound = bound + (watched_turns + 16'd1) * quantum[v] + FLOOR;
+    end
+`else
+    watched_turns = 8'd0;
+    bound = 16'd0;
+    for (v = 0; v < 4; v = v + 1) begin
+      if (watched == v) begin
+        watched_turns = turns_of(quantum[v]);
+        bound = bound_of(v, quantum);
       end
     end
+`endif
   end
 
   wire [7:0] rd_ready;
@@ -222,6 +249,7 @@ module imc_formal_memport (
     if (!init) assert(waited < bound);
   end
 
+`ifndef BOUND_ONLY
   // Lemmas of the derivation
   always @* begin
     if (!init) begin
@@ -236,6 +264,7 @@ module imc_formal_memport (
       assert(watched_refills != watched_turns || progress == 0);
     end
   end
+`endif
 `else
   // A wait through two refills that ends in a grant, a wait with both channels granted to
   // other tenants, and a wait in which the turn leaves a blocked tenant that still has credit
@@ -269,6 +298,7 @@ module imc_formal_memport (
       always @* begin
         if (!init && watched == x) cover(waiting && effective == -FLOOR);
       end
+`elsif BOUND_ONLY
 `else
       always @* begin
         if (!init) begin
