@@ -190,15 +190,22 @@ Task            Weights (tenants 0 to 3)       t         N(t)     Outcome
 ``small_equal`` 1, 1, 1, 1                     any       87       Proved by hand
 ``small_mixed`` 1, 15, 15, 15                  0         381      Proved by hand
                                                1 to 3    88
-``equal``       1, 1, 1, 1 at the shipped      any       3,720    Not decided, stopped after 14
-                quantum, debt limit and burst                     minutes (yices)
-``mixed``       1, 15, 15, 15 at the shipped   0         30,600   Not run
-                sizes
+``equal``       1, 1, 1, 1 at the shipped      any       3,720    Proved by hand
+                quantum, debt limit and burst
+``mixed``       1, 15, 15, 15 at the shipped   0         30,600   Proved by hand
+                sizes                          1 to 3    5,704
+``small_bound`` Free constants, 0 to 15        any       32 to    Bound alone, BMC to depth 40, for
+                                                         381      F4 (below), not run on the product
+                                                                  RTL
 =============== ============================== ========= ======== ===================================
 
-The proof tasks use the bitwuzla solver and the cover task yices. With yices, ``small_any``
-stayed undecided for 15 minutes at depth 6 and again at depth 2, while ``small_equal`` and
-``small_mixed`` closed with either solver.
+The proof tasks use the bitwuzla solver, the cover task yices, and ``small_bound`` ABC's
+``bmc3``. With yices, ``small_any`` stayed undecided for 15 minutes at depth 6 and again at depth
+2, and ``equal`` for 14 minutes, while ``small_equal`` and ``small_mixed`` closed with either
+solver. Because the lemmas do not depend on the size, the induction closes at the shipped
+quantum, debt limit and burst as well. We ran it there for the two fixed weight settings only,
+because free weights would need the harness's loop for k\ :sub:`t` over a deepest debt of 575
+beats.
 
 A counter compared against N\ :sub:`t` cannot be proved by BMC or by induction on its own,
 because both would have to look at least N\ :sub:`t` cycles deep. The harness therefore keeps
@@ -248,7 +255,11 @@ Its deliberate test bug F4 keeps the turn with a blocked tenant while a tenant t
 waits. The base case finds it in cycle 4 as a failure of the lemma on cycles without a grant: the
 watched tenant is in debt below -D, the turn tenant holds credit but has nothing ready, and a
 cycle passes without a grant and without a move of the turn. The trace breaks a lemma, not the
-bound itself, which would fail only after N\ :sub:`t` cycles.
+bound itself, which would fail only after N\ :sub:`t` cycles. To see the bound itself fail, we
+ran the task ``small_bound`` by hand on the copy with F4. It checks only the bound, with free
+weights, by BMC to a depth of 40 with ABC's ``bmc3``. It gave a counterexample at cycle 34 after
+399 s: with weights 1, 1, 0 and 14, tenant 3 (N = 32) waits 32 cycles while the turn stays with a
+blocked tenant.
 
 The cover task ``small_cover`` (``grant-cover`` in ``make formal``, cover mode, depth 24) checks
 that the harness is not vacuous. It reaches a wait of at least 12 cycles through two refills of the

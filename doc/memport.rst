@@ -191,8 +191,8 @@ N\ :sub:`t` therefore holds at every share and has no term of its own for it. Th
 taken as constant during the wait. A weight written while *t* waits is not covered by the bound.
 
 Each step of this derivation is a lemma of the grant proof (``formal.rst``, Grant bound), which
-proves the bound by induction at a small quantum, debt limit and burst, at every setting of the
-four weights.
+proves the bound by induction at a small quantum, debt limit and burst for every setting of the
+four weights, and at the sizes above for weights 1, 1, 1, 1 and 1, 15, 15, 15.
 
 The bound is per tenant, not per request. A tenant's reads and writes draw on one deficit, so its
 own write grants can hold its reads back. Within the tenant the rank puts foreground before
