@@ -265,7 +265,9 @@ The cover task ``small_cover`` (``grant-cover`` in ``make formal``, cover mode, 
 that the harness is not vacuous. It reaches a wait of at least 12 cycles through two refills of the
 watched tenant that ends in its grant, a waiting cycle in which both channels are granted to
 other tenants, a waiting cycle in which the turn leaves a blocked tenant that still holds credit,
-and the watched tenant at the deepest debt of -(D - 1 + 4L) while it waits.
+and the watched tenant at the deepest debt of -(D - 1 + 4L) while it waits. By hand, with the
+first cover raised to a wait of at least 24 cycles through three refills and a depth of 32,
+bitwuzla reached it at cycle 27 after 11 minutes, too long for ``make formal``.
 
 Assertions in simulation
 ------------------------
