@@ -181,35 +181,231 @@ Assertions in simulation
 ------------------------
 
 ``formal/sva/props.f`` adds three checker modules to the top-level testbench, each bound into
-every instance of its unit. They use implications and local state, which both simulators take.
+every instance of its unit. ``dv/tb/files.f`` reads it, so every build of ``make test-top``,
+``make test-top-verilator`` and ``make coverage`` runs all three in every top-level test, with
+assertions on (Verilator gets ``--assert``, and the simulator checks assertions unless told not
+to). The checkers work at the shipped sizes and use implications and local state, which both
+simulators take. Unit testbenches do not read ``props.f``.
 
 =============================== =========== ===============================================
 File                            Bound into  Assertions
 =============================== =========== ===============================================
 ``imc_ingress_props.sv``        imc_ingress ``a_r_owed``, ``a_r_length``, ``a_r_whole_burst``,
-                                            ``a_r_held``, ``a_b_owed``, ``a_b_held``,
-                                            ``a_idle_owes_nothing``, ``a_dispatch_once``,
+                                            ``a_r_refused``, ``a_r_held``, ``a_b_owed``,
+                                            ``a_b_refused``, ``a_b_held``,
+                                            ``a_idle_owes_nothing``, ``a_accept_in_order``,
+                                            ``a_r_in_order``, ``a_b_in_order``,
+                                            ``a_b_after_data``, ``a_dispatch_once``,
                                             ``a_hold_requested``, ``a_hold_no_dispatch``,
-                                            ``a_hold_none_at_hot``
-``imc_alloc_props.sv``          imc_alloc   ``a_handout_clear``, ``a_free_held``,
-                                            ``a_header_not_held``, ``a_record_not_held``,
-                                            ``a_bytes_balance``
+                                            ``a_hold_none_at_hot``, ``a_hold_none_active``,
+                                            ``a_hold_one_per_page``
+``imc_alloc_props.sv``          imc_alloc   ``a_handout_clear``, ``a_handout_unlisted``,
+                                            ``a_free_held``, ``a_header_not_held``,
+                                            ``a_header_read_free``, ``a_record_not_held``,
+                                            ``a_bytes_balance``, ``a_chunk_bytes``
 ``imc_memport_props.sv``        imc_memport ``a_grant_bound``
 =============================== =========== ===============================================
 
-At full size the ingress checker keeps the owed bursts of all 256 IDs of every port, and the
-allocator checker keeps its shadow map in an associative array over the whole data area. The
-allocator checker stops after a RESTORE, whose chunks it never saw, and drops the byte balance
-after a metadata error. The grant bound uses the memory port's own ready flags and the full-size
-N\ :sub:`t` of the specification (3,720 cycles at equal weights).
+Response checks
+~~~~~~~~~~~~~~~
 
-In the simulator, ``smoke``, ``random``, ``hot_spot``, ``back_to_back``, ``withheld_wdata``,
-``flush_restore``, ``overflow_reads``, ``zero_page``, ``mem_error``, ``random_init`` (random
-start state), ``job_error`` and ``reset_traffic`` (seed 1 each) passed with the checkers bound, and
-so did ``tb_ingress`` (seed 1) with the ingress checker alone. In Verilator, built as
-``make test-top-verilator`` builds it, ``smoke``, ``back_to_back``, ``flush_restore``, ``random``
-and ``mem_error`` (seed 1 each) passed with all three checkers, and ``tb_ingress`` (seed 1) with
-the ingress checker. The rest of the regression has not run with the checkers in Verilator.
+The ingress checker follows every port at the AXI level. Per port and ID it keeps the reads owed
+in handshake order with their ARLEN, and for reads and writes whether the request is refused. It
+decides a refusal from the handshake alone, by the rules of the interface specification (Host
+address space): a disabled tenant, a burst the block does not serve, or an address outside the
+partition. It then checks that
+
+* an R beat or a B carries an ID that is owed one, and a B follows the last W beat of a write,
+* RLAST is high exactly on beat ARLEN + 1 of the oldest read owed for that ID,
+* a burst is not interleaved with another one and keeps its RRESP on every beat,
+* a refused request is answered SLVERR,
+* RVALID and BVALID stay up with their ID, RLAST and response until taken,
+* while ``o_idle`` is high nothing is owed but a last R beat or a B still on its channel.
+
+Order is also checked inside the unit, by tracker. Each request must enter its tracker in the
+order of its port's handshakes, with the same ID, direction, length and refusal. Every read burst
+and every B that a port's response path starts must then come from the oldest tracker of that
+port, ID and direction not yet answered, and a B may start only once the last W beat of its own
+write has been taken (W data follows AW order on a port). A tracker starts its response once. So
+two reads of one ID and one length that swap places are caught, which the AXI-level check alone
+would miss. Finally, a tracker is never dispatched again while the hot path holds it.
+
+Hold checks
+~~~~~~~~~~~
+
+The same checker follows the hold port. While a job's hold is granted, no request on its page is
+in the dispatch register, dispatched and not yet completed, or completed by the hot path, and no
+ACTIVE tracker lies on the page. A grant follows a request for that job, and two holds on one page
+are never granted together. The page release command runs its pages as migration jobs, which take
+and release their holds on this port like a demotion, so release jobs are checked as well.
+
+Ownership checks
+~~~~~~~~~~~~~~~~
+
+The allocator checker keeps a shadow map of the chunks held (class and tenant by first granule)
+over the whole data area and checks that
+
+* a chunk handed out lies in the data area, is aligned to its size, and overlaps no chunk held,
+* no list head and no cached next node lies inside a chunk when it is handed out,
+* a free names a chunk held by that tenant with that class,
+* every header write goes to a granule that nobody holds, and every header read (a pop or the
+  unlink of a buddy for a merge) reads a granule that nobody holds, so a merge takes only a free
+  buddy,
+* no record write leaves a free bit set on a node that covers a held granule,
+* free bytes plus held bytes equal the data area, and each tenant's chunk bytes equal the bytes
+  it holds, whenever the allocator is idle with no request open.
+
+The checker stops after a RESTORE, whose chunks it never saw. It drops the byte balance after a
+metadata error, and skips the chunk bytes from an INIT until the INIT is done.
+
+Grant bound check
+~~~~~~~~~~~~~~~~~
+
+The memory port checker follows all eight read requesters (the four units and the fill path of
+each tenant) and the four write requesters. A tenant is ready in a cycle when one of its requests
+is ready as the interface specification (Tenant isolation) defines it. The checker works this out
+on its own, from the slots' busy bits by class, the room in the AR or AW queue, and the
+background limiter's room, not from the arbiter's flags. It counts the cycles in which a tenant
+stays ready without a grant and asserts that the count stays below N\ :sub:`t`, computed from the
+programmed weights in every cycle (3,720 cycles at equal weights).
+
+Signals inside the units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bind statements connect a few signals below the unit's ports: the tracker allocation, the
+tracker table and its ACTIVE flags of ``imc_ingress``, the burst and B starts of each port's
+``imc_ingress_rsp``, the list heads, counts and cached next nodes of ``imc_alloc_lists``, and the
+slot busy bits, queue room and limiter room of ``imc_memport``. A renamed signal makes the
+testbench fail to build, never pass silently.
+
+Limits
+~~~~~~
+
+The checkers see which tracker answers but not the data it returns, which is left to the
+testbench's reference model. The grant bound is checked per tenant, as the specification states
+it, not per request. The allocator checker says nothing after a RESTORE, and nothing about the
+byte balance after a metadata error. The hold checks follow the page, so a job that works on
+DRAM before its grant or after its release is outside them. The order and hold checks read
+signals inside ``imc_ingress`` (see above), so they check the unit's own view of which request is
+answered.
+
+Deliberate test bugs of the checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row below is a deliberate test bug, kept in ``formal/sva/bugs.tsv``. No row is a switch in
+the product. ``dv/scripts/sva_bugs.py`` applies a row to a copy of ``rtl/`` under
+``build/sva_bugs/``, runs the named top-level test on that copy in the simulator, and passes the
+row only if the named assertion of the checker fails in it. Other assertions may fail as well.
+The script is not part of CI. We ran it once by hand on this tree, with the simulator command of
+``make test-top`` as its ``--sim`` argument, and it caught all four rows.
+
+=== ========= =========================== ======================= ====================== =================================
+Bug Property  File                        Test (seed 1)           Assertion              Fault
+=== ========= =========================== ======================= ====================== =================================
+S1  Responses ``imc_ingress_trackers.sv`` ``model_same_id_reads`` ``a_r_in_order``       A finished read answers before an
+                                                                                         older read of its ID
+S2  Locks     ``imc_ingress_lock.sv``     ``release_queued``      ``a_hold_none_active`` A hold is granted while a request
+                                                                                         on its page is ACTIVE
+S3  Ownership ``imc_alloc_ctrl.sv``       ``overflow_reads``      ``a_header_read_free`` A free merges with its buddy
+                                                                                         whether or not the record shows
+                                                                                         the buddy free
+S4  Grant     ``imc_memport_drr.sv``      ``fair_miss``           ``a_grant_bound``      Tenant 3 is never refilled at its
+                                                                                         turn, so it stops once its debt
+                                                                                         reaches the limit
+=== ========= =========================== ======================= ====================== =================================
+
+Each of the four tests passes with the checkers on the real RTL (see below).
+
+Regression with the checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the 64 tests of ``make test-top`` once in the simulator on this tree, with the checkers
+bound, through ``dv/scripts/run_tests.py`` with the target's simulator command and test list
+(in two halves, three tests at a time). 59 passed, and the five tests of the known-issues list
+(``dv/tests/known_issues.txt``) failed as listed, for their own reasons. No assertion of a
+checker failed in any test, the five known issues included.
+
+=========================== ==== ======= ============================ ==== ============
+Test                        Seed Outcome Test                         Seed Outcome
+=========================== ==== ======= ============================ ==== ============
+``smoke``                   1    Pass    ``quota_refusal``            1    Pass
+``partition``               1    Pass    ``space_exhausted``          1    Pass
+``fixed_exclusive``         1    Pass    ``low_space_irq``            1    Pass
+``wrap_narrow``             1    Pass    ``class_empty``              1    Pass
+``wrap_narrow``             2    Pass    ``fg_behind_bg``             1    Pass
+``random``                  1    Pass    ``update_hol``               1    Pass
+``random``                  2    Pass    ``err_memory_two_paths``     1    Pass
+``random``                  3    Pass    ``alloc_error_exact``        1    Pass
+``back_to_back``            1    Pass    ``quota_race``               1    Pass
+``hot_spot``                1    Pass    ``cold_read``                1    Pass
+``hot_spot``                2    Pass    ``cold_write``               1    Pass
+``withheld_wdata``          1    Pass    ``cold_queued_reads``        1    Pass
+``tenant_isolation``        1    Pass    ``demote_write_phase``       1    Fail, listed
+                                                                           known issue
+``mem_error``               1    Pass    ``relayout_behind_demotion`` 1    Fail, listed
+                                                                           known issue
+``mem_error``               8    Pass    ``demote_tokens``            1    Pass
+``job_error``               1    Pass    ``epoch_skip``               1    Fail, listed
+                                                                           known issue
+``reset_traffic``           1    Pass    ``both_buffers``             1    Pass
+``reset_traffic``           2    Pass    ``flush_cold``               1    Pass
+``random_init``             1    Pass    ``cold_job_error``           1    Fail, listed
+                                                                           known issue
+``random_init``             2    Pass    ``marks_during_scan``        1    Pass
+``overflow_reads``          1    Pass    ``bg_window_cold``           1    Fail, listed
+                                                                           known issue
+``zero_page``               1    Pass    ``quota_demotion``           1    Pass
+``slow_writes_reuse``       1    Pass    ``reset_mid_job``            1    Pass
+``flush_during_relayout``   1    Pass    ``promote_preloaded``        1    Pass
+``flush_restore``           1    Pass    ``promotion_skipped``        1    Pass
+``bg_window``               1    Pass    ``release_quota``            1    Pass
+``fair_miss``               1    Pass    ``release_queued``           1    Pass
+``model_read_after_write``  1    Pass    ``release_migrating``        1    Pass
+``model_same_id_reads``     1    Pass    ``release_zero_range``       1    Pass
+``model_back_to_back_jobs`` 1    Pass    ``release_flush_reset``      1    Pass
+``model_repeated_parking``  1    Pass    ``release_refused``          1    Pass
+``min_bg_share``            1    Pass    ``release_buffers``          1    Pass
+=========================== ==== ======= ============================ ==== ============
+
+The top-level regression has not run in Verilator with these checkers, so ``make
+test-top-verilator`` and ``make coverage`` are unchecked with them. The Verilator build of the
+top-level testbench did not finish in the time we had on the shared machine, with or without the
+checkers (after 27 minutes of compiling, 5 of about 120 objects were built). The testbench lint of
+``make lint`` (Verilator ``-Wall`` and slang on ``tb_top``) passes with all three checkers. By
+hand, each unit testbench also ran (seed 1) with its own checker bound, read from the command line
+as the unit's file lists do not include it. ``tb_memport`` and ``tb_alloc`` passed in Verilator
+and in the simulator, and ``tb_ingress`` passed in the simulator. ``tb_ingress`` has not run in
+Verilator with its checker.
+
+Cost
+~~~~
+
+The checkers run in every top-level test, so their cost falls on the whole regression. We compared
+the processor time of each simulator run (user plus system time of the simulator process, which
+the load of other jobs on the machine disturbs less than the wall clock) with and without
+``props.f`` in the file list, on ten tests of the regression, the two runs side by side under the
+same load. Each figure includes the simulator's compile, which every test repeats.
+
+================== ==== =========== ======== =====
+Test               Seed Without (s) With (s) Added
+================== ==== =========== ======== =====
+``back_to_back``   1    13          26       +96 %
+``class_empty``    1    12          8        -32 %
+``cold_read``      1    29          32       +11 %
+``fair_miss``      1    63          87       +37 %
+``hot_spot``       1    40          57       +42 %
+``mem_error``      1    35          38       +9 %
+``overflow_reads`` 1    12          18       +42 %
+``random``         1    59          62       +6 %
+``release_quota``  1    28          31       +12 %
+``reset_traffic``  1    24          43       +82 %
+All of the above        315         402      +28 %
+================== ==== =========== ======== =====
+
+The checkers add about 28% to the simulator's processor time over these ten tests, and a single
+test varies by up to 30% between runs, so only the total is meaningful. The wall clock of the ten
+tests grew by about 30% (600 s to 782 s). The cost in Verilator has not been measured, for the
+reason above.
 
 Deliberate test bugs
 --------------------
