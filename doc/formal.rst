@@ -373,9 +373,8 @@ top-level testbench did not finish in the time we had on the shared machine, wit
 checkers (after 27 minutes of compiling, 5 of about 120 objects were built). The testbench lint of
 ``make lint`` (Verilator ``-Wall`` and slang on ``tb_top``) passes with all three checkers. By
 hand, each unit testbench also ran (seed 1) with its own checker bound, read from the command line
-as the unit's file lists do not include it. ``tb_memport`` and ``tb_alloc`` passed in Verilator
-and in the simulator, and ``tb_ingress`` passed in the simulator. ``tb_ingress`` has not run in
-Verilator with its checker.
+as the unit's file lists do not include it. ``tb_memport``, ``tb_alloc`` and ``tb_ingress``
+passed in Verilator and in the simulator with them.
 
 Cost
 ~~~~
@@ -402,8 +401,12 @@ Test               Seed Without (s) With (s) Added
 All of the above        315         402      +28 %
 ================== ==== =========== ======== =====
 
-The checkers add about 28% to the simulator's processor time over these ten tests, and a single
-test varies by up to 30% between runs, so only the total is meaningful. The wall clock of the ten
+The checkers add about 28% to the simulator's processor time over these ten tests, but a single
+test varies widely between runs (a second pair of ``back_to_back`` runs took 28 s without and
+30 s with the checkers), so only the total is meaningful. Three runs of ``random``
+(seed 1) each way, side by side, took 54 to 65 s without the checkers (60 s on average) and 60 to
+76 s with them (71 s on average), which puts the cost nearer 20%. Either way it is more than we
+would like, and the checkers have not been tuned for speed yet. The wall clock of the ten
 tests grew by about 30% (600 s to 782 s). The cost in Verilator has not been measured, for the
 reason above.
 
