@@ -195,7 +195,8 @@ File                            Bound into  Assertions
                                             ``a_b_refused``, ``a_b_held``,
                                             ``a_idle_owes_nothing``, ``a_accept_in_order``,
                                             ``a_r_in_order``, ``a_b_in_order``,
-                                            ``a_b_after_data``, ``a_dispatch_once``,
+                                            ``a_b_after_data``, ``a_park_once``,
+                                            ``a_dispatch_once``,
                                             ``a_hold_requested``, ``a_hold_no_dispatch``,
                                             ``a_hold_none_at_hot``, ``a_hold_none_active``,
                                             ``a_hold_one_per_page``
@@ -228,7 +229,9 @@ and every B that a port's response path starts must then come from the oldest tr
 port, ID and direction not yet answered, and a B may start only once the last W beat of its own
 write has been taken (W data follows AW order on a port). A tracker starts its response once. So
 two reads of one ID and one length that swap places are caught, which the AXI-level check alone
-would miss. Finally, a tracker is never dispatched again while the hot path holds it.
+would miss. Finally, a tracker is never dispatched again while the hot path holds it, and a
+request is handed to a job only after the hot path has parked it, and once until the job
+completes it.
 
 Hold checks
 ~~~~~~~~~~~
@@ -323,7 +326,11 @@ We ran the 64 tests of ``make test-top`` once in the simulator on this tree, wit
 bound, through ``dv/scripts/run_tests.py`` with the target's simulator command and test list
 (in two halves, three tests at a time). 59 passed, and the five tests of the known-issues list
 (``dv/tests/known_issues.txt``) failed as listed, for their own reasons. No assertion of a
-checker failed in any test, the five known issues included.
+checker failed in any test, the five known issues included. ``a_park_once`` was added after
+this run. It has run in ``model_repeated_parking``, ``cold_read``, ``cold_write``,
+``cold_queued_reads``, ``overflow_reads``, ``release_queued``, ``release_migrating``,
+``reset_mid_job``, ``flush_cold``, ``job_error``, ``flush_during_relayout`` and
+``promote_preloaded`` (seed 1 each), which all passed, and not in the rest of the regression.
 
 =========================== ==== ======= ============================ ==== ============
 Test                        Seed Outcome Test                         Seed Outcome

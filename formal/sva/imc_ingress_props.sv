@@ -43,6 +43,12 @@ module imc_ingress_props
     input host_req_t o_disp,
     input logic      i_hot_done_valid,
     input req_done_t i_hot_done,
+    input logic      i_job_done_valid,
+    input logic      o_job_done_ready,
+    input req_done_t i_job_done,
+    input logic      o_park_valid,
+    input logic      i_park_ready,
+    input park_req_t o_park,
 
     input logic                     i_hold_req_valid,
     input logic                     o_hold_req_ready,
@@ -143,7 +149,12 @@ module imc_ingress_props
   logic [NUM_TENANTS-1:0] bad_b_order;
   logic [NUM_TENANTS-1:0] bad_b_data;
   logic [NUM_JOBS-1:0] bad_hold_hot;
+  logic bad_park;
   logic [NUM_JOBS-1:0] bad_hold_active;
+
+  // Requests parked by the hot path, and those handed to a job
+  logic [TAGS-1:0] parked;
+  logic [TAGS-1:0] handed;
 
   // Requests at the hot path, and the holds
   logic [TAGS-1:0] at_hot;
@@ -420,6 +431,31 @@ module imc_ingress_props
     end
   end
 
+  // Parks
+  always_ff @(posedge i_clk) begin
+    bad_park <= 1'b0;
+    if (!i_rst_n) begin
+      parked <= '0;
+      handed <= '0;
+    end else begin
+      if (o_park_valid && i_park_ready) begin
+        bad_park <= !parked[o_park.tag] || handed[o_park.tag];
+        handed[o_park.tag] <= 1'b1;
+      end
+      if (i_hot_done_valid && !i_hot_done.replay && i_hot_done.park != PARK_NONE) begin
+        parked[i_hot_done.tag] <= 1'b1;
+      end
+      if (i_job_done_valid && o_job_done_ready) begin
+        parked[i_job_done.tag] <= 1'b0;
+        handed[i_job_done.tag] <= 1'b0;
+      end
+      if (alloc_valid) begin
+        parked[alloc_idx] <= 1'b0;
+        handed[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
   // No response is lost or duplicated
   for (genvar port = 0; port < NUM_TENANTS; port++) begin : g_port
     a_r_owed :
@@ -473,6 +509,8 @@ module imc_ingress_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_b_data[port]);
   end
 
+  a_park_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_park);
   a_dispatch_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_disp_valid && i_disp_ready |-> !at_hot[o_disp.tag]);
