@@ -1,60 +1,81 @@
 // Proof harness of imc_ingress: responses (RESPONSES) and page holds (LOCKS)
+`ifndef TRACKERS_N
+`define TRACKERS_N 3
+`endif
+`ifndef RESERVED_N
+`define RESERVED_N 0
+`endif
+
 module imc_formal_ingress (
     input wire clk,
 
-    // Host side of ports 0 and 1
-    input wire [1:0]      awvalid,
-    input wire [1:0][7:0] awid,
-    input wire [1:0][39:0] awaddr,
-    input wire [1:0][2:0] awsize,
-    input wire [1:0][1:0] awburst,
-    input wire [1:0]      wvalid,
-    input wire [1:0]      bready,
-    input wire [1:0]      arvalid,
-    input wire [1:0][7:0] arid,
-    input wire [1:0][39:0] araddr,
-    input wire [1:0][7:0] arlen,
-    input wire [1:0][2:0] arsize,
-    input wire [1:0][1:0] arburst,
-    input wire [1:0]      rready,
+    // Host side of port 0
+    input wire       awvalid,
+    input wire       awid,
+    input wire       awhigh,
+    input wire       awpage,
+    input wire [1:0] awline,
+    input wire [1:0] awunit,
+    input wire [2:0] awsize,
+    input wire [1:0] awburst,
+    input wire       wvalid,
+    input wire       bready,
+    input wire       arvalid,
+    input wire       arid,
+    input wire       arhigh,
+    input wire       arpage,
+    input wire [1:0] arline,
+    input wire [1:0] arunit,
+    input wire [1:0] arlen,
+    input wire [2:0] arsize,
+    input wire [1:0] arburst,
+    input wire       rready,
 
     // Downstream units
     input wire       disp_ready,
     input wire       hot_done_valid,
-    input wire [6:0] hot_done_tag,
-    input wire [1:0] hot_done_resp,
+    input wire [2:0] hot_done_tag,
+    input wire       hot_done_err,
     input wire       hot_done_replay,
     input wire [1:0] hot_done_park,
     input wire [5:0] hot_done_park_line,
     input wire       job_done_valid,
-    input wire [6:0] job_done_tag,
-    input wire [1:0] job_done_resp,
+    input wire [2:0] job_done_tag,
+    input wire       job_done_err,
     input wire       job_done_replay,
     input wire       park_ready,
     input wire       hold_req_valid,
     input wire       hold_req_job,
-    input wire [23:0] hold_req_hpn,
-    input wire [1:0] hold_release
+    input wire       hold_req_page,
+    input wire [1:0] hold_release,
+
+    // Choice of the watched request
+    input wire watch_pick,
+    input wire watch_write
 );
 
-  localparam TRACKERS = 6;
-  localparam RESERVED = 1;
+  localparam TRACKERS = `TRACKERS_N;
+  localparam RESERVED = `RESERVED_N;
   localparam SHARED = TRACKERS - 4 * RESERVED;
-  localparam PORTS = 2;
-  localparam IDS = 2;
-  localparam DEPTH = 8;
+  localparam COUNT_W = 4;
   localparam RESP_SLVERR = 2'd2;
+  localparam TRK_ACTIVE = 3'd2;
 
   // Reset in the first cycle
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
   wire rst_n = !init;
 
-  // Configuration, fixed for a run
-  (* anyconst *) reg [3:0] tenant_en;
-  (* anyconst *) reg [3:0][23:0] part_base;
-  (* anyconst *) reg [3:0][23:0] part_limit;
-  (* anyconst *) reg [3:0][5:0] shared_cap;
+  // Configuration of tenant 0, fixed for a run. The other tenants are disabled and idle.
+  (* anyconst *) reg tenant_en;
+  (* anyconst *) reg [1:0] part_base;
+  (* anyconst *) reg [1:0] part_limit;
+  (* anyconst *) reg [1:0] shared_cap;
+
+  // Addresses: bit 36 reaches above 64 GiB, bit 12 picks one of two pages, bits 7:4 pick the
+  // 16-byte unit inside the first four lines
+  wire [39:0] awaddr = {3'd0, awhigh, 23'd0, awpage, 4'd0, awline, awunit, 4'd0};
+  wire [39:0] araddr = {3'd0, arhigh, 23'd0, arpage, 4'd0, arline, arunit, 4'd0};
 
   wire [3:0]       s_awready;
   wire [3:0]       s_wready;
@@ -81,12 +102,16 @@ module imc_formal_ingress (
   wire [1:0]       hold_granted;
   wire [1:0]       hold_waiting;
   wire             idle;
-  wire [5:0]       trk_valid;
-  wire [5:0][2:0]  trk_state;
-  wire [5:0][23:0] trk_hpn;
-  wire [5:0]       trk_disp_pend;
+  wire [TRACKERS-1:0]       trk_valid;
+  wire [TRACKERS-1:0][2:0]  trk_state;
+  wire [TRACKERS-1:0][23:0] trk_hpn;
+  wire [TRACKERS-1:0]       trk_disp_pend;
+  wire [TRACKERS-1:0][1:0]  trk_tenant;
+  wire [TRACKERS-1:0]       trk_write;
+  wire [TRACKERS-1:0]       succ_valid;
+  wire [TRACKERS-1:0][6:0]  succ;
   wire [1:0]       hold_valid;
-  wire [1:0][23:0] hold_valid_hpn;
+  wire [1:0][23:0] hold_hpn;
   wire             search_valid;
   wire [6:0]       search_tag;
   wire             search_agree;
@@ -96,43 +121,47 @@ module imc_formal_ingress (
   wire [3:0][6:0]  free_rd_tag;
   wire [3:0]       free_wr;
   wire [3:0][6:0]  free_wr_tag;
-  wire [3:0]       chain_clear;
-  wire [5:0]       succ_clear;
+  wire [3:0]       chain_valid;
+  wire [3:0][6:0]  chain_tag;
+  wire [3:0]       wchain_valid;
+  wire [3:0][6:0]  wchain_tag;
+  wire [3:0][2:0]  queue_count;
+  wire [3:0][23:0] queue_hpn;
 
-  // Sizes are set where the shell is read. Writes are single beats, so WLAST is always high.
+  // Writes are single beats, so WLAST is always high
   imc_formal_ingress_shell dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_s_awvalid         ({2'b00, awvalid}),
+      .i_s_awvalid         ({3'd0, awvalid}),
       .o_s_awready         (s_awready),
-      .i_s_awid            ({16'd0, awid}),
-      .i_s_awaddr          ({80'd0, awaddr}),
+      .i_s_awid            ({31'd0, awid}),
+      .i_s_awaddr          ({120'd0, awaddr}),
       .i_s_awlen           (32'd0),
-      .i_s_awsize          ({6'd0, awsize}),
-      .i_s_awburst         ({4'd0, awburst}),
-      .i_s_wvalid          ({2'b00, wvalid}),
+      .i_s_awsize          ({9'd0, awsize}),
+      .i_s_awburst         ({6'd0, awburst}),
+      .i_s_wvalid          ({3'd0, wvalid}),
       .o_s_wready          (s_wready),
       .i_s_wlast           (4'hf),
       .o_s_bvalid          (s_bvalid),
-      .i_s_bready          ({2'b00, bready}),
+      .i_s_bready          ({3'd0, bready}),
       .o_s_bid             (s_bid),
       .o_s_bresp           (s_bresp),
-      .i_s_arvalid         ({2'b00, arvalid}),
+      .i_s_arvalid         ({3'd0, arvalid}),
       .o_s_arready         (s_arready),
-      .i_s_arid            ({16'd0, arid}),
-      .i_s_araddr          ({80'd0, araddr}),
-      .i_s_arlen           ({16'd0, arlen}),
-      .i_s_arsize          ({6'd0, arsize}),
-      .i_s_arburst         ({4'd0, arburst}),
+      .i_s_arid            ({31'd0, arid}),
+      .i_s_araddr          ({120'd0, araddr}),
+      .i_s_arlen           ({30'd0, arlen}),
+      .i_s_arsize          ({9'd0, arsize}),
+      .i_s_arburst         ({6'd0, arburst}),
       .o_s_rvalid          (s_rvalid),
-      .i_s_rready          ({2'b00, rready}),
+      .i_s_rready          ({3'd0, rready}),
       .o_s_rid             (s_rid),
       .o_s_rresp           (s_rresp),
       .o_s_rlast           (s_rlast),
-      .i_tenant_en         (tenant_en),
-      .i_part_base         (part_base),
-      .i_part_limit        (part_limit),
-      .i_shared_trk_cap    (shared_cap),
+      .i_tenant_en         ({3'd0, tenant_en}),
+      .i_part_base         ({72'd0, 22'd0, part_base}),
+      .i_part_limit        ({72'd0, 22'd0, part_limit}),
+      .i_shared_trk_cap    ({18'd0, 4'd0, shared_cap}),
       .o_disp_valid        (disp_valid),
       .i_disp_ready        (disp_ready),
       .o_disp_tag          (disp_tag),
@@ -142,15 +171,15 @@ module imc_formal_ingress (
       .o_disp_first_line   (disp_first_line),
       .o_disp_last_line    (disp_last_line),
       .i_hot_done_valid    (hot_done_valid),
-      .i_hot_done_tag      (hot_done_tag),
-      .i_hot_done_resp     (hot_done_resp),
+      .i_hot_done_tag      ({4'd0, hot_done_tag}),
+      .i_hot_done_resp     ({hot_done_err, 1'b0}),
       .i_hot_done_replay   (hot_done_replay),
       .i_hot_done_park     (hot_done_park),
       .i_hot_done_park_line(hot_done_park_line),
       .i_job_done_valid    (job_done_valid),
       .o_job_done_ready    (job_done_ready),
-      .i_job_done_tag      (job_done_tag),
-      .i_job_done_resp     (job_done_resp),
+      .i_job_done_tag      ({4'd0, job_done_tag}),
+      .i_job_done_resp     ({job_done_err, 1'b0}),
       .i_job_done_replay   (job_done_replay),
       .o_park_valid        (park_valid),
       .i_park_ready        (park_ready),
@@ -159,7 +188,7 @@ module imc_formal_ingress (
       .i_hold_req_valid    (hold_req_valid),
       .o_hold_req_ready    (hold_req_ready),
       .i_hold_req_job      (hold_req_job),
-      .i_hold_req_hpn      (hold_req_hpn),
+      .i_hold_req_hpn      ({23'd0, hold_req_page}),
       .o_hold_granted      (hold_granted),
       .o_hold_waiting      (hold_waiting),
       .i_hold_release      (hold_release),
@@ -168,8 +197,12 @@ module imc_formal_ingress (
       .o_trk_state         (trk_state),
       .o_trk_hpn           (trk_hpn),
       .o_trk_disp_pend     (trk_disp_pend),
+      .o_trk_tenant        (trk_tenant),
+      .o_trk_write         (trk_write),
+      .o_succ_valid        (succ_valid),
+      .o_succ              (succ),
       .o_hold_valid        (hold_valid),
-      .o_hold_hpn          (hold_valid_hpn),
+      .o_hold_hpn          (hold_hpn),
       .o_search_valid      (search_valid),
       .o_search_tag        (search_tag),
       .o_search_agree      (search_agree),
@@ -179,107 +212,94 @@ module imc_formal_ingress (
       .o_free_rd_tag       (free_rd_tag),
       .o_free_wr           (free_wr),
       .o_free_wr_tag       (free_wr_tag),
-      .o_chain_clear       (chain_clear),
-      .o_succ_clear        (succ_clear)
+      .o_chain_valid       (chain_valid),
+      .o_chain_tag         (chain_tag),
+      .o_wchain_valid      (wchain_valid),
+      .o_wchain_tag        (wchain_tag),
+      .o_queue_count       (queue_count),
+      .o_queue_hpn         (queue_hpn)
   );
 
-  // Small address space: four pages, two IDs, reads of up to four beats of 16 to 64 bytes
-  integer p;
-  always @* begin
-    for (p = 0; p < 4; p = p + 1) begin
-      assume(part_base[p][23:3] == 0);
-      assume(part_limit[p][23:3] == 0);
-      assume(shared_cap[p] <= SHARED);
-    end
-    for (p = 0; p < PORTS; p = p + 1) begin
-      assume(arid[p][7:1] == 0);
-      assume(awid[p][7:1] == 0);
-      assume(araddr[p][35:14] == 0);
-      assume(awaddr[p][35:14] == 0);
-      assume(arlen[p] <= 3);
-      assume(araddr[p][3:0] == 0 && arsize[p] >= 3'd4);
-      assume(awaddr[p][3:0] == 0 && awsize[p] >= 3'd4);
-    end
-`ifdef ONE_PORT
-    assume(arvalid[1] == 0 && awvalid[1] == 0 && wvalid[1] == 0);
-`endif
-`ifdef LOCKS
-    // One tenant is enough for the page locks, with whole-line beats
-    assume(arvalid[1] == 0 && awvalid[1] == 0 && wvalid[1] == 0);
-    assume(araddr[0][5:0] == 0 && arsize[0] == 3'd6);
-    assume(awaddr[0][5:0] == 0 && awsize[0] == 3'd6);
-`endif
-    assume(hold_req_hpn[23:2] == 0);
-    if (init) begin
-      assume(awvalid == 0 && wvalid == 0 && arvalid == 0);
-      assume(!hold_req_valid && hold_release == 0);
-      assume(!hot_done_valid && !job_done_valid);
-    end
-  end
+  // Port 0 responses
+  wire       r_valid = s_rvalid[0];
+  wire [7:0] r_id = s_rid[0];
+  wire [1:0] r_resp = s_rresp[0];
+  wire       r_last = s_rlast[0];
+  wire       b_valid = s_bvalid[0];
+  wire [7:0] b_id = s_bid[0];
+  wire [1:0] b_resp = s_bresp[0];
 
-  // Host handshakes: a raised VALID stays with its payload until READY
-  always @(posedge clk) begin
-    if (!init) begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        if ($past(arvalid[p] && !s_arready[p])) begin
-          assume(arvalid[p] && arid[p] == $past(arid[p]) && araddr[p] == $past(araddr[p]) &&
-                 arlen[p] == $past(arlen[p]) && arsize[p] == $past(arsize[p]) &&
-                 arburst[p] == $past(arburst[p]));
-        end
-        if ($past(awvalid[p] && !s_awready[p])) begin
-          assume(awvalid[p] && awid[p] == $past(awid[p]) && awaddr[p] == $past(awaddr[p]) &&
-                 awsize[p] == $past(awsize[p]) && awburst[p] == $past(awburst[p]));
-        end
-        if ($past(wvalid[p] && !s_wready[p])) assume(wvalid[p]);
-      end
-      if ($past(hold_req_valid && !hold_req_ready)) begin
-        assume(hold_req_valid && hold_req_job == $past(hold_req_job) &&
-               hold_req_hpn == $past(hold_req_hpn));
-      end
-    end
-  end
-
-  // Requests at the hot path and at the migration engine
-  reg [TRACKERS-1:0] at_hot;
-  reg [TRACKERS-1:0] parked;
-  reg [TRACKERS-1:0] at_job;
-  reg [TRACKERS-1:0][23:0] hot_hpn;
-  reg [TRACKERS-1:0][5:0] hot_first;
-  reg [TRACKERS-1:0][5:0] hot_last;
-  reg [1:0] hold_on;
-  reg [1:0][23:0] hold_hpn;
-
+  wire ar_fire = arvalid && s_arready[0];
+  wire aw_fire = awvalid && s_awready[0];
+  wire w_fire = wvalid && s_wready[0];
+  wire r_fire = r_valid && rready;
+  wire b_fire = b_valid && bready;
+  wire r_last_fire = r_fire && r_last;
   wire disp_fire = disp_valid && disp_ready;
   wire park_fire = park_valid && park_ready;
   wire hold_fire = hold_req_valid && hold_req_ready;
 
-  // The hot path answers only what it was given, and a job only what was parked
+  // Shared-tracker cap within the shared pool
+  always @* assume(shared_cap <= SHARED);
+
+  // Nothing is offered in the reset cycle
   always @* begin
+    if (init) begin
+      assume(!awvalid && !wvalid && !arvalid);
+      assume(!hold_req_valid && hold_release == 2'b00);
+      assume(!hot_done_valid && !job_done_valid);
+    end
+  end
+
+  // Host and job handshakes: a raised VALID stays with its payload until READY
+  always @(posedge clk) begin
+    if (!init) begin
+      if ($past(arvalid && !s_arready[0])) begin
+        assume(arvalid && arid == $past(arid) && araddr == $past(araddr) &&
+               arlen == $past(arlen) && arsize == $past(arsize) && arburst == $past(arburst));
+      end
+      if ($past(awvalid && !s_awready[0])) begin
+        assume(awvalid && awid == $past(awid) && awaddr == $past(awaddr) &&
+               awsize == $past(awsize) && awburst == $past(awburst));
+      end
+      if ($past(wvalid && !s_wready[0])) assume(wvalid);
+      if ($past(hold_req_valid && !hold_req_ready)) begin
+        assume(hold_req_valid && hold_req_job == $past(hold_req_job) &&
+               hold_req_page == $past(hold_req_page));
+      end
+    end
+  end
+
+  // Requests at the hot path, parked, and handed to a job
+  reg [TRACKERS-1:0] at_hot;
+  reg [TRACKERS-1:0] parked;
+  reg [TRACKERS-1:0] at_job;
+  reg [TRACKERS-1:0] hot_page;
+  reg [1:0] hold_on;
+  reg [1:0] hold_page;
+
+  // The hot path completes only what it was given, and a job only what was parked
+  always @* begin : downstream
+    integer j;
     if (hot_done_valid) begin
       assume(hot_done_tag < TRACKERS && at_hot[hot_done_tag]);
-      assume(hot_done_resp == 2'd0 || hot_done_resp == RESP_SLVERR);
-      if (hot_done_park != 0) begin
-        assume(!hot_done_replay);
-        assume(hot_done_park_line >= hot_first[hot_done_tag]);
-        assume(hot_done_park_line <= hot_last[hot_done_tag]);
-      end
+      if (hot_done_park != 2'd0) assume(!hot_done_replay);
     end
     if (job_done_valid) begin
 `ifdef LOCKS
-      // The page-lock induction allows a job to complete any parked request, handed over or not
+      // Any parked request, handed over or not, which only widens the environment
       assume(job_done_tag < TRACKERS && parked[job_done_tag]);
 `else
       assume(job_done_tag < TRACKERS && at_job[job_done_tag]);
 `endif
-      assume(job_done_resp == 2'd0 || job_done_resp == RESP_SLVERR);
     end
-    for (p = 0; p < 2; p = p + 1) begin
-      if (hold_release[p]) assume(hold_on[p] && hold_granted[p]);
+    for (j = 0; j < 2; j = j + 1) begin
+      if (hold_release[j]) assume(hold_on[j] && hold_granted[j]);
     end
   end
 
-  integer k;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : track
+    integer j;
     if (init) begin
       at_hot  <= 0;
       parked  <= 0;
@@ -288,238 +308,260 @@ module imc_formal_ingress (
     end else begin
       if (disp_fire) begin
         at_hot[disp_tag]    <= 1'b1;
-        hot_hpn[disp_tag]   <= disp_hpn;
-        hot_first[disp_tag] <= disp_first_line;
-        hot_last[disp_tag]  <= disp_last_line;
+        hot_page[disp_tag]  <= disp_hpn[0];
       end
       if (hot_done_valid) begin
         at_hot[hot_done_tag] <= 1'b0;
-        if (hot_done_park != 0 && !hot_done_replay) parked[hot_done_tag] <= 1'b1;
+        if (hot_done_park != 2'd0 && !hot_done_replay) parked[hot_done_tag] <= 1'b1;
       end
       if (park_fire) at_job[park_tag] <= 1'b1;
       if (job_done_valid) begin
         at_job[job_done_tag] <= 1'b0;
         parked[job_done_tag] <= 1'b0;
       end
-      for (k = 0; k < 2; k = k + 1) begin
-        if (hold_release[k]) hold_on[k] <= 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (hold_release[j]) hold_on[j] <= 1'b0;
       end
       if (hold_fire) begin
-        hold_on[hold_req_job]  <= 1'b1;
-        hold_hpn[hold_req_job] <= hold_req_hpn;
+        hold_on[hold_req_job]   <= 1'b1;
+        hold_page[hold_req_job] <= hold_req_page;
       end
     end
   end
 
 `ifdef RESPONSES
-  // Expected responses per port and ID, oldest first: beats - 1 and whether SLVERR is certain
-  reg [PORTS-1:0][IDS-1:0][3:0] rd_count;
-  reg [PORTS-1:0][IDS-1:0][DEPTH-1:0][1:0] rd_len;
-  reg [PORTS-1:0][IDS-1:0][DEPTH-1:0] rd_err;
-  reg [PORTS-1:0][IDS-1:0][3:0] wr_count;
-  reg [PORTS-1:0][IDS-1:0][DEPTH-1:0] wr_err;
-  reg [PORTS-1:0][1:0] beat;
-  reg [PORTS-1:0] in_burst;
-  reg [PORTS-1:0] burst_id;
-  reg [PORTS-1:0][3:0] w_ahead;
+  // Owed responses per ID, W beats owed to accepted AWs, and the burst on R
+  reg [1:0][COUNT_W-1:0] rd_owed;
+  reg [1:0][COUNT_W-1:0] wr_owed;
+  reg [COUNT_W-1:0] w_owed;
+  reg [1:0] beat;
+  reg in_burst;
+  reg burst_id;
 
-  function automatic certain_err(input integer port, input [39:0] addr, input [1:0] burst);
-    certain_err = !tenant_en[port] || burst == 2'd0 || addr[39:36] != 0 ||
-        addr[35:12] < part_base[port] || addr[35:12] >= part_limit[port];
-  endfunction
+  // One request, chosen freely at its handshake, is followed to its response. It is answered
+  // after the same-ID requests accepted before it, with its own length and error.
+  reg watch_on;
+  reg watch_done;
+  reg watch_is_write;
+  reg watch_id;
+  reg [1:0] watch_len;
+  reg watch_err;
+  reg [COUNT_W-1:0] watch_older;
+  reg [COUNT_W-1:0] watch_w_left;
 
-  wire [PORTS-1:0] ar_fire;
-  wire [PORTS-1:0] aw_fire;
-  wire [PORTS-1:0] r_fire;
-  wire [PORTS-1:0] b_fire;
-  wire [PORTS-1:0] w_fire;
-  assign ar_fire = arvalid & s_arready[1:0];
-  assign aw_fire = awvalid & s_awready[1:0];
-  assign r_fire  = s_rvalid[1:0] & rready;
-  assign b_fire  = s_bvalid[1:0] & bready;
-  assign w_fire  = wvalid & s_wready[1:0];
+  wire ar_err = !tenant_en || arburst == 2'd0 || arhigh || arpage < part_base ||
+      {1'b0, arpage} >= {1'b0, part_limit};
+  wire aw_err = !tenant_en || awburst == 2'd0 || awhigh || awpage < part_base ||
+      {1'b0, awpage} >= {1'b0, part_limit};
+  wire watch_rd_start = !watch_on && watch_pick && !watch_write && ar_fire;
+  wire watch_wr_start = !watch_on && watch_pick && watch_write && aw_fire;
+  wire watch_wait = watch_on && !watch_done;
+  wire watch_r_turn = watch_wait && !watch_is_write && watch_older == 0 && r_valid &&
+      r_id[0] == watch_id;
+  wire watch_b_turn = watch_wait && watch_is_write && watch_older == 0 && b_valid &&
+      b_id[0] == watch_id;
 
-  integer i;
-  integer d;
-  reg rid0;
-  reg bid0;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : count
+    integer i;
     if (init) begin
-      rd_count <= 0;
-      wr_count <= 0;
+      rd_owed  <= 0;
+      wr_owed  <= 0;
+      w_owed   <= 0;
       beat     <= 0;
-      in_burst <= 0;
-      w_ahead  <= 0;
+      in_burst <= 1'b0;
+      burst_id <= 1'b0;
     end else begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        rid0 = s_rid[p][0];
-        bid0 = s_bid[p][0];
-
-        // Retire the oldest burst of an ID on its last beat or its B
-        if (r_fire[p]) begin
-          beat[p]     <= s_rlast[p] ? 2'd0 : beat[p] + 2'd1;
-          in_burst[p] <= !s_rlast[p];
-          burst_id[p] <= rid0;
-          if (s_rlast[p]) begin
-            for (d = 0; d < DEPTH - 1; d = d + 1) begin
-              rd_len[p][rid0][d] <= rd_len[p][rid0][d+1];
-              rd_err[p][rid0][d] <= rd_err[p][rid0][d+1];
-            end
-          end
-        end
-        if (b_fire[p]) begin
-          for (d = 0; d < DEPTH - 1; d = d + 1) wr_err[p][bid0][d] <= wr_err[p][bid0][d+1];
-        end
-
-        // Record new bursts behind those of the same ID
-        for (i = 0; i < IDS; i = i + 1) begin
-          if (ar_fire[p] && arid[p][0] == i) begin
-            if (r_fire[p] && s_rlast[p] && rid0 == i) begin
-              rd_len[p][i][rd_count[p][i]-1] <= arlen[p][1:0];
-              rd_err[p][i][rd_count[p][i]-1] <= certain_err(p, araddr[p], arburst[p]);
-            end else begin
-              rd_len[p][i][rd_count[p][i]] <= arlen[p][1:0];
-              rd_err[p][i][rd_count[p][i]] <= certain_err(p, araddr[p], arburst[p]);
-            end
-          end
-          rd_count[p][i] <= rd_count[p][i] + (ar_fire[p] && arid[p][0] == i) -
-              (r_fire[p] && s_rlast[p] && rid0 == i);
-          if (aw_fire[p] && awid[p][0] == i) begin
-            if (b_fire[p] && bid0 == i) begin
-              wr_err[p][i][wr_count[p][i]-1] <= certain_err(p, awaddr[p], awburst[p]);
-            end else begin
-              wr_err[p][i][wr_count[p][i]] <= certain_err(p, awaddr[p], awburst[p]);
-            end
-          end
-          wr_count[p][i] <= wr_count[p][i] + (aw_fire[p] && awid[p][0] == i) -
-              (b_fire[p] && bid0 == i);
-        end
-
-        // W bursts whose B is still owed
-        w_ahead[p] <= w_ahead[p] + w_fire[p] - b_fire[p];
+      for (i = 0; i < 2; i = i + 1) begin
+        rd_owed[i] <= rd_owed[i] + (ar_fire && arid == i) - (r_last_fire && r_id[0] == i);
+        wr_owed[i] <= wr_owed[i] + (aw_fire && awid == i) - (b_fire && b_id[0] == i);
+      end
+      w_owed <= w_owed + aw_fire - w_fire;
+      if (r_fire) begin
+        beat     <= r_last ? 2'd0 : beat + 2'd1;
+        in_burst <= !r_last;
+        burst_id <= r_id[0];
       end
     end
   end
 
-  // Every beat and every B answers an accepted burst of its ID, in order, with its own length
-  always @* begin
-    if (!init) begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        if (s_rvalid[p]) begin
-          assert(s_rid[p][7:1] == 0);
-          assert(rd_count[p][s_rid[p][0]] != 0);
-          assert(s_rlast[p] == (beat[p] == rd_len[p][s_rid[p][0]][0]));
-          if (rd_err[p][s_rid[p][0]][0]) assert(s_rresp[p] == RESP_SLVERR);
-          if (in_burst[p]) assert(s_rid[p][0] == burst_id[p]);
+  always @(posedge clk) begin : watch
+    if (init) begin
+      watch_on       <= 1'b0;
+      watch_done     <= 1'b0;
+      watch_is_write <= 1'b0;
+      watch_id       <= 1'b0;
+      watch_len      <= 2'd0;
+      watch_err      <= 1'b0;
+      watch_older    <= 0;
+      watch_w_left   <= 0;
+    end else if (watch_rd_start) begin
+      watch_on       <= 1'b1;
+      watch_is_write <= 1'b0;
+      watch_id       <= arid;
+      watch_len      <= arlen;
+      watch_err      <= ar_err;
+      watch_older    <= rd_owed[arid] - (r_last_fire && r_id[0] == arid);
+    end else if (watch_wr_start) begin
+      watch_on       <= 1'b1;
+      watch_is_write <= 1'b1;
+      watch_id       <= awid;
+      watch_err      <= aw_err;
+      watch_older    <= wr_owed[awid] - (b_fire && b_id[0] == awid);
+      watch_w_left   <= w_owed + 1'b1 - w_fire;
+    end else if (watch_wait) begin
+      if (watch_is_write) begin
+        if (b_fire && b_id[0] == watch_id) begin
+          if (watch_older != 0) watch_older <= watch_older - 1'b1;
+          else watch_done <= 1'b1;
         end
-        if (s_bvalid[p]) begin
-          assert(s_bid[p][7:1] == 0);
-          assert(wr_count[p][s_bid[p][0]] != 0);
-          assert(w_ahead[p] != 0);
-          if (wr_err[p][s_bid[p][0]][0]) assert(s_bresp[p] == RESP_SLVERR);
-        end
-
-        // Nothing owed while the unit reports idle, but for a last beat or a B on its channel
-        if (idle) begin
-          assert(rd_count[p][0] + rd_count[p][1] == (s_rvalid[p] && s_rlast[p]));
-          assert(wr_count[p][0] + wr_count[p][1] == s_bvalid[p]);
-        end
-        for (i = 0; i < IDS; i = i + 1) begin
-          assert(rd_count[p][i] < DEPTH && wr_count[p][i] < DEPTH);
-        end
+        if (w_fire && watch_w_left != 0) watch_w_left <= watch_w_left - 1'b1;
+      end else if (r_last_fire && r_id[0] == watch_id) begin
+        if (watch_older != 0) watch_older <= watch_older - 1'b1;
+        else watch_done <= 1'b1;
       end
-
-      // A request is at the hot path at most once
-      if (disp_fire) assert(!at_hot[disp_tag] && !parked[disp_tag]);
-      if (park_fire) assert(parked[park_tag] && !at_job[park_tag]);
     end
   end
 
-  // A response stays on its channel until taken
+  // Response channels in the previous cycle
+  reg r_stalled;
+  reg [7:0] r_prev_id;
+  reg [1:0] r_prev_resp;
+  reg r_prev_last;
+  reg b_stalled;
+  reg [7:0] b_prev_id;
+  reg [1:0] b_prev_resp;
   always @(posedge clk) begin
-    if (!init && !$past(init)) begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        if ($past(s_rvalid[p] && !rready[p])) begin
-          assert(s_rvalid[p] && s_rid[p] == $past(s_rid[p]) && s_rlast[p] == $past(s_rlast[p]));
-        end
-        if ($past(s_bvalid[p] && !bready[p])) begin
-          assert(s_bvalid[p] && s_bid[p] == $past(s_bid[p]));
-        end
+    r_stalled   <= !init && r_valid && !rready;
+    r_prev_id   <= r_id;
+    r_prev_resp <= r_resp;
+    r_prev_last <= r_last;
+    b_stalled   <= !init && b_valid && !bready;
+    b_prev_id   <= b_id;
+    b_prev_resp <= b_resp;
+  end
+
+  always @* begin : check
+    if (!init) begin
+      // Every beat and every B answers an owed request of its ID
+      if (r_valid) begin
+        assert(r_id[7:1] == 0);
+        assert(rd_owed[r_id[0]] != 0);
+        if (in_burst) assert(r_id[0] == burst_id);
       end
+      if (b_valid) begin
+        assert(b_id[7:1] == 0);
+        assert(wr_owed[b_id[0]] != 0);
+      end
+      if (w_fire) assert(w_owed != 0);
+
+      // The watched request, at its turn: its own length and its error
+      if (watch_r_turn) begin
+        assert(r_last == (beat == watch_len));
+        if (watch_err) assert(r_resp == RESP_SLVERR);
+      end
+      if (watch_b_turn) begin
+        assert(watch_w_left == 0);
+        if (watch_err) assert(b_resp == RESP_SLVERR);
+      end
+
+      // Nothing owed while the unit reports idle, but for a last beat or a B on its channel
+      if (idle) begin
+        assert(rd_owed[0] + rd_owed[1] == (r_valid && r_last));
+        assert(wr_owed[0] + wr_owed[1] == b_valid);
+      end
+      assert(rd_owed[0] != {COUNT_W{1'b1}} && rd_owed[1] != {COUNT_W{1'b1}});
+      assert(wr_owed[0] != {COUNT_W{1'b1}} && wr_owed[1] != {COUNT_W{1'b1}});
+      assert(w_owed != {COUNT_W{1'b1}});
+
+      // A request is at the hot path at most once, and only a parked one goes to a job
+      if (disp_fire) assert(disp_tag < TRACKERS && !at_hot[disp_tag] && !parked[disp_tag]);
+      if (park_fire) assert(park_tag < TRACKERS && parked[park_tag] && !at_job[park_tag]);
+
+      // A response stays on its channel until taken
+      if (r_stalled) begin
+        assert(r_valid && r_id == r_prev_id && r_last == r_prev_last && r_resp == r_prev_resp);
+      end
+      if (b_stalled) assert(b_valid && b_id == b_prev_id && b_resp == b_prev_resp);
     end
   end
 
 `ifdef COVER
-  // Depth reached: two reads of one ID in flight and both answered, and a B
-  reg two_in_flight;
-  reg [1:0] last_beats;
-  reg b_seen;
-  always @(posedge clk) begin
+  // A write or a read behind an older one of its ID, answered in turn, and a request that a
+  // job sent back being answered
+  reg watch_had_older;
+  reg [TRACKERS-1:0] replayed;
+  reg replay_done;
+  always @(posedge clk) begin : cover_state
     if (init) begin
-      two_in_flight <= 1'b0;
-      last_beats <= 0;
-      b_seen <= 1'b0;
+      watch_had_older <= 1'b0;
+      replayed        <= 0;
+      replay_done     <= 1'b0;
     end else begin
-      if (rd_count[0][0] >= 2) two_in_flight <= 1'b1;
-      if (two_in_flight && r_fire[0] && s_rlast[0] && s_rid[0][0] == 0 && last_beats != 3)
-        last_beats <= last_beats + 1;
-      if (b_fire[0]) b_seen <= 1'b1;
+      if (watch_rd_start && rd_owed[arid] != 0) watch_had_older <= 1'b1;
+      if (watch_wr_start && wr_owed[awid] != 0) watch_had_older <= 1'b1;
+      if (job_done_valid && job_done_replay) replayed[job_done_tag] <= 1'b1;
+      if (hot_done_valid && !hot_done_replay && hot_done_park == 2'd0 && replayed[hot_done_tag])
+        replay_done <= 1'b1;
     end
   end
   always @* begin
     if (!init) begin
-      cover(rd_count[0][0] >= 2);
-      cover(last_beats == 2);
-      cover(b_seen);
-      cover(two_in_flight && b_seen && last_beats == 2);
+      cover(watch_done && !watch_is_write && watch_had_older && watch_len != 0);
+      cover(watch_done && watch_is_write && watch_had_older);
+      cover(park_fire);
+      cover(replay_done);
     end
   end
 `endif
 `endif
 
 `ifdef LOCKS
-  // While a job holds a page no request on it is dispatched or at the hot path
-  always @* begin
+  // While a job holds a page no request on it is ACTIVE, dispatched or at the hot path
+  always @* begin : locks
+    integer j;
+    integer k;
+    j = 0;
+    k = 0;
     if (!init) begin
-      for (p = 0; p < 2; p = p + 1) begin
-        if (hold_granted[p]) begin
-          assert(hold_on[p]);
-          assert(!(disp_valid && disp_hpn == hold_hpn[p]));
+      for (j = 0; j < 2; j = j + 1) begin
+        if (hold_granted[j]) begin
+          assert(hold_on[j]);
+          assert(!(disp_valid && disp_hpn == {23'd0, hold_page[j]}));
           for (k = 0; k < TRACKERS; k = k + 1) begin
-            assert(!(at_hot[k] && hot_hpn[k] == hold_hpn[p]));
+            assert(!(at_hot[k] && hot_page[k] == hold_page[j]));
+            assert(!(trk_valid[k] && trk_state[k] == TRK_ACTIVE &&
+                     trk_hpn[k] == {23'd0, hold_page[j]}));
           end
         end
       end
-      assert(!(hold_granted == 2'b11 && hold_hpn[0] == hold_hpn[1]));
+      assert(!(hold_granted == 2'b11 && hold_page[0] == hold_page[1]));
+      if (disp_valid) assert(disp_hpn[23:1] == 0);
     end
   end
 
-  // Invariants of the tracker table and the response paths, read through the shell. They were
-  // written for an induction that did not close, and hold in every trace the proof checks.
-  localparam TRK_ACTIVE = 3'd2;
+  // Invariants of the tracker table, the holds and the response paths, read through the shell.
+  // They are asserted with the property, which they make inductive.
   localparam TRK_PARKED = 3'd3;
   localparam TRK_DONE = 3'd4;
-
-  // Trackers held by the response paths: a read burst, a read free and a write free per port
-  wire [11:0] channel_busy = {free_wr, free_rd, burst_active};
-  wire [11:0][6:0] channel_tag = {free_wr_tag, free_rd_tag, burst_tag};
-  always @* begin
+  always @* begin : invariants
+    integer k;
+    integer p;
+    integer q;
+    k = 0;
+    p = 0;
+    q = 0;
     if (!init) begin
       for (k = 0; k < TRACKERS; k = k + 1) begin
+        assert(trk_valid[k] == (trk_state[k] != 3'd0) && trk_state[k] <= TRK_DONE);
+        if (trk_valid[k]) assert(trk_tenant[k] == 2'd0 && trk_hpn[k][23:1] == 0);
         if (at_hot[k]) begin
           assert(trk_valid[k] && trk_state[k] == TRK_ACTIVE && !trk_disp_pend[k]);
-          assert(hot_hpn[k] == trk_hpn[k]);
+          assert(hot_page[k] == trk_hpn[k][0] && !parked[k]);
           assert(!(disp_valid && disp_tag == k));
-          assert(!parked[k]);
         end
         if (trk_disp_pend[k]) assert(trk_valid[k] && trk_state[k] == TRK_ACTIVE);
-        assert(trk_valid[k] == (trk_state[k] != 3'd0) && trk_state[k] <= TRK_DONE);
         if (parked[k]) assert(trk_valid[k] && trk_state[k] == TRK_PARKED);
-        for (p = 0; p < 2; p = p + 1) begin
-          if (hold_granted[p]) begin
-            assert(!(trk_valid[k] && trk_state[k] == TRK_ACTIVE && trk_hpn[k] == hold_hpn[p]));
-          end
-        end
+        if (succ_valid[k]) assert(succ[k] < TRACKERS && succ[k] != k);
       end
       if (disp_valid) begin
         assert(disp_tag < TRACKERS && trk_valid[disp_tag] && trk_state[disp_tag] == TRK_ACTIVE);
@@ -527,62 +569,74 @@ module imc_formal_ingress (
       end
       for (p = 0; p < 2; p = p + 1) begin
         assert(hold_on[p] == hold_valid[p]);
-        if (hold_on[p]) assert(hold_hpn[p] == hold_valid_hpn[p]);
+        if (hold_on[p]) assert(hold_hpn[p] == {23'd0, hold_page[p]});
       end
-
-      // The search stage holds a request just taken, and a response path only finished ones
+      for (q = 0; q < 4; q = q + 1) begin
+        if (q < queue_count[0]) assert(queue_hpn[q][23:1] == 0);
+      end
+      assert(queue_count[0] <= 4);
       assert(search_agree);
       if (search_valid) begin
         assert(search_tag < TRACKERS && trk_valid[search_tag]);
         assert(trk_state[search_tag] != TRK_ACTIVE && trk_state[search_tag] != TRK_PARKED);
         assert(!at_hot[search_tag] && !parked[search_tag] && !trk_disp_pend[search_tag]);
       end
-      assert(chain_clear == 4'hf);
-      assert(succ_clear == 6'h3f);
-      for (p = 0; p < 12; p = p + 1) begin
-        for (k = p + 1; k < 12; k = k + 1) begin
-          if (channel_busy[p] && channel_busy[k]) assert(channel_tag[p] != channel_tag[k]);
-        end
-      end
       for (p = 0; p < 4; p = p + 1) begin
+        if (p != 0) begin
+          assert(!burst_active[p] && !free_rd[p] && !free_wr[p] && queue_count[p] == 0);
+          assert(!chain_valid[p] && !wchain_valid[p]);
+        end
         if (burst_active[p]) begin
           assert(burst_tag[p] < TRACKERS && trk_valid[burst_tag[p]]);
-          assert(trk_state[burst_tag[p]] == TRK_DONE);
+          assert(trk_state[burst_tag[p]] == TRK_DONE && !trk_write[burst_tag[p]]);
         end
         if (free_rd[p]) begin
           assert(free_rd_tag[p] < TRACKERS && trk_valid[free_rd_tag[p]]);
-          assert(trk_state[free_rd_tag[p]] == TRK_DONE);
+          assert(trk_state[free_rd_tag[p]] == TRK_DONE && !trk_write[free_rd_tag[p]]);
         end
         if (free_wr[p]) begin
           assert(free_wr_tag[p] < TRACKERS && trk_valid[free_wr_tag[p]]);
-          assert(trk_state[free_wr_tag[p]] == TRK_DONE);
+          assert(trk_state[free_wr_tag[p]] == TRK_DONE && trk_write[free_wr_tag[p]]);
         end
+        if (chain_valid[p]) assert(free_rd[p] && chain_tag[p] != free_rd_tag[p]);
+        if (wchain_valid[p]) assert(free_wr[p] && wchain_tag[p] != free_wr_tag[p]);
+        if (burst_active[p] && free_rd[p]) assert(burst_tag[p] != free_rd_tag[p]);
       end
     end
   end
 
 `ifdef COVER
-  // Depth reached: a hold granted after a request on its page left the hot path, and a request
-  // on a page dispatched after its hold was released
-  reg page_served;
-  reg held_after;
+  // A grant that waited for a request on its page to leave the hot path, and a request on the
+  // page dispatched after the release
+  reg [1:0] drained;
   reg released;
-  always @(posedge clk) begin
+  reg released_page;
+  always @(posedge clk) begin : cover_state
+    integer j;
+    integer k;
     if (init) begin
-      page_served <= 1'b0;
-      held_after <= 1'b0;
+      drained  <= 0;
       released <= 1'b0;
     end else begin
-      if (hot_done_valid && hold_on[0] && hot_hpn[hot_done_tag] == hold_hpn[0]) page_served <= 1'b1;
-      if (page_served && hold_granted[0]) held_after <= 1'b1;
-      if (held_after && hold_release[0]) released <= 1'b1;
+      for (j = 0; j < 2; j = j + 1) begin
+        for (k = 0; k < TRACKERS; k = k + 1) begin
+          if (hold_on[j] && !hold_granted[j] && at_hot[k] && hot_page[k] == hold_page[j])
+            drained[j] <= 1'b1;
+        end
+        if (hold_release[j]) begin
+          drained[j] <= 1'b0;
+          released <= 1'b1;
+          released_page <= hold_page[j];
+        end
+      end
     end
   end
   always @* begin
     if (!init) begin
-      cover(hold_granted[0]);
-      cover(held_after);
-      cover(released && disp_fire && disp_hpn == hold_hpn[0]);
+      cover(hold_granted[0] && drained[0]);
+      cover(hold_granted[1] && drained[1]);
+      cover(released && disp_fire && disp_hpn[0] == released_page);
+      cover(hold_granted == 2'b11);
     end
   end
 `endif

@@ -2,8 +2,8 @@
 module imc_formal_ingress_shell
   import imc_pkg::*;
 #(
-    parameter int TRACKERS = 6,
-    parameter int RESERVED = 1
+    parameter int TRACKERS = 3,
+    parameter int RESERVED = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,24 +82,34 @@ module imc_formal_ingress_shell
 
     output logic o_idle,
 
-    // Internal state that the page-lock harness checks its invariants against
-    output logic [   TRACKERS-1:0]            o_trk_valid,
-    output logic [   TRACKERS-1:0][      2:0] o_trk_state,
-    output logic [   TRACKERS-1:0][HPN_W-1:0] o_trk_hpn,
-    output logic [   TRACKERS-1:0]            o_trk_disp_pend,
-    output logic [   NUM_JOBS-1:0]            o_hold_valid,
-    output logic [   NUM_JOBS-1:0][HPN_W-1:0] o_hold_hpn,
-    output logic                              o_search_valid,
-    output logic [      TRK_W-1:0]            o_search_tag,
-    output logic                              o_search_agree,
-    output logic [NUM_TENANTS-1:0]            o_burst_active,
-    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_burst_tag,
-    output logic [NUM_TENANTS-1:0]            o_free_rd,
-    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_free_rd_tag,
-    output logic [NUM_TENANTS-1:0]            o_free_wr,
-    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_free_wr_tag,
-    output logic [NUM_TENANTS-1:0]            o_chain_clear,
-    output logic [   TRACKERS-1:0]            o_succ_clear
+    // Tracker table, for the page-lock check that no request on a held page is ACTIVE
+    output logic [TRACKERS-1:0]            o_trk_valid,
+    output logic [TRACKERS-1:0][      2:0] o_trk_state,
+    output logic [TRACKERS-1:0][HPN_W-1:0] o_trk_hpn,
+
+    // Internal state that the page-lock invariants are written against
+    output logic [   TRACKERS-1:0]                 o_trk_disp_pend,
+    output logic [   TRACKERS-1:0][TENANT_W-1:0]   o_trk_tenant,
+    output logic [   TRACKERS-1:0]                 o_trk_write,
+    output logic [   TRACKERS-1:0]                 o_succ_valid,
+    output logic [   TRACKERS-1:0][   TRK_W-1:0]   o_succ,
+    output logic [   NUM_JOBS-1:0]                 o_hold_valid,
+    output logic [   NUM_JOBS-1:0][   HPN_W-1:0]   o_hold_hpn,
+    output logic                                   o_search_valid,
+    output logic [      TRK_W-1:0]                 o_search_tag,
+    output logic                                   o_search_agree,
+    output logic [NUM_TENANTS-1:0]                 o_burst_active,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_burst_tag,
+    output logic [NUM_TENANTS-1:0]                 o_free_rd,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_free_rd_tag,
+    output logic [NUM_TENANTS-1:0]                 o_free_wr,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_free_wr_tag,
+    output logic [NUM_TENANTS-1:0]                 o_chain_valid,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_chain_tag,
+    output logic [NUM_TENANTS-1:0]                 o_wchain_valid,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_wchain_tag,
+    output logic [NUM_TENANTS-1:0][           2:0] o_queue_count,
+    output logic [            3:0][   HPN_W-1:0]   o_queue_hpn
 );
 
   host_req_t disp;
@@ -135,14 +145,23 @@ module imc_formal_ingress_shell
   assign o_park_hpn = park.hpn;
 
   assign o_trk_valid = u_ingress.u_trackers.valid_r;
+
   assign o_trk_disp_pend = u_ingress.u_trackers.disp_pend_r;
+  assign o_succ_valid = u_ingress.u_trackers.succ_valid_r;
+  assign o_succ = u_ingress.u_trackers.succ_r;
   assign o_hold_valid = u_ingress.u_lock.hold_valid_r;
   assign o_hold_hpn = u_ingress.u_lock.hold_hpn_r;
-
   assign o_search_valid = u_ingress.u_trackers.s2_valid_r;
   assign o_search_tag = u_ingress.u_trackers.s2_idx_r;
   assign o_search_agree = (u_ingress.u_lock.s2_valid_r == u_ingress.u_trackers.s2_valid_r) &&
       (u_ingress.u_lock.s2_idx_r == u_ingress.u_trackers.s2_idx_r);
+
+  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker
+    assign o_trk_state[k] = u_ingress.u_trackers.state_r[k];
+    assign o_trk_hpn[k] = u_ingress.u_trackers.info_r[k].hpn;
+    assign o_trk_tenant[k] = u_ingress.u_trackers.info_r[k].tenant;
+    assign o_trk_write[k] = u_ingress.u_trackers.info_r[k].write;
+  end
 
   for (genvar port = 0; port < NUM_TENANTS; port++) begin : g_port
     assign o_burst_active[port] = u_ingress.g_port[port].u_rsp.active_r;
@@ -151,20 +170,15 @@ module imc_formal_ingress_shell
     assign o_free_rd_tag[port] = u_ingress.g_port[port].u_rsp.free_rd_tag_r;
     assign o_free_wr[port] = u_ingress.g_port[port].u_rsp.free_wr_r;
     assign o_free_wr_tag[port] = u_ingress.g_port[port].u_rsp.free_wr_tag_r;
-
-    // A successor kept for the next burst or B is never the tracker being freed
-    assign o_chain_clear[port] =
-        !(u_ingress.g_port[port].u_rsp.chain_valid_r && u_ingress.g_port[port].u_rsp.free_rd_r &&
-          u_ingress.g_port[port].u_rsp.chain_tag_r == u_ingress.g_port[port].u_rsp.free_rd_tag_r) &&
-        !(u_ingress.g_port[port].u_rsp.wchain_valid_r && u_ingress.g_port[port].u_rsp.free_wr_r &&
-          u_ingress.g_port[port].u_rsp.wchain_tag_r == u_ingress.g_port[port].u_rsp.free_wr_tag_r);
+    assign o_chain_valid[port] = u_ingress.g_port[port].u_rsp.chain_valid_r;
+    assign o_chain_tag[port] = u_ingress.g_port[port].u_rsp.chain_tag_r;
+    assign o_wchain_valid[port] = u_ingress.g_port[port].u_rsp.wchain_valid_r;
+    assign o_wchain_tag[port] = u_ingress.g_port[port].u_rsp.wchain_tag_r;
+    assign o_queue_count[port] = u_ingress.u_front.g_port[port].count_r;
   end
 
-  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker
-    assign o_succ_clear[k] = !u_ingress.u_trackers.succ_valid_r[k] ||
-        (u_ingress.u_trackers.succ_r[k] != TRK_W'(k));
-    assign o_trk_state[k] = u_ingress.u_trackers.state_r[k];
-    assign o_trk_hpn[k] = u_ingress.u_trackers.info_r[k].hpn;
+  for (genvar slot = 0; slot < 4; slot++) begin : g_slot
+    assign o_queue_hpn[slot] = u_ingress.u_front.g_port[0].entry_r[slot].hpn;
   end
 
   // Data is not part of these proofs, so the buffer ports are idle

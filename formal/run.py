@@ -18,8 +18,10 @@ FORMAL = ROOT / "formal"
 
 # Proof name: .sby file, task, wall-clock limit in seconds
 PROOFS = {
-    "responses": ("ingress.sby", "responses", 1800),
-    "locks": ("ingress.sby", "locks", 1800),
+    "responses": ("ingress.sby", "responses", 900),
+    "locks": ("ingress.sby", "locks", 900),
+    "responses-cover": ("ingress.sby", "responses_cover", 900),
+    "locks-cover": ("ingress.sby", "locks_cover", 900),
     "ownership": ("alloc.sby", "", 1800),
     "grant": ("memport.sby", "small_equal", 600),
 }
