@@ -19,11 +19,11 @@ Each property is also written as concurrent SVA on the real units at their shipp
 ================ ============ ================================ ============== ==============
 Property         Unit         Size                             Proof          Engine
 ================ ============ ================================ ============== ==============
-Responses        imc_ingress  6 trackers (1 reserved per       Bounded,       smtbmc yices
-                              tenant, 2 shared), port 0, IDs   depth 9
-                              0 and 1, 4 pages
-Page locks       imc_ingress  6 trackers, port 0, 4 pages,     Bounded,       smtbmc yices
-                              both hold slots                  depth 12
+Responses        imc_ingress  3 trackers, all shared, port 0,  Bounded,       abc bmc3
+                              IDs 0 and 1, 2 pages             depth 10
+Page locks       imc_ingress  3 trackers, all shared, port 0,  Unbounded,     smtbmc yices
+                              2 pages, both hold slots         k-induction,
+                                                               depth 8
 Chunk ownership  imc_alloc    2 frames of data area            Bounded,       smtbmc yices
                                                                depth 20
 Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      abc pdr
@@ -46,74 +46,122 @@ every accepted AW gets exactly one B, and responses of one ID come back in the o
 requests were accepted. This holds whatever the response (OKAY or SLVERR) and across dispatch,
 parking and the jobs' completions.
 
-The harness keeps, per ID, the bursts owed in acceptance order with their ARLEN, and checks on
-every beat and B:
+We prove it on port 0 of an ``imc_ingress`` built with three trackers, none of them reserved
+(``TRACKERS=3``, ``RESERVED=0``), so tenant 0 may take up to its cap of all three. Reads and writes
+use IDs 0 and 1 and two pages. The shipped sizes are not changed, since both are parameters of
+the unit already.
 
-* the ID has a burst or write owed, and a B comes only after the last W beat of a burst,
-* RLAST is high exactly on beat ARLEN + 1 of the oldest burst owed for that ID,
+The harness does not keep a queue of every burst owed. It counts the requests owed per ID and
+direction, and follows one request, the watched request, which is picked freely at its
+handshake. It records the watched request's ID, ARLEN, whether acceptance must refuse it, and
+how many requests of the same ID and direction were owed ahead of it. Each burst or B of that ID
+that completes takes one off that count, and once none is left the next response of the ID must
+be the watched one. Since the pick is free, every request is the watched one in some trace. The
+harness checks that:
+
+* every R beat and every B carries an ID with a request owed, and a W beat is taken only for an
+  accepted AW,
+* the watched read gets exactly ARLEN + 1 beats with RLAST on the last one only, and SLVERR if it
+  was refused at acceptance (disabled tenant, FIXED burst, address at or above 64 GiB or outside
+  the partition),
+* the watched write gets its B only after every W beat owed up to and including its own, and
+  SLVERR if it was refused,
 * a read burst is not interleaved with another one,
-* a burst refused at acceptance (disabled tenant, FIXED burst, address above 64 GiB or outside
-  the partition) is answered SLVERR,
-* RVALID and BVALID stay up with their ID until taken,
+* RVALID and BVALID stay up, with their ID, RLAST and response, until taken,
 * while ``o_idle`` is high, nothing is owed but a last R beat or a B still on its channel,
-* a request is never dispatched again while the hot path holds it, and a park only hands over a
-  request that the hot path parked.
+* a request is dispatched again only after the hot path has completed it, and only a parked
+  request is handed to a job, once.
 
 Note that ``o_idle`` is high while the last beat of a burst or a B waits for its READY, because
 the tracker is freed when that beat leaves the buffer. The specification defines ``o_idle`` by the
-trackers and port queues, so this is its specified behaviour.
-
-Order is checked through the lengths of the bursts owed. Two reads of one ID and one length that
-swap places are not told apart, because the harness has no data.
+trackers and port queues, so this is its specified behaviour. The harness has no data, so two
+reads of one ID with the same length and response that swap places are not told apart.
 
 Assumptions:
 
 * Reset is held in the first cycle, and not again.
 * The host keeps AXI handshakes: a raised ARVALID, AWVALID or WVALID stays with its payload until
-  READY. Writes are single beats (AWLEN 0) and reads have up to four beats. Addresses lie in the
-  first four pages (bits 35 to 14 zero), with 16- to 64-byte beats aligned to 16 bytes. Bits 39
-  to 36 are free, so requests at or above 64 GiB occur.
-* Only port 0 carries requests. Ports 1 to 3 are in the build, idle.
-* Partitions, tenant enables and shared-tracker caps are free constants (the caps at most 2).
+  READY. Writes are single beats (AWLEN 0), reads have up to four beats, and AxSIZE and AxBURST
+  are free. Address bit 36 is free, so requests at or above 64 GiB occur, bit 12 picks the page
+  and bits 7 to 4 pick a 16-byte unit in the first four lines. The other bits are zero.
+* Only port 0 carries requests, and tenants 1 to 3 are disabled. The ports are instances of one
+  per-port design and never share a page or an ID chain, so port 0 stands for each of them.
+* Tenant 0's enable, partition (base and limit from 0 to 3) and shared-tracker cap (0 to 3) are
+  free constants.
 * ``imc_hot`` completes only a request dispatched to it and not yet completed, with any response,
-  replay or park reason, and a park line inside the request. A job completes only a request handed
-  to it, with any response or a replay. Dispatch and park READY are free.
-* Holds are requested on any page and either slot, and a job releases its hold only after the
-  grant.
+  replay or park reason and any park line. A job completes only a request handed to it, with any
+  response or a replay. Dispatch and park READY are free, and so are holds, on either page and
+  slot, released at any time after the grant.
 * The buffer ports are idle, so the proof says nothing about data.
+* The line reservation rings of the read and write buffers are cut: their registers take a free
+  value in every cycle (the ``cutpoint`` command of the proof script), so acceptance may find
+  buffer room or not in any cycle. This only adds behaviours, because the rings feed nothing but
+  acceptance and buffer line numbers.
 
-The proof is bounded at depth 9 (cycles 0 to 8). The hand-run cover reaches two reads of one ID in
-flight at cycle 3, both answered in order at cycle 8, and a B at cycle 7, so the depth holds the
-shortest trace in which a same-ID pair is ordered, with a write beside it. Longer sequences, such as
-a third request behind a full tracker table or a replay after a park, are not covered by the proof.
-At depth 10 the last step ran 25 minutes without an answer on the shared machine.
+The proof is bounded at depth 10 (cycles 0 to 9), with the ``bmc3`` engine of ABC, which was
+several times faster here than smtbmc. The depth is not shown to be enough. The cover task
+(``responses-cover``) reaches a park handed to a job at cycle 7, a write answered behind an older
+write of its ID at cycle 8, a read of two or more beats answered behind an older read of its ID at
+cycle 9, and a request that a job sent back for replay completed by the hot path at cycle 13. So
+the depth holds the shortest ordering traces but no replay after a park. Each further cycle took about four times as
+long as the one before it. An induction with the page-lock invariants below did not close, since
+its counterexamples start from states in which the harness counts disagree with the trackers and
+port queues, and PDR (``abc pdr``) had not finished after 20 minutes.
 
 Page locks
 ----------
 
-While a job holds a page, from the grant until the release, no host request on that page is
-dispatched or at the hot path, so nothing on it is answered from DRAM, and every request that was
-ACTIVE on it before the grant has completed. The harness checks that no granted hold has a request
-on its page in the dispatch register or dispatched and not yet completed, that a grant follows a
-request, and that two holds on one page are never granted together.
+While a job holds a page, from the grant until the release, no request on that page is ACTIVE,
+in the dispatch register or at the hot path, so nothing on it is answered from DRAM. Every
+request that was ACTIVE on the page when the hold was requested has therefore finished its
+access, parked or gone back to waiting before the grant. The harness checks, in every cycle in
+which hold *j* is granted:
 
-The environment is that of the responses proof with whole-line beats. Hold requests name any of
-the four pages and either job slot. Here a job may complete any parked request, handed over or
-not, which only widens the environment.
+* hold *j* was requested and has not been released,
+* no tracker on its page is ACTIVE,
+* the dispatch register holds no request on its page,
+* no request on its page has been dispatched and not yet completed by the hot path,
 
-The harness also asserts invariants of the tracker table and the response paths, read through
-hierarchical references in the shell: a request at the hot path is ACTIVE and not pending
-dispatch, the dispatch register holds an ACTIVE request, no ACTIVE request lies on a granted page,
-the hold slots match the requests made, the search stage holds a request that is neither ACTIVE
-nor parked, and each response path holds only finished trackers, each at most once. They were
-written for an induction, which did not close (its counterexamples start from response-path
-states that no trace reaches, and each added invariant uncovered the next one), so the proof is
-bounded.
+and that the two holds are never granted together on one page.
 
-The proof is bounded at depth 12 (cycles 0 to 11). The hand-run cover reaches a grant at cycle 3, a
-grant after a request on the page has left the hot path at cycle 8, and a request on the page
-dispatched after the release at cycle 10. The page release command does not exist yet, so its job is
-not part of the proof.
+The size and environment are those of the responses proof. Here a job may complete any parked
+request, handed over or not, which only widens the environment. Hold requests name either page
+and either job slot at any time, and a slot releases its hold at any time after the grant.
+
+Page release jobs are part of this environment. ``imc_migrate_release`` queues each page of a
+release as a job of the migration queue, and the job slot that runs it requests the hold through
+the same hold interface as every other job, with its own slot number and the page, waits for the
+grant and releases it once (``imc_migrate_job``, from ``J_HOLD_REQ`` to ``J_RELEASE``). A release
+job completes no parked request. Since the harness lets any slot take and drop a hold on any page
+in any order the hold handshake allows, release jobs are covered together with demotions,
+rewrites and promotions, and so are a release and another job on one page.
+
+The proof is unbounded, by k-induction at depth 8. The induction step closes at a length of 4,
+and the base case runs 8 cycles so that the deliberate test bug F2 reaches its counterexample
+(at cycle 5). The induction closes only because the harness also asserts the invariants below.
+They are read from the tracker table, the holds, the port queues and the response paths through
+hierarchical names in the shell, and are proved together with the property, never assumed:
+
+* a tracker is valid exactly when its state is not FREE, and a valid tracker belongs to tenant 0
+  and lies on one of the two pages, as does every request in port 0's queue,
+* a request at the hot path is ACTIVE, not pending dispatch, not parked and not in the dispatch
+  register, and the harness has its page right,
+* a request pending dispatch or in the dispatch register is ACTIVE, and the register holds its
+  page, and a parked request is PARKED,
+* the hold slots hold what was requested, and the search stages of the tracker table and the
+  lock table hold the same request, which is valid and neither ACTIVE nor PARKED,
+* a same-ID link never points at its own tracker,
+* on each port, a read burst in progress and a read free name a valid, finished read, a write
+  free names a valid, finished write, and a successor kept for the next burst or B is never the
+  tracker being freed,
+* ports 1 to 3 hold no request, burst, free or successor.
+
+The induction needs the response-path invariants because a response path that frees a tracker
+while it is still in use would let a new request take it in mid-access.
+
+The cover task (``locks-cover``) reaches both slots granted at once at cycle 4, a request on a
+page dispatched after its hold was released at cycle 5, and, for each slot, a grant that waited
+for a request on its page to leave the hot path at cycle 7.
 
 Chunk ownership
 ---------------
