@@ -486,19 +486,22 @@ module imc_formal_ingress (
   end
 
 `ifdef COVER
-  // A write or a read behind an older one of its ID, answered in turn, and a request that a
-  // job sent back being answered
+  // A write or a read behind an older one of its ID answered in turn, a request taken while every
+  // tracker was busy answered, and a request that a job sent back completed
   reg watch_had_older;
+  reg watch_behind_full;
   reg [TRACKERS-1:0] replayed;
   reg replay_done;
   always @(posedge clk) begin : cover_state
     if (init) begin
-      watch_had_older <= 1'b0;
-      replayed        <= 0;
-      replay_done     <= 1'b0;
+      watch_had_older   <= 1'b0;
+      watch_behind_full <= 1'b0;
+      replayed          <= 0;
+      replay_done       <= 1'b0;
     end else begin
       if (watch_rd_start && rd_owed[arid] != 0) watch_had_older <= 1'b1;
       if (watch_wr_start && wr_owed[awid] != 0) watch_had_older <= 1'b1;
+      if ((watch_rd_start || watch_wr_start) && &trk_valid) watch_behind_full <= 1'b1;
       if (job_done_valid && job_done_replay) replayed[job_done_tag] <= 1'b1;
       if (hot_done_valid && !hot_done_replay && hot_done_park == 2'd0 && replayed[hot_done_tag])
         replay_done <= 1'b1;
@@ -510,6 +513,7 @@ module imc_formal_ingress (
       cover(watch_done && watch_is_write && watch_had_older);
       cover(park_fire);
       cover(replay_done);
+      cover(watch_done && watch_behind_full);
     end
   end
 `endif

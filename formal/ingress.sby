@@ -6,7 +6,7 @@ locks_cover
 
 [options]
 responses: mode bmc
-responses: depth 10
+responses: depth 11
 locks: mode prove
 locks: depth 8
 responses_cover: mode cover
