@@ -20,7 +20,7 @@ Each property is also written as concurrent SVA on the real units at their shipp
 Property         Unit         Size                             Proof          Engine
 ================ ============ ================================ ============== ==============
 Responses        imc_ingress  3 trackers, all shared, port 0,  Bounded,       abc bmc3
-                              IDs 0 and 1, 2 pages             depth 10
+                              IDs 0 and 1, 2 pages             depth 11
 Page locks       imc_ingress  3 trackers, all shared, port 0,  Unbounded,     smtbmc yices
                               2 pages, both hold slots         k-induction,
                                                                depth 8
@@ -69,7 +69,7 @@ harness checks that:
 * a read burst is not interleaved with another one,
 * RVALID and BVALID stay up, with their ID, RLAST and response, until taken,
 * while ``o_idle`` is high, nothing is owed but a last R beat or a B still on its channel,
-* a request is dispatched again only after the hot path has completed it, and only a parked
+* a request is dispatched only while neither the hot path nor a job has it, and only a parked
   request is handed to a job, once.
 
 Note that ``o_idle`` is high while the last beat of a burst or a B waits for its READY, because
@@ -98,15 +98,17 @@ Assumptions:
   buffer room or not in any cycle. This only adds behaviours, because the rings feed nothing but
   acceptance and buffer line numbers.
 
-The proof is bounded at depth 10 (cycles 0 to 9), with the ``bmc3`` engine of ABC, which was
+The proof is bounded at depth 11 (cycles 0 to 10), with the ``bmc3`` engine of ABC, which was
 several times faster here than smtbmc. The depth is not shown to be enough. The cover task
 (``responses-cover``) reaches a park handed to a job at cycle 7, a write answered behind an older
 write of its ID at cycle 8, a read of two or more beats answered behind an older read of its ID at
-cycle 9, and a request that a job sent back for replay completed by the hot path at cycle 13. So
-the depth holds the shortest ordering traces but no replay after a park. Each further cycle took about four times as
-long as the one before it. An induction with the page-lock invariants below did not close, since
-its counterexamples start from states in which the harness counts disagree with the trackers and
-port queues, and PDR (``abc pdr``) had not finished after 20 minutes.
+cycle 9, a request taken while all three trackers were busy and then answered at cycle 10, and a
+request that a job sent back for replay completed by the hot path at cycle 13. So the depth holds
+the shortest ordering traces and a request behind a full tracker table, but no replay after a
+park. Each further cycle took about eight times as long as the one before it. An induction with
+the page-lock invariants (see `Page locks`_) did not close, since its counterexamples start from states in
+which the harness counts disagree with the trackers and port queues, and PDR (``abc pdr``) had
+not finished after 20 minutes.
 
 Page locks
 ----------
