@@ -127,6 +127,44 @@ module imc_formal_ingress (
   wire [3:0][6:0]  wchain_tag;
   wire [3:0][2:0]  queue_count;
   wire [3:0][23:0] queue_hpn;
+  wire             alloc_valid;
+  wire [6:0]       alloc_idx;
+  wire [TRACKERS-1:0][7:0]  trk_id;
+  wire [TRACKERS-1:0][7:0]  trk_len;
+  wire [TRACKERS-1:0]       trk_err;
+  wire [TRACKERS-1:0][1:0]  trk_resp;
+  wire [TRACKERS-1:0]       trk_searched;
+  wire [TRACKERS-1:0]       trk_wait_prev;
+  wire [TRACKERS-1:0]       trk_tail;
+  wire [TRACKERS-1:0]       trk_wdone;
+  wire             search_bypass;
+  wire [6:0]       search_bypass_tag;
+  wire [TRACKERS-1:0]       search_match;
+  wire [3:0]       queue_write;
+  wire [3:0][7:0]  queue_id;
+  wire [3:0][1:0]  queue_err;
+  wire [3:0][7:0]  queue_len;
+  wire             rsp_rvalid;
+  wire [7:0]       rsp_id;
+  wire [7:0]       rsp_len;
+  wire [7:0]       rsp_beat;
+  wire             rsp_err;
+  wire [1:0]       rsp_resp;
+  wire             wq_head_valid;
+  wire [6:0]       wq_head_tag;
+  wire [7:0]       wq_head_len;
+  wire [7:0]       wq_beat;
+  wire [2:0]       wq_count;
+  wire [1:0]       wq_rd_ptr;
+  wire [1:0]       wq_wr_ptr;
+  wire [TRACKERS-1:0][6:0]  wq_entry;
+  wire             wq_stage_valid;
+  wire             wq_stage_last;
+  wire [6:0]       wq_stage_tag;
+  wire [2:0]       pq_count;
+  wire [1:0]       pq_rd_ptr;
+  wire [1:0]       pq_wr_ptr;
+  wire [TRACKERS-1:0][6:0]  pq_entry;
 
   // Writes are single beats, so WLAST is always high
   imc_formal_ingress_shell dut (
@@ -217,7 +255,45 @@ module imc_formal_ingress (
       .o_wchain_valid      (wchain_valid),
       .o_wchain_tag        (wchain_tag),
       .o_queue_count       (queue_count),
-      .o_queue_hpn         (queue_hpn)
+      .o_queue_hpn         (queue_hpn),
+      .o_alloc_valid       (alloc_valid),
+      .o_alloc_idx         (alloc_idx),
+      .o_trk_id            (trk_id),
+      .o_trk_len           (trk_len),
+      .o_trk_err           (trk_err),
+      .o_trk_resp          (trk_resp),
+      .o_trk_searched      (trk_searched),
+      .o_trk_wait_prev     (trk_wait_prev),
+      .o_trk_tail          (trk_tail),
+      .o_trk_wdone         (trk_wdone),
+      .o_search_bypass     (search_bypass),
+      .o_search_bypass_tag (search_bypass_tag),
+      .o_search_match      (search_match),
+      .o_queue_write       (queue_write),
+      .o_queue_id          (queue_id),
+      .o_queue_err         (queue_err),
+      .o_queue_len         (queue_len),
+      .o_burst_rvalid      (rsp_rvalid),
+      .o_burst_id          (rsp_id),
+      .o_burst_len         (rsp_len),
+      .o_burst_beat        (rsp_beat),
+      .o_burst_err         (rsp_err),
+      .o_burst_resp        (rsp_resp),
+      .o_wq_head_valid     (wq_head_valid),
+      .o_wq_head_tag       (wq_head_tag),
+      .o_wq_head_len       (wq_head_len),
+      .o_wq_beat           (wq_beat),
+      .o_wq_count          (wq_count),
+      .o_wq_rd_ptr         (wq_rd_ptr),
+      .o_wq_wr_ptr         (wq_wr_ptr),
+      .o_wq_entry          (wq_entry),
+      .o_wq_stage_valid    (wq_stage_valid),
+      .o_wq_stage_last     (wq_stage_last),
+      .o_wq_stage_tag      (wq_stage_tag),
+      .o_pq_count          (pq_count),
+      .o_pq_rd_ptr         (pq_rd_ptr),
+      .o_pq_wr_ptr         (pq_wr_ptr),
+      .o_pq_entry          (pq_entry)
   );
 
   // Port 0 responses
@@ -325,6 +401,72 @@ module imc_formal_ingress (
       if (hold_fire) begin
         hold_on[hold_req_job]   <= 1'b1;
         hold_page[hold_req_job] <= hold_req_page;
+      end
+    end
+  end
+
+  // Invariants of the tracker table, the holds and the response paths, read through the shell.
+  // They are asserted with both properties, which they help make inductive.
+  localparam TRK_PARKED = 3'd3;
+  localparam TRK_DONE = 3'd4;
+  always @* begin : invariants
+    integer k;
+    integer p;
+    integer q;
+    k = 0;
+    p = 0;
+    q = 0;
+    if (!init) begin
+      for (k = 0; k < TRACKERS; k = k + 1) begin
+        assert(trk_valid[k] == (trk_state[k] != 3'd0) && trk_state[k] <= TRK_DONE);
+        if (trk_valid[k]) assert(trk_tenant[k] == 2'd0 && trk_hpn[k][23:1] == 0);
+        if (at_hot[k]) begin
+          assert(trk_valid[k] && trk_state[k] == TRK_ACTIVE && !trk_disp_pend[k]);
+          assert(hot_page[k] == trk_hpn[k][0] && !parked[k]);
+          assert(!(disp_valid && disp_tag == k));
+        end
+        if (trk_disp_pend[k]) assert(trk_valid[k] && trk_state[k] == TRK_ACTIVE);
+        if (parked[k]) assert(trk_valid[k] && trk_state[k] == TRK_PARKED);
+        if (succ_valid[k]) assert(succ[k] < TRACKERS && succ[k] != k);
+      end
+      if (disp_valid) begin
+        assert(disp_tag < TRACKERS && trk_valid[disp_tag] && trk_state[disp_tag] == TRK_ACTIVE);
+        assert(disp_hpn == trk_hpn[disp_tag] && !trk_disp_pend[disp_tag]);
+      end
+      for (p = 0; p < 2; p = p + 1) begin
+        assert(hold_on[p] == hold_valid[p]);
+        if (hold_on[p]) assert(hold_hpn[p] == {23'd0, hold_page[p]});
+      end
+      for (q = 0; q < 4; q = q + 1) begin
+        if (q < queue_count[0]) assert(queue_hpn[q][23:1] == 0);
+      end
+      assert(queue_count[0] <= 4);
+      assert(search_agree);
+      if (search_valid) begin
+        assert(search_tag < TRACKERS && trk_valid[search_tag]);
+        assert(trk_state[search_tag] != TRK_ACTIVE && trk_state[search_tag] != TRK_PARKED);
+        assert(!at_hot[search_tag] && !parked[search_tag] && !trk_disp_pend[search_tag]);
+      end
+      for (p = 0; p < 4; p = p + 1) begin
+        if (p != 0) begin
+          assert(!burst_active[p] && !free_rd[p] && !free_wr[p] && queue_count[p] == 0);
+          assert(!chain_valid[p] && !wchain_valid[p]);
+        end
+        if (burst_active[p]) begin
+          assert(burst_tag[p] < TRACKERS && trk_valid[burst_tag[p]]);
+          assert(trk_state[burst_tag[p]] == TRK_DONE && !trk_write[burst_tag[p]]);
+        end
+        if (free_rd[p]) begin
+          assert(free_rd_tag[p] < TRACKERS && trk_valid[free_rd_tag[p]]);
+          assert(trk_state[free_rd_tag[p]] == TRK_DONE && !trk_write[free_rd_tag[p]]);
+        end
+        if (free_wr[p]) begin
+          assert(free_wr_tag[p] < TRACKERS && trk_valid[free_wr_tag[p]]);
+          assert(trk_state[free_wr_tag[p]] == TRK_DONE && trk_write[free_wr_tag[p]]);
+        end
+        if (chain_valid[p]) assert(free_rd[p] && chain_tag[p] != free_rd_tag[p]);
+        if (wchain_valid[p]) assert(free_wr[p] && wchain_tag[p] != free_wr_tag[p]);
+        if (burst_active[p] && free_rd[p]) assert(burst_tag[p] != free_rd_tag[p]);
       end
     end
   end
@@ -485,6 +627,368 @@ module imc_formal_ingress (
     end
   end
 
+  // Where the watched request is: in the port queue, in a tracker, or gone from its tracker
+  // with its last beat or its B still on the channel
+  localparam AT_QUEUE = 2'd0;
+  localparam AT_TRACKER = 2'd1;
+  localparam AT_CHANNEL = 2'd2;
+  reg [1:0] watch_where;
+  reg [1:0] watch_slot;
+  reg [6:0] watch_tag;
+  always @(posedge clk) begin : locate
+    if (init) begin
+      watch_where <= AT_QUEUE;
+      watch_slot  <= 2'd0;
+      watch_tag   <= 7'd0;
+    end else if (watch_rd_start || watch_wr_start) begin
+      watch_where <= AT_QUEUE;
+      watch_slot  <= queue_count[0][1:0] - alloc_valid + (watch_rd_start && aw_fire);
+    end else if (watch_wait) begin
+      if (watch_where == AT_QUEUE && alloc_valid) begin
+        if (watch_slot == 2'd0) begin
+          watch_where <= AT_TRACKER;
+          watch_tag   <= alloc_idx;
+        end else begin
+          watch_slot <= watch_slot - 2'd1;
+        end
+      end
+      if (watch_where == AT_TRACKER) begin
+        if (watch_is_write ? free_wr[0] && free_wr_tag[0] == watch_tag :
+                             free_rd[0] && free_rd_tag[0] == watch_tag)
+          watch_where <= AT_CHANNEL;
+      end
+    end
+  end
+
+  // Order of the trackers: older[a * TRACKERS + b] is set when a was taken before b
+  reg [TRACKERS*TRACKERS-1:0] older;
+  always @(posedge clk) begin : order
+    integer a;
+    integer b;
+    for (a = 0; a < TRACKERS; a = a + 1) begin
+      for (b = 0; b < TRACKERS; b = b + 1) begin
+        if (alloc_valid && alloc_idx == b) older[a*TRACKERS+b] <= trk_valid[a] && a != b;
+        else if (alloc_valid && alloc_idx == a) older[a*TRACKERS+b] <= 1'b0;
+      end
+    end
+  end
+
+  // Requests of one ID and direction, and W beats still to come, by where they are
+  reg [TRACKERS*TRACKERS-1:0] same;
+  reg [TRACKERS-1:0] has_older;
+  reg [TRACKERS-1:0] awaiting;
+  reg [1:0][1:0][COUNT_W-1:0] queued_of;
+  reg [1:0][1:0][COUNT_W-1:0] tracked_of;
+  reg [1:0] r_out;
+  reg [1:0] b_out;
+  reg [COUNT_W-1:0] w_queued;
+  reg [COUNT_W-1:0] w_awaiting;
+  reg [COUNT_W-1:0] parked_count;
+  reg [COUNT_W-1:0] at_job_count;
+  reg [COUNT_W-1:0] watch_ahead;
+  reg [COUNT_W-1:0] watch_w_ahead;
+  always @* begin : derive
+    integer a;
+    integer b;
+    integer d;
+    integer c;
+    integer q;
+    for (a = 0; a < TRACKERS; a = a + 1) begin
+      for (b = 0; b < TRACKERS; b = b + 1) begin
+        same[a*TRACKERS+b] = trk_valid[a] && trk_valid[b] && a != b &&
+            trk_write[a] == trk_write[b] && trk_id[a][0] == trk_id[b][0];
+      end
+    end
+    for (b = 0; b < TRACKERS; b = b + 1) begin
+      has_older[b] = 1'b0;
+      for (a = 0; a < TRACKERS; a = a + 1) begin
+        if (same[a*TRACKERS+b] && older[a*TRACKERS+b]) has_older[b] = 1'b1;
+      end
+      awaiting[b] = trk_valid[b] && trk_write[b] && !trk_wdone[b] &&
+          !(wq_stage_valid && wq_stage_tag == b);
+    end
+    for (d = 0; d < 2; d = d + 1) begin
+      for (c = 0; c < 2; c = c + 1) begin
+        queued_of[d][c] = 0;
+        tracked_of[d][c] = 0;
+        for (q = 0; q < 4; q = q + 1) begin
+          if (q < queue_count[0] && queue_write[q] == d && queue_id[q][0] == c)
+            queued_of[d][c] = queued_of[d][c] + 1'b1;
+        end
+        for (a = 0; a < TRACKERS; a = a + 1) begin
+          if (trk_valid[a] && trk_write[a] == d && trk_id[a][0] == c)
+            tracked_of[d][c] = tracked_of[d][c] + 1'b1;
+        end
+      end
+      r_out[d] = r_valid && r_last && r_id[0] == d && !free_rd[0];
+      b_out[d] = b_valid && b_id[0] == d && !free_wr[0];
+    end
+    w_queued = 0;
+    for (q = 0; q < 4; q = q + 1) begin
+      if (q < queue_count[0] && queue_write[q]) w_queued = w_queued + 1'b1;
+    end
+    w_awaiting = 0;
+    parked_count = 0;
+    at_job_count = 0;
+    for (a = 0; a < TRACKERS; a = a + 1) begin
+      w_awaiting = w_awaiting + awaiting[a];
+      parked_count = parked_count + parked[a];
+      at_job_count = at_job_count + at_job[a];
+    end
+
+    // Same-ID requests ahead of the watched one, and W beats up to and including its own
+    watch_ahead = 0;
+    watch_w_ahead = 0;
+    if (watch_where == AT_QUEUE) begin
+      for (q = 0; q < 4; q = q + 1) begin
+        if (q < watch_slot && queue_write[q] == watch_is_write && queue_id[q][0] == watch_id)
+          watch_ahead = watch_ahead + 1'b1;
+        if (q <= watch_slot && queue_write[q]) watch_w_ahead = watch_w_ahead + 1'b1;
+      end
+      watch_ahead = watch_ahead + tracked_of[watch_is_write][watch_id];
+      watch_w_ahead = watch_w_ahead + w_awaiting;
+    end else if (watch_where == AT_TRACKER) begin
+      for (a = 0; a < TRACKERS; a = a + 1) begin
+        for (b = 0; b < TRACKERS; b = b + 1) begin
+          if (watch_tag == b && same[a*TRACKERS+b] && older[a*TRACKERS+b])
+            watch_ahead = watch_ahead + 1'b1;
+          if (watch_tag == b && awaiting[a] && (a == b || older[a*TRACKERS+b]))
+            watch_w_ahead = watch_w_ahead + 1'b1;
+        end
+      end
+    end
+    if (watch_where != AT_CHANNEL)
+      watch_ahead = watch_ahead + (watch_is_write ? b_out[watch_id] : r_out[watch_id]);
+  end
+
+  // Invariants that tie the harness counts and the watched request to the design. They are
+  // asserted with the property, which they make inductive.
+  always @* begin : response_invariants
+    integer a;
+    integer b;
+    integer c;
+    integer i;
+    reg linked;
+    a = 0;
+    b = 0;
+    c = 0;
+    i = 0;
+    linked = 1'b0;
+    if (!init) begin
+      // Counts
+      for (c = 0; c < 2; c = c + 1) begin
+        assert(rd_owed[c] == queued_of[0][c] + tracked_of[0][c] + r_out[c]);
+        assert(wr_owed[c] == queued_of[1][c] + tracked_of[1][c] + b_out[c]);
+      end
+      assert(w_owed == w_queued + w_awaiting);
+
+      // Port queue
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < queue_count[0]) begin
+          assert(queue_id[i][7:1] == 0);
+          if (queue_write[i]) assert(queue_len[i] == 0);
+          else assert(queue_len[i][7:2] == 0);
+        end
+      end
+
+      // Tracker fields, acceptance order and ID chains
+      for (a = 0; a < TRACKERS; a = a + 1) begin
+        if (trk_valid[a]) begin
+          assert(trk_id[a][7:1] == 0);
+          if (trk_write[a]) assert(trk_len[a] == 0);
+          else assert(trk_len[a][7:2] == 0 && !trk_wdone[a]);
+          if (trk_err[a]) assert(trk_state[a] == TRK_DONE && trk_resp[a] == RESP_SLVERR);
+          if (!trk_searched[a]) assert(search_valid && search_tag == a);
+          if (trk_searched[a] && !trk_wait_prev[a]) assert(!has_older[a]);
+          if (trk_wait_prev[a]) assert(trk_searched[a] && has_older[a]);
+          if (trk_tail[a]) assert(trk_searched[a] && !succ_valid[a]);
+          if (trk_searched[a] && !trk_tail[a]) assert(succ_valid[a]);
+          if (succ_valid[a]) assert(trk_searched[a]);
+          linked = 1'b0;
+          for (b = 0; b < TRACKERS; b = b + 1) begin
+            if (succ_valid[a] && succ[a] == b) assert(b != a && trk_valid[b]);
+            if (b != a && trk_valid[b]) begin
+              assert(older[a*TRACKERS+b] != older[b*TRACKERS+a]);
+              for (c = 0; c < TRACKERS; c = c + 1) begin
+                if (older[a*TRACKERS+b] && older[b*TRACKERS+c] && trk_valid[c] && c != a)
+                  assert(older[a*TRACKERS+c]);
+              end
+              if (trk_tail[a] && trk_searched[b] && same[a*TRACKERS+b])
+                assert(!older[a*TRACKERS+b]);
+              if (succ_valid[a] && succ[a] == b) begin
+                assert(same[a*TRACKERS+b] && older[a*TRACKERS+b]);
+                assert(trk_searched[b] && trk_wait_prev[b]);
+                for (c = 0; c < TRACKERS; c = c + 1) begin
+                  if (same[a*TRACKERS+c] && older[a*TRACKERS+c] && c != b)
+                    assert(!older[c*TRACKERS+b]);
+                end
+              end
+            end
+            if (succ_valid[b] && succ[b] == a) linked = 1'b1;
+          end
+          if (trk_wait_prev[a]) assert(linked);
+        end else begin
+          assert(!trk_tail[a] && !succ_valid[a]);
+        end
+      end
+
+      // Search stage
+      if (search_valid) begin
+        for (a = 0; a < TRACKERS; a = a + 1) begin
+          if (trk_valid[a] && a != search_tag) assert(older[a*TRACKERS+search_tag]);
+          if (search_bypass && search_bypass_tag == a) begin
+            assert(a != search_tag && trk_valid[a] && trk_searched[a]);
+            assert(same[a*TRACKERS+search_tag]);
+            for (b = 0; b < TRACKERS; b = b + 1) begin
+              if (b != search_tag) assert(!(same[a*TRACKERS+b] && older[a*TRACKERS+b]));
+            end
+          end
+          if (!search_bypass) begin
+            if (search_match[a]) begin
+              assert(a != search_tag);
+              if (trk_valid[a]) assert(same[a*TRACKERS+search_tag] && trk_tail[a]);
+              for (b = 0; b < TRACKERS; b = b + 1) begin
+                if (b != a) assert(!search_match[b]);
+                if (!trk_valid[a] && b != search_tag) assert(!same[b*TRACKERS+search_tag]);
+              end
+            end
+            if (same[a*TRACKERS+search_tag] && trk_tail[a]) assert(search_match[a]);
+          end
+        end
+        if (search_bypass) assert(search_bypass_tag < TRACKERS);
+      end
+
+      // Read burst on port 0
+      if (r_valid) begin
+        assert(rsp_rvalid && r_id == rsp_id && rsp_len[7:2] == 0);
+        assert(r_last == (rsp_beat == rsp_len) && rsp_beat <= rsp_len);
+        assert(r_resp == (rsp_resp == 2'd0 ? 2'd0 : RESP_SLVERR));
+        assert(beat == rsp_beat[1:0]);
+        if (!burst_active[0]) assert(rsp_beat == rsp_len);
+      end else begin
+        assert(!burst_active[0] && beat == 0);
+      end
+      assert(in_burst == (beat != 0));
+      if (burst_active[0]) assert(r_valid && !r_last && rsp_beat < rsp_len && !free_rd[0]);
+      if (free_rd[0]) assert(burst_tag[0] == free_rd_tag[0] && r_valid && r_last);
+      for (a = 0; a < TRACKERS; a = a + 1) begin
+        if ((burst_active[0] || free_rd[0]) && burst_tag[0] == a) begin
+          assert(trk_valid[a] && !trk_write[a] && trk_state[a] == TRK_DONE && trk_searched[a]);
+          assert(!trk_wait_prev[a] && !has_older[a]);
+          assert(trk_id[a] == rsp_id && trk_len[a] == rsp_len && trk_err[a] == rsp_err);
+          assert(trk_resp[a] == rsp_resp);
+        end
+        if (chain_valid[0] && free_rd_tag[0] == a) assert(succ_valid[a] && succ[a] == chain_tag[0]);
+        if (free_wr[0] && free_wr_tag[0] == a) begin
+          assert(trk_valid[a] && trk_write[a] && trk_state[a] == TRK_DONE && trk_searched[a]);
+          assert(trk_wdone[a] && !trk_wait_prev[a] && !has_older[a]);
+          assert(b_valid && b_id == trk_id[a]);
+          assert(b_resp == (trk_resp[a] == 2'd0 ? 2'd0 : RESP_SLVERR));
+        end
+        if (wchain_valid[0] && free_wr_tag[0] == a) assert(succ_valid[a] && succ[a] == wchain_tag[0]);
+      end
+      if (b_valid) assert(b_id[7:1] == 0);
+
+      // W bursts: the head and the queue behind it hold the writes still owed a beat, oldest first
+      assert(wq_beat == 0);
+      assert(wq_count <= TRACKERS && wq_rd_ptr < TRACKERS && wq_wr_ptr < TRACKERS);
+      assert({1'b0, wq_wr_ptr} == ((wq_rd_ptr + wq_count >= TRACKERS) ?
+             wq_rd_ptr + wq_count - TRACKERS : wq_rd_ptr + wq_count));
+      assert(w_awaiting == wq_head_valid + wq_count);
+      if (wq_count != 0) assert(wq_head_valid);
+      if (wq_head_valid) assert(wq_head_len == 0 && wq_head_tag < TRACKERS);
+      if (wq_stage_valid) assert(wq_stage_last && wq_stage_tag < TRACKERS);
+      for (a = 0; a < TRACKERS; a = a + 1) begin
+        if (wq_head_valid && wq_head_tag == a) assert(awaiting[a]);
+        if (wq_stage_valid && wq_stage_tag == a) assert(trk_valid[a] && trk_write[a] && !trk_wdone[a]);
+        for (b = 0; b < TRACKERS; b = b + 1) begin
+          if (trk_valid[a] && trk_write[a] && trk_valid[b] && trk_write[b] && a != b && older[a*TRACKERS+b] &&
+              !awaiting[b])
+            assert(!awaiting[a]);
+          if (wq_head_valid && wq_head_tag == a && awaiting[b] && b != a)
+            assert(older[a*TRACKERS+b]);
+        end
+      end
+      for (i = 0; i < TRACKERS; i = i + 1) begin
+        if (i < wq_count) begin
+          assert(wq_entry[i] < TRACKERS && wq_entry[i] != wq_head_tag);
+          for (a = 0; a < TRACKERS; a = a + 1) begin
+            if (wq_entry[i] == a) assert(awaiting[a]);
+          end
+        end
+      end
+      for (i = 0; i + 1 < TRACKERS; i = i + 1) begin
+        if (i + 1 < wq_count) begin
+          for (a = 0; a < TRACKERS; a = a + 1) begin
+            for (b = 0; b < TRACKERS; b = b + 1) begin
+              if (wq_entry[i] == a && wq_entry[i+1] == b) assert(a != b && older[a*TRACKERS+b]);
+            end
+          end
+        end
+      end
+
+      // Park queue: every parked request is queued, in the park register or at a job, once
+      assert(pq_count <= TRACKERS && pq_rd_ptr < TRACKERS && pq_wr_ptr < TRACKERS);
+      assert({1'b0, pq_wr_ptr} == ((pq_rd_ptr + pq_count >= TRACKERS) ?
+             pq_rd_ptr + pq_count - TRACKERS : pq_rd_ptr + pq_count));
+      assert(parked_count == pq_count + park_valid + at_job_count);
+      if (park_valid) assert(park_tag < TRACKERS);
+      for (a = 0; a < TRACKERS; a = a + 1) begin
+        if (at_job[a]) assert(parked[a]);
+        if (park_valid && park_tag == a) assert(parked[a] && !at_job[a]);
+      end
+      for (i = 0; i < TRACKERS; i = i + 1) begin
+        if (i < pq_count) begin
+          assert(pq_entry[i] < TRACKERS && !(park_valid && park_tag == pq_entry[i]));
+          for (a = 0; a < TRACKERS; a = a + 1) begin
+            if (pq_entry[i] == a) assert(parked[a] && !at_job[a]);
+          end
+          for (c = 0; c < TRACKERS; c = c + 1) begin
+            if (c != i && c < pq_count) assert(pq_entry[c] != pq_entry[i]);
+          end
+        end
+      end
+
+      // The watched request
+      if (!watch_on) assert(!watch_done);
+      if (watch_wait) begin
+        assert(watch_where != 2'd3 && watch_older == watch_ahead);
+        if (watch_is_write) assert(watch_w_left == watch_w_ahead || watch_where == AT_CHANNEL);
+        if (watch_where == AT_QUEUE) begin
+          assert(watch_slot < queue_count[0]);
+          for (i = 0; i < 4; i = i + 1) begin
+            if (watch_slot == i) begin
+              assert(queue_write[i] == watch_is_write && queue_id[i][0] == watch_id);
+              if (watch_err) assert(queue_err[i] != 2'd0);
+              if (!watch_is_write) assert(queue_len[i][1:0] == watch_len);
+            end
+          end
+        end
+        if (watch_where == AT_TRACKER) begin
+          assert(watch_tag < TRACKERS);
+          for (a = 0; a < TRACKERS; a = a + 1) begin
+            if (watch_tag == a) begin
+              assert(trk_valid[a] && trk_write[a] == watch_is_write && trk_id[a][0] == watch_id);
+              if (watch_err) assert(trk_err[a]);
+              if (!watch_is_write) assert(trk_len[a][1:0] == watch_len);
+            end
+          end
+        end
+        if (watch_where == AT_CHANNEL) begin
+          assert(watch_older == 0);
+          if (watch_is_write) begin
+            assert(b_valid && b_id[0] == watch_id && !free_wr[0] && watch_w_left == 0);
+            if (watch_err) assert(b_resp == RESP_SLVERR);
+          end else begin
+            assert(r_valid && r_last && r_id[0] == watch_id && !free_rd[0]);
+            assert(rsp_len[1:0] == watch_len && rsp_beat[1:0] == watch_len);
+            if (watch_err) assert(r_resp == RESP_SLVERR);
+          end
+        end
+      end
+    end
+  end
+
 `ifdef COVER
   // A write or a read behind an older one of its ID answered in turn, a request taken while every
   // tracker was busy answered, and a request that a job sent back completed
@@ -540,72 +1044,6 @@ module imc_formal_ingress (
       end
       assert(!(hold_granted == 2'b11 && hold_page[0] == hold_page[1]));
       if (disp_valid) assert(disp_hpn[23:1] == 0);
-    end
-  end
-
-  // Invariants of the tracker table, the holds and the response paths, read through the shell.
-  // They are asserted with the property, which they make inductive.
-  localparam TRK_PARKED = 3'd3;
-  localparam TRK_DONE = 3'd4;
-  always @* begin : invariants
-    integer k;
-    integer p;
-    integer q;
-    k = 0;
-    p = 0;
-    q = 0;
-    if (!init) begin
-      for (k = 0; k < TRACKERS; k = k + 1) begin
-        assert(trk_valid[k] == (trk_state[k] != 3'd0) && trk_state[k] <= TRK_DONE);
-        if (trk_valid[k]) assert(trk_tenant[k] == 2'd0 && trk_hpn[k][23:1] == 0);
-        if (at_hot[k]) begin
-          assert(trk_valid[k] && trk_state[k] == TRK_ACTIVE && !trk_disp_pend[k]);
-          assert(hot_page[k] == trk_hpn[k][0] && !parked[k]);
-          assert(!(disp_valid && disp_tag == k));
-        end
-        if (trk_disp_pend[k]) assert(trk_valid[k] && trk_state[k] == TRK_ACTIVE);
-        if (parked[k]) assert(trk_valid[k] && trk_state[k] == TRK_PARKED);
-        if (succ_valid[k]) assert(succ[k] < TRACKERS && succ[k] != k);
-      end
-      if (disp_valid) begin
-        assert(disp_tag < TRACKERS && trk_valid[disp_tag] && trk_state[disp_tag] == TRK_ACTIVE);
-        assert(disp_hpn == trk_hpn[disp_tag] && !trk_disp_pend[disp_tag]);
-      end
-      for (p = 0; p < 2; p = p + 1) begin
-        assert(hold_on[p] == hold_valid[p]);
-        if (hold_on[p]) assert(hold_hpn[p] == {23'd0, hold_page[p]});
-      end
-      for (q = 0; q < 4; q = q + 1) begin
-        if (q < queue_count[0]) assert(queue_hpn[q][23:1] == 0);
-      end
-      assert(queue_count[0] <= 4);
-      assert(search_agree);
-      if (search_valid) begin
-        assert(search_tag < TRACKERS && trk_valid[search_tag]);
-        assert(trk_state[search_tag] != TRK_ACTIVE && trk_state[search_tag] != TRK_PARKED);
-        assert(!at_hot[search_tag] && !parked[search_tag] && !trk_disp_pend[search_tag]);
-      end
-      for (p = 0; p < 4; p = p + 1) begin
-        if (p != 0) begin
-          assert(!burst_active[p] && !free_rd[p] && !free_wr[p] && queue_count[p] == 0);
-          assert(!chain_valid[p] && !wchain_valid[p]);
-        end
-        if (burst_active[p]) begin
-          assert(burst_tag[p] < TRACKERS && trk_valid[burst_tag[p]]);
-          assert(trk_state[burst_tag[p]] == TRK_DONE && !trk_write[burst_tag[p]]);
-        end
-        if (free_rd[p]) begin
-          assert(free_rd_tag[p] < TRACKERS && trk_valid[free_rd_tag[p]]);
-          assert(trk_state[free_rd_tag[p]] == TRK_DONE && !trk_write[free_rd_tag[p]]);
-        end
-        if (free_wr[p]) begin
-          assert(free_wr_tag[p] < TRACKERS && trk_valid[free_wr_tag[p]]);
-          assert(trk_state[free_wr_tag[p]] == TRK_DONE && trk_write[free_wr_tag[p]]);
-        end
-        if (chain_valid[p]) assert(free_rd[p] && chain_tag[p] != free_rd_tag[p]);
-        if (wchain_valid[p]) assert(free_wr[p] && wchain_tag[p] != free_wr_tag[p]);
-        if (burst_active[p] && free_rd[p]) assert(burst_tag[p] != free_rd_tag[p]);
-      end
     end
   end
 

@@ -109,7 +109,47 @@ module imc_formal_ingress_shell
     output logic [NUM_TENANTS-1:0]                 o_wchain_valid,
     output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_wchain_tag,
     output logic [NUM_TENANTS-1:0][           2:0] o_queue_count,
-    output logic [            3:0][   HPN_W-1:0]   o_queue_hpn
+    output logic [            3:0][   HPN_W-1:0]   o_queue_hpn,
+
+    // Internal state that the response invariants are written against
+    output logic                                   o_alloc_valid,
+    output logic [      TRK_W-1:0]                 o_alloc_idx,
+    output logic [   TRACKERS-1:0][           7:0] o_trk_id,
+    output logic [   TRACKERS-1:0][           7:0] o_trk_len,
+    output logic [   TRACKERS-1:0]                 o_trk_err,
+    output logic [   TRACKERS-1:0][           1:0] o_trk_resp,
+    output logic [   TRACKERS-1:0]                 o_trk_searched,
+    output logic [   TRACKERS-1:0]                 o_trk_wait_prev,
+    output logic [   TRACKERS-1:0]                 o_trk_tail,
+    output logic [   TRACKERS-1:0]                 o_trk_wdone,
+    output logic                                   o_search_bypass,
+    output logic [      TRK_W-1:0]                 o_search_bypass_tag,
+    output logic [   TRACKERS-1:0]                 o_search_match,
+    output logic [            3:0]                 o_queue_write,
+    output logic [            3:0][           7:0] o_queue_id,
+    output logic [            3:0][           1:0] o_queue_err,
+    output logic [            3:0][           7:0] o_queue_len,
+    output logic                                   o_burst_rvalid,
+    output logic [            7:0]                 o_burst_id,
+    output logic [            7:0]                 o_burst_len,
+    output logic [            7:0]                 o_burst_beat,
+    output logic                                   o_burst_err,
+    output logic [            1:0]                 o_burst_resp,
+    output logic                                   o_wq_head_valid,
+    output logic [      TRK_W-1:0]                 o_wq_head_tag,
+    output logic [            7:0]                 o_wq_head_len,
+    output logic [            7:0]                 o_wq_beat,
+    output logic [            2:0]                 o_wq_count,
+    output logic [            1:0]                 o_wq_rd_ptr,
+    output logic [            1:0]                 o_wq_wr_ptr,
+    output logic [   TRACKERS-1:0][   TRK_W-1:0]   o_wq_entry,
+    output logic                                   o_wq_stage_valid,
+    output logic                                   o_wq_stage_last,
+    output logic [      TRK_W-1:0]                 o_wq_stage_tag,
+    output logic [            2:0]                 o_pq_count,
+    output logic [            1:0]                 o_pq_rd_ptr,
+    output logic [            1:0]                 o_pq_wr_ptr,
+    output logic [   TRACKERS-1:0][   TRK_W-1:0]   o_pq_entry
 );
 
   host_req_t disp;
@@ -179,6 +219,61 @@ module imc_formal_ingress_shell
 
   for (genvar slot = 0; slot < 4; slot++) begin : g_slot
     assign o_queue_hpn[slot] = u_ingress.u_front.g_port[0].entry_r[slot].hpn;
+    assign o_queue_write[slot] = u_ingress.u_front.g_port[0].write_r[slot];
+    assign o_queue_id[slot] = u_ingress.u_front.g_port[0].entry_r[slot].id;
+    assign o_queue_err[slot] = u_ingress.u_front.g_port[0].entry_r[slot].err;
+    assign o_queue_len[slot] = u_ingress.u_front.g_port[0].entry_r[slot].burst.len;
+  end
+
+  assign o_alloc_valid = u_ingress.u_trackers.i_alloc_valid;
+  assign o_alloc_idx = u_ingress.u_trackers.i_alloc_idx;
+  assign o_trk_searched = u_ingress.u_trackers.searched_r;
+  assign o_trk_wait_prev = u_ingress.u_trackers.wait_prev_r;
+  assign o_trk_tail = u_ingress.u_trackers.tail_r;
+  assign o_trk_wdone = u_ingress.u_trackers.wdone_r;
+  assign o_search_bypass = u_ingress.u_trackers.s2_bypass_r;
+  assign o_search_bypass_tag = u_ingress.u_trackers.s2_bypass_idx_r;
+  assign o_search_match = u_ingress.u_trackers.s2_match_r;
+
+  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker_info
+    assign o_trk_id[k] = u_ingress.u_trackers.info_r[k].id;
+    assign o_trk_len[k] = u_ingress.u_trackers.info_r[k].burst.len;
+    assign o_trk_err[k] = u_ingress.u_trackers.info_r[k].err;
+    assign o_trk_resp[k] = u_ingress.u_trackers.resp_r[k];
+  end
+
+  // Read burst of port 0
+  assign o_burst_rvalid = u_ingress.g_port[0].u_rsp.rvalid_r;
+  assign o_burst_id = u_ingress.g_port[0].u_rsp.id_r;
+  assign o_burst_len = u_ingress.g_port[0].u_rsp.len_r;
+  assign o_burst_beat = u_ingress.g_port[0].u_rsp.beat_r;
+  assign o_burst_err = u_ingress.g_port[0].u_rsp.err_r;
+  assign o_burst_resp = u_ingress.g_port[0].u_rsp.resp_r;
+
+  // W bursts of port 0 and the park queue, each queue read out oldest first
+  assign o_wq_head_valid = u_ingress.g_port[0].u_wdata.head_valid;
+  assign o_wq_head_tag = u_ingress.g_port[0].u_wdata.head_tag;
+  assign o_wq_head_len = u_ingress.g_port[0].u_wdata.head_burst.len;
+  assign o_wq_beat = u_ingress.g_port[0].u_wdata.beat_r;
+  assign o_wq_count = 3'(u_ingress.g_port[0].u_wdata.u_burst_queue.count_r);
+  assign o_wq_rd_ptr = 2'(u_ingress.g_port[0].u_wdata.u_burst_queue.rd_ptr_r);
+  assign o_wq_wr_ptr = 2'(u_ingress.g_port[0].u_wdata.u_burst_queue.wr_ptr_r);
+  assign o_wq_stage_valid = u_ingress.g_port[0].u_wdata.wr_valid_r;
+  assign o_wq_stage_last = u_ingress.g_port[0].u_wdata.wr_last_r;
+  assign o_wq_stage_tag = u_ingress.g_port[0].u_wdata.wr_tag_r;
+  assign o_pq_count = 3'(u_ingress.u_trackers.u_park_queue.count_r);
+  assign o_pq_rd_ptr = 2'(u_ingress.u_trackers.u_park_queue.rd_ptr_r);
+  assign o_pq_wr_ptr = 2'(u_ingress.u_trackers.u_park_queue.wr_ptr_r);
+
+  for (genvar i = 0; i < TRACKERS; i++) begin : g_queue_order
+    logic [2:0] wq_at;
+    logic [2:0] pq_at;
+    assign wq_at = 3'(o_wq_rd_ptr) + 3'(i);
+    assign pq_at = 3'(o_pq_rd_ptr) + 3'(i);
+    assign o_wq_entry[i] = u_ingress.g_port[0].u_wdata.u_burst_queue.mem_r[
+        (wq_at >= 3'(TRACKERS)) ? wq_at - 3'(TRACKERS) : wq_at];
+    assign o_pq_entry[i] = u_ingress.u_trackers.u_park_queue.mem_r[
+        (pq_at >= 3'(TRACKERS)) ? pq_at - 3'(TRACKERS) : pq_at];
   end
 
   // Data is not part of these proofs, so the buffer ports are idle

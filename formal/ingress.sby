@@ -5,8 +5,8 @@ responses_cover
 locks_cover
 
 [options]
-responses: mode bmc
-responses: depth 11
+responses: mode prove
+responses: depth 5
 locks: mode prove
 locks: depth 8
 responses_cover: mode cover
@@ -15,7 +15,7 @@ locks_cover: mode cover
 locks_cover: depth 10
 
 [engines]
-responses: abc bmc3
+responses: smtbmc yices
 locks: smtbmc yices
 responses_cover: smtbmc yices
 locks_cover: smtbmc yices
