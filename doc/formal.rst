@@ -19,8 +19,9 @@ Each property is also written as concurrent SVA on the real units at their shipp
 ================ ============ ================================ ============== ==============
 Property         Unit         Size                             Proof          Engine
 ================ ============ ================================ ============== ==============
-Responses        imc_ingress  3 trackers, all shared, port 0,  Bounded,       abc bmc3
-                              IDs 0 and 1, 2 pages             depth 11
+Responses        imc_ingress  3 trackers, all shared, port 0,  Unbounded,     smtbmc yices
+                              IDs 0 and 1, 2 pages             k-induction,
+                                                               depth 5
 Page locks       imc_ingress  3 trackers, all shared, port 0,  Unbounded,     smtbmc yices
                               2 pages, both hold slots         k-induction,
                                                                depth 8
@@ -98,17 +99,44 @@ Assumptions:
   buffer room or not in any cycle. This only adds behaviours, because the rings feed nothing but
   acceptance and buffer line numbers.
 
-The proof is bounded at depth 11 (cycles 0 to 10), with the ``bmc3`` engine of ABC, which was
-several times faster here than smtbmc. The depth is not shown to be enough. The cover task
-(``responses-cover``) reaches a park handed to a job at cycle 7, a write answered behind an older
-write of its ID at cycle 8, a read of two or more beats answered behind an older read of its ID at
-cycle 9, a request taken while all three trackers were busy and then answered at cycle 10, and a
-request that a job sent back for replay completed by the hot path at cycle 13. So the depth holds
-the shortest ordering traces and a request behind a full tracker table, but no replay after a
-park. Each further cycle took about eight times as long as the one before it. An induction with
-the page-lock invariants (see `Page locks`_) did not close, since its counterexamples start from states in
-which the harness counts disagree with the trackers and port queues, and PDR (``abc pdr``) had
-not finished after 20 minutes.
+The proof is unbounded. It closes by k-induction with smtbmc and Yices at depth 5, so the base
+case covers cycles 0 to 4 and the induction step has length 5. An induction of length 3, run by
+hand, closes as well. We take 5 so that the base case reaches the counterexample of deliberate
+test bug F1 (see `Deliberate test bugs`_). The checks above are not inductive by themselves, so the
+harness also asserts invariants that tie its own state to the design's. It records the acceptance
+order of the trackers and where the watched request is, which is a slot of the port queue, a
+tracker, or the R or B register once its tracker has been freed. The invariants say that:
+
+* each owed count equals the requests of that ID and direction in the port queue, in the trackers
+  and in the R or B register, and the W beats owed equal the writes in the queue and the write
+  trackers still waiting for their beat,
+* the watched request's count of older requests equals the same-ID requests ahead of its queue
+  slot or older than its tracker, plus a last beat or B of its ID still on the channel,
+* the trackers of one ID and direction form one chain in acceptance order through the successor
+  links, the tail flags and the wait flags, and the search stage holds the youngest tracker with
+  its match or bypass pointing at the tail of its chain,
+* the burst in the R register, a tracker about to be freed and the successor the response path
+  holds all belong to trackers with no older tracker of their ID,
+* the W burst queue and the park queue hold exactly the writes still owed a beat and the parked
+  requests not yet at a job, oldest first.
+
+The tracker, hold, port-queue and response-path invariants of the page-lock proof (see `Page
+locks`_) are asserted here as well. They read design registers through the shell by hierarchical
+name. Every invariant is checked from reset in the base case, so none of them is assumed.
+
+``formal/run.py``, the script of ``make formal``, ran this proof and its bug F1 alone
+(``--only responses``) on a shared machine. The proof passed in 102 s of wall clock, most of it
+for reading the design, and F1 failed the search-stage invariant at cycle 4 in 82 s. Run through
+SymbiYosys by hand on the same harness, the base case and the induction step took 50 s of solver
+time with Yices and 44 s with Bitwuzla, and ABC's PDR had not finished after 9 minutes, so we
+kept smtbmc with Yices.
+
+The cover task (``responses-cover``) reaches a park handed to a job at cycle 7, a write answered
+behind an older write of its ID at cycle 8, a read of two or more beats answered behind an older
+read of its ID at cycle 9, a request taken while all three trackers were busy and then answered at
+cycle 10, and a request that a job sent back for replay completed by the hot path at cycle 13. So
+the assumptions leave same-ID ordering, refusals, dispatch, parking and replay reachable, and
+the induction covers them at every length.
 
 Page locks
 ----------
