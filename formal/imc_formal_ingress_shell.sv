@@ -2,8 +2,8 @@
 module imc_formal_ingress_shell
   import imc_pkg::*;
 #(
-    parameter int TRACKERS = 6,
-    parameter int RESERVED = 1
+    parameter int TRACKERS = 3,
+    parameter int RESERVED = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,24 +82,74 @@ module imc_formal_ingress_shell
 
     output logic o_idle,
 
-    // Internal state that the page-lock harness checks its invariants against
-    output logic [   TRACKERS-1:0]            o_trk_valid,
-    output logic [   TRACKERS-1:0][      2:0] o_trk_state,
-    output logic [   TRACKERS-1:0][HPN_W-1:0] o_trk_hpn,
-    output logic [   TRACKERS-1:0]            o_trk_disp_pend,
-    output logic [   NUM_JOBS-1:0]            o_hold_valid,
-    output logic [   NUM_JOBS-1:0][HPN_W-1:0] o_hold_hpn,
-    output logic                              o_search_valid,
-    output logic [      TRK_W-1:0]            o_search_tag,
-    output logic                              o_search_agree,
-    output logic [NUM_TENANTS-1:0]            o_burst_active,
-    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_burst_tag,
-    output logic [NUM_TENANTS-1:0]            o_free_rd,
-    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_free_rd_tag,
-    output logic [NUM_TENANTS-1:0]            o_free_wr,
-    output logic [NUM_TENANTS-1:0][TRK_W-1:0] o_free_wr_tag,
-    output logic [NUM_TENANTS-1:0]            o_chain_clear,
-    output logic [   TRACKERS-1:0]            o_succ_clear
+    // Tracker table, for the page-lock check that no request on a held page is ACTIVE
+    output logic [TRACKERS-1:0]            o_trk_valid,
+    output logic [TRACKERS-1:0][      2:0] o_trk_state,
+    output logic [TRACKERS-1:0][HPN_W-1:0] o_trk_hpn,
+
+    // Internal state that the page-lock invariants are written against
+    output logic [   TRACKERS-1:0]                 o_trk_disp_pend,
+    output logic [   TRACKERS-1:0][TENANT_W-1:0]   o_trk_tenant,
+    output logic [   TRACKERS-1:0]                 o_trk_write,
+    output logic [   TRACKERS-1:0]                 o_succ_valid,
+    output logic [   TRACKERS-1:0][   TRK_W-1:0]   o_succ,
+    output logic [   NUM_JOBS-1:0]                 o_hold_valid,
+    output logic [   NUM_JOBS-1:0][   HPN_W-1:0]   o_hold_hpn,
+    output logic                                   o_search_valid,
+    output logic [      TRK_W-1:0]                 o_search_tag,
+    output logic                                   o_search_agree,
+    output logic [NUM_TENANTS-1:0]                 o_burst_active,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_burst_tag,
+    output logic [NUM_TENANTS-1:0]                 o_free_rd,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_free_rd_tag,
+    output logic [NUM_TENANTS-1:0]                 o_free_wr,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_free_wr_tag,
+    output logic [NUM_TENANTS-1:0]                 o_chain_valid,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_chain_tag,
+    output logic [NUM_TENANTS-1:0]                 o_wchain_valid,
+    output logic [NUM_TENANTS-1:0][   TRK_W-1:0]   o_wchain_tag,
+    output logic [NUM_TENANTS-1:0][           2:0] o_queue_count,
+    output logic [            3:0][   HPN_W-1:0]   o_queue_hpn,
+
+    // Internal state that the response invariants are written against
+    output logic                                   o_alloc_valid,
+    output logic [      TRK_W-1:0]                 o_alloc_idx,
+    output logic [   TRACKERS-1:0][           7:0] o_trk_id,
+    output logic [   TRACKERS-1:0][           7:0] o_trk_len,
+    output logic [   TRACKERS-1:0]                 o_trk_err,
+    output logic [   TRACKERS-1:0][           1:0] o_trk_resp,
+    output logic [   TRACKERS-1:0]                 o_trk_searched,
+    output logic [   TRACKERS-1:0]                 o_trk_wait_prev,
+    output logic [   TRACKERS-1:0]                 o_trk_tail,
+    output logic [   TRACKERS-1:0]                 o_trk_wdone,
+    output logic                                   o_search_bypass,
+    output logic [      TRK_W-1:0]                 o_search_bypass_tag,
+    output logic [   TRACKERS-1:0]                 o_search_match,
+    output logic [            3:0]                 o_queue_write,
+    output logic [            3:0][           7:0] o_queue_id,
+    output logic [            3:0][           1:0] o_queue_err,
+    output logic [            3:0][           7:0] o_queue_len,
+    output logic                                   o_burst_rvalid,
+    output logic [            7:0]                 o_burst_id,
+    output logic [            7:0]                 o_burst_len,
+    output logic [            7:0]                 o_burst_beat,
+    output logic                                   o_burst_err,
+    output logic [            1:0]                 o_burst_resp,
+    output logic                                   o_wq_head_valid,
+    output logic [      TRK_W-1:0]                 o_wq_head_tag,
+    output logic [            7:0]                 o_wq_head_len,
+    output logic [            7:0]                 o_wq_beat,
+    output logic [            2:0]                 o_wq_count,
+    output logic [            1:0]                 o_wq_rd_ptr,
+    output logic [            1:0]                 o_wq_wr_ptr,
+    output logic [   TRACKERS-1:0][   TRK_W-1:0]   o_wq_entry,
+    output logic                                   o_wq_stage_valid,
+    output logic                                   o_wq_stage_last,
+    output logic [      TRK_W-1:0]                 o_wq_stage_tag,
+    output logic [            2:0]                 o_pq_count,
+    output logic [            1:0]                 o_pq_rd_ptr,
+    output logic [            1:0]                 o_pq_wr_ptr,
+    output logic [   TRACKERS-1:0][   TRK_W-1:0]   o_pq_entry
 );
 
   host_req_t disp;
@@ -135,14 +185,23 @@ module imc_formal_ingress_shell
   assign o_park_hpn = park.hpn;
 
   assign o_trk_valid = u_ingress.u_trackers.valid_r;
+
   assign o_trk_disp_pend = u_ingress.u_trackers.disp_pend_r;
+  assign o_succ_valid = u_ingress.u_trackers.succ_valid_r;
+  assign o_succ = u_ingress.u_trackers.succ_r;
   assign o_hold_valid = u_ingress.u_lock.hold_valid_r;
   assign o_hold_hpn = u_ingress.u_lock.hold_hpn_r;
-
   assign o_search_valid = u_ingress.u_trackers.s2_valid_r;
   assign o_search_tag = u_ingress.u_trackers.s2_idx_r;
   assign o_search_agree = (u_ingress.u_lock.s2_valid_r == u_ingress.u_trackers.s2_valid_r) &&
       (u_ingress.u_lock.s2_idx_r == u_ingress.u_trackers.s2_idx_r);
+
+  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker
+    assign o_trk_state[k] = u_ingress.u_trackers.state_r[k];
+    assign o_trk_hpn[k] = u_ingress.u_trackers.info_r[k].hpn;
+    assign o_trk_tenant[k] = u_ingress.u_trackers.info_r[k].tenant;
+    assign o_trk_write[k] = u_ingress.u_trackers.info_r[k].write;
+  end
 
   for (genvar port = 0; port < NUM_TENANTS; port++) begin : g_port
     assign o_burst_active[port] = u_ingress.g_port[port].u_rsp.active_r;
@@ -151,20 +210,70 @@ module imc_formal_ingress_shell
     assign o_free_rd_tag[port] = u_ingress.g_port[port].u_rsp.free_rd_tag_r;
     assign o_free_wr[port] = u_ingress.g_port[port].u_rsp.free_wr_r;
     assign o_free_wr_tag[port] = u_ingress.g_port[port].u_rsp.free_wr_tag_r;
-
-    // A successor kept for the next burst or B is never the tracker being freed
-    assign o_chain_clear[port] =
-        !(u_ingress.g_port[port].u_rsp.chain_valid_r && u_ingress.g_port[port].u_rsp.free_rd_r &&
-          u_ingress.g_port[port].u_rsp.chain_tag_r == u_ingress.g_port[port].u_rsp.free_rd_tag_r) &&
-        !(u_ingress.g_port[port].u_rsp.wchain_valid_r && u_ingress.g_port[port].u_rsp.free_wr_r &&
-          u_ingress.g_port[port].u_rsp.wchain_tag_r == u_ingress.g_port[port].u_rsp.free_wr_tag_r);
+    assign o_chain_valid[port] = u_ingress.g_port[port].u_rsp.chain_valid_r;
+    assign o_chain_tag[port] = u_ingress.g_port[port].u_rsp.chain_tag_r;
+    assign o_wchain_valid[port] = u_ingress.g_port[port].u_rsp.wchain_valid_r;
+    assign o_wchain_tag[port] = u_ingress.g_port[port].u_rsp.wchain_tag_r;
+    assign o_queue_count[port] = u_ingress.u_front.g_port[port].count_r;
   end
 
-  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker
-    assign o_succ_clear[k] = !u_ingress.u_trackers.succ_valid_r[k] ||
-        (u_ingress.u_trackers.succ_r[k] != TRK_W'(k));
-    assign o_trk_state[k] = u_ingress.u_trackers.state_r[k];
-    assign o_trk_hpn[k] = u_ingress.u_trackers.info_r[k].hpn;
+  for (genvar slot = 0; slot < 4; slot++) begin : g_slot
+    assign o_queue_hpn[slot] = u_ingress.u_front.g_port[0].entry_r[slot].hpn;
+    assign o_queue_write[slot] = u_ingress.u_front.g_port[0].write_r[slot];
+    assign o_queue_id[slot] = u_ingress.u_front.g_port[0].entry_r[slot].id;
+    assign o_queue_err[slot] = u_ingress.u_front.g_port[0].entry_r[slot].err;
+    assign o_queue_len[slot] = u_ingress.u_front.g_port[0].entry_r[slot].burst.len;
+  end
+
+  assign o_alloc_valid = u_ingress.u_trackers.i_alloc_valid;
+  assign o_alloc_idx = u_ingress.u_trackers.i_alloc_idx;
+  assign o_trk_searched = u_ingress.u_trackers.searched_r;
+  assign o_trk_wait_prev = u_ingress.u_trackers.wait_prev_r;
+  assign o_trk_tail = u_ingress.u_trackers.tail_r;
+  assign o_trk_wdone = u_ingress.u_trackers.wdone_r;
+  assign o_search_bypass = u_ingress.u_trackers.s2_bypass_r;
+  assign o_search_bypass_tag = u_ingress.u_trackers.s2_bypass_idx_r;
+  assign o_search_match = u_ingress.u_trackers.s2_match_r;
+
+  for (genvar k = 0; k < TRACKERS; k++) begin : g_tracker_info
+    assign o_trk_id[k] = u_ingress.u_trackers.info_r[k].id;
+    assign o_trk_len[k] = u_ingress.u_trackers.info_r[k].burst.len;
+    assign o_trk_err[k] = u_ingress.u_trackers.info_r[k].err;
+    assign o_trk_resp[k] = u_ingress.u_trackers.resp_r[k];
+  end
+
+  // Read burst of port 0
+  assign o_burst_rvalid = u_ingress.g_port[0].u_rsp.rvalid_r;
+  assign o_burst_id = u_ingress.g_port[0].u_rsp.id_r;
+  assign o_burst_len = u_ingress.g_port[0].u_rsp.len_r;
+  assign o_burst_beat = u_ingress.g_port[0].u_rsp.beat_r;
+  assign o_burst_err = u_ingress.g_port[0].u_rsp.err_r;
+  assign o_burst_resp = u_ingress.g_port[0].u_rsp.resp_r;
+
+  // W bursts of port 0 and the park queue, each queue read out oldest first
+  assign o_wq_head_valid = u_ingress.g_port[0].u_wdata.head_valid;
+  assign o_wq_head_tag = u_ingress.g_port[0].u_wdata.head_tag;
+  assign o_wq_head_len = u_ingress.g_port[0].u_wdata.head_burst.len;
+  assign o_wq_beat = u_ingress.g_port[0].u_wdata.beat_r;
+  assign o_wq_count = 3'(u_ingress.g_port[0].u_wdata.u_burst_queue.count_r);
+  assign o_wq_rd_ptr = 2'(u_ingress.g_port[0].u_wdata.u_burst_queue.rd_ptr_r);
+  assign o_wq_wr_ptr = 2'(u_ingress.g_port[0].u_wdata.u_burst_queue.wr_ptr_r);
+  assign o_wq_stage_valid = u_ingress.g_port[0].u_wdata.wr_valid_r;
+  assign o_wq_stage_last = u_ingress.g_port[0].u_wdata.wr_last_r;
+  assign o_wq_stage_tag = u_ingress.g_port[0].u_wdata.wr_tag_r;
+  assign o_pq_count = 3'(u_ingress.u_trackers.u_park_queue.count_r);
+  assign o_pq_rd_ptr = 2'(u_ingress.u_trackers.u_park_queue.rd_ptr_r);
+  assign o_pq_wr_ptr = 2'(u_ingress.u_trackers.u_park_queue.wr_ptr_r);
+
+  for (genvar i = 0; i < TRACKERS; i++) begin : g_queue_order
+    logic [2:0] wq_at;
+    logic [2:0] pq_at;
+    assign wq_at = 3'(o_wq_rd_ptr) + 3'(i);
+    assign pq_at = 3'(o_pq_rd_ptr) + 3'(i);
+    assign o_wq_entry[i] = u_ingress.g_port[0].u_wdata.u_burst_queue.mem_r[
+        (wq_at >= 3'(TRACKERS)) ? wq_at - 3'(TRACKERS) : wq_at];
+    assign o_pq_entry[i] = u_ingress.u_trackers.u_park_queue.mem_r[
+        (pq_at >= 3'(TRACKERS)) ? pq_at - 3'(TRACKERS) : pq_at];
   end
 
   // Data is not part of these proofs, so the buffer ports are idle
