@@ -1096,6 +1096,7 @@ package tb_tests_pkg;
         bit found;
         tb_tests_cold_pkg::run_cold_test(env, found);
         if (!found) tb_tests_release_pkg::run_release_test(env, found);
+        if (!found) tb_tests_props_pkg::run_props_test(env, found);
         if (!found) tb_error($sformatf("unknown test %s", env.test_name));
       end
     endcase
