@@ -306,11 +306,13 @@ package tb_tests_props_pkg;
 
   // Jobs of every kind under traffic
 
+  // Clusters of ten requests on one page, a write in the middle, so that reads of the page are
+  // in flight when the write starts its job and when the job asks for the hold
   task automatic hammer_port(tb_env env, int port, int requests, release_state releasing);
-    for (int i = 0; i < requests; i++) begin
+    int issued = 0;
+    while (issued < requests) begin
       axi_txn t;
       int pick = int'(env.rng.range(0, 99));
-      bit write = env.rng.percent(40);
       int page;
       if (pick < 25) page = int'(env.rng.range(0, 15));
       else if (pick < 45) page = int'(env.rng.range(16, 23));
@@ -318,18 +320,23 @@ package tb_tests_props_pkg;
       else if (pick < 75) page = int'(env.rng.range(32, 39));
       else page = int'(env.rng.range(64, 71));
 
-      // Tenant 1 writes a page under release only once it is released, and a read before that
-      // may see the page before the release
-      if (port == 1 && page >= 32 && page < 40 && env.page_of(1, page) >= releasing.released_below)
-        write = 1'b0;
-      if (write && page >= 16 && page < 24 && env.rng.percent(60))
-        t = tb_tests_cold_pkg::random_line_write(env, port, env.page_of(port, page),
-                                                 int'(env.rng.range(0, 63)));
-      else t = env.random_txn(port, write, env.page_of(port, page));
-      if (port == 1 && page >= 32 && page < 40 && env.page_of(1, page) >= releasing.released_below)
-        releasing.allow_old(env, t);
-      while (env.master[port].outstanding >= 24) env.cycles(1);
-      env.master[port].push(t);
+      for (int k = 0; k < 10 && issued < requests; k++) begin
+        bit write = k == 4 || (k > 4 && env.rng.percent(15));
+
+        // Tenant 1 writes a page under release only once it is released, and a read before that
+        // may see the page before the release
+        if (port == 1 && page >= 32 && page < 40 && env.page_of(1, page) >= releasing.released_below)
+          write = 1'b0;
+        if (write && page >= 16 && page < 24 && k == 4)
+          t = tb_tests_cold_pkg::random_line_write(env, port, env.page_of(port, page),
+                                                   int'(env.rng.range(0, 63)));
+        else t = env.random_txn(port, write, env.page_of(port, page), 4);
+        if (port == 1 && page >= 32 && page < 40 && env.page_of(1, page) >= releasing.released_below)
+          releasing.allow_old(env, t);
+        while (env.master[port].outstanding >= 24) env.cycles(1);
+        env.master[port].push(t);
+        issued++;
+      end
     end
     $display("jobs_hammer: port %0d issued its last request at cycle %0d", port, tb_cycle);
   endtask
@@ -374,7 +381,7 @@ package tb_tests_props_pkg;
     releasing.keep_pages(env, 1, first, first + 8);
     tb_tests_release_pkg::start_release(env, 1, first, first + 8);
     env.watchdog_cycles = 100000;
-    env.dram.extra_latency = 64;
+    env.dram.extra_latency = 200;
     fork
       hammer_port(env, 0, requests, releasing);
       hammer_port(env, 1, requests, releasing);
@@ -400,6 +407,7 @@ package tb_tests_props_pkg;
         $display("jobs_hammer: release of 8 pages ended after %0d cycles", tb_cycle - start);
       end
     join
+    env.dram.extra_latency = 16;
     tb_tests_cold_pkg::wait_quiet(env, "jobs_hammer");
     print_jobs(env, "jobs_hammer");
     tb_tests_release_pkg::expect_released(env, 1, 8, "jobs_hammer");
@@ -414,8 +422,10 @@ package tb_tests_props_pkg;
       if (counts.job_errors != 0)
         tb_error($sformatf("jobs_hammer: tenant %0d JOB_ERRORS %0d", t, counts.job_errors));
     end
+
+    // The COLD pages left are checked in the image, so only the others are read back here
     for (int p = 0; p < NUM_TENANTS; p++) begin
-      env.read_back(p, env.page_of(p, 0), 40);
+      env.read_back(p, env.page_of(p, 16), 24);
       env.read_back(p, env.page_of(p, 64), 8);
     end
     env.wait_idle();
@@ -428,7 +438,7 @@ package tb_tests_props_pkg;
   // its chunk and merges it
   task automatic test_alloc_churn(tb_env env);
     int pages = 8;
-    int rounds = 3;
+    int rounds = 2;
     longint unsigned frames = 32;
     longint unsigned usage;
     longint unsigned chunk_bytes;
@@ -436,6 +446,11 @@ package tb_tests_props_pkg;
     env.data_limit = env.data_base + 32'(frames);
     env.write_reg(REG_DATA_LIMIT, env.data_limit);
     env.setup(64);
+
+    // B arrives 200 to 600 cycles after a write, so a freed chunk is often handed out again while
+    // the writes of its free still wait
+    env.dram.write_latency = 200;
+    env.dram.write_extra = 400;
     tb_tests_cold_pkg::cold_wait_cycles = 120000;
     for (int t = 0; t < NUM_TENANTS; t++) tb_tests_cold_pkg::set_tokens(env, t, 3);
     for (int round = 0; round < rounds; round++) begin
@@ -559,13 +574,13 @@ package tb_tests_props_pkg;
     end
   endtask
 
-  // Every 3,000 cycles tenant 0 stops reading, and once nothing of it is left in the block it
+  // Every 2,500 cycles tenant 0 stops reading, and once nothing of it is left in the block it
   // writes 16 whole lines into one of its raw pages
   task automatic lone_writer(tb_env env, int raw_first, int raw_pages, wait_state state,
                              longint window_end);
-    while (tb_cycle + 5000 < window_end) begin
+    while (tb_cycle + 4000 < window_end) begin
       axi_txn t;
-      env.cycles(3000);
+      env.cycles(2500);
       state.paused = 1'b1;
       while (state.reading || env.master[0].outstanding > 0) env.cycles(1);
       t = full_lines(env, 0, env.page_of(0, raw_first + int'(env.rng.range(0, raw_pages - 1))),
@@ -593,6 +608,10 @@ package tb_tests_props_pkg;
     wait_state state = new();
     longint window_end;
     for (int t = 0; t < NUM_TENANTS; t++) env.set_weight(t, weights[t]);
+    env.dram.beats_by_tenant = '{default: 0};
+    env.dram.beats_total = 0;
+    env.dram.measure_from = tb_cycle;
+    env.dram.measure_to = tb_cycle + window;
     env.dram.max_read_latency = '{default: 0};
     env.dram.max_write_latency = '{default: 0};
     env.stop_traffic = 1'b0;
@@ -655,7 +674,7 @@ package tb_tests_props_pkg;
 
   // Tenant 0 reads through fills and writes alone at weight 1 while tenants 1 to 3 saturate the
   // port at weight 15 with reads, writes and rewrite jobs at the largest background share, then
-  // the same at equal weights
+  // the same at equal weights, and at unequal weights again with the smallest share
   task automatic test_grant_waits(tb_env env);
     int pages = 4096;
     int skewed[NUM_TENANTS] = '{1, 15, 15, 15};
@@ -675,14 +694,13 @@ package tb_tests_props_pkg;
     env.read_reg(REG_BG_SHARE, share);
     env.dram.bg_share = int'(share);
     $display("grant_waits: BG_SHARE written 0x1fff reads %0d", share);
-    env.dram.measure_from = tb_cycle;
-    env.dram.measure_to = tb_cycle + 20000;
-    grant_phase(env, skewed, "grant_waits 1,15,15,15", pages, 20000);
-    env.dram.beats_by_tenant = '{default: 0};
-    env.dram.beats_total = 0;
-    env.dram.measure_from = tb_cycle;
-    env.dram.measure_to = tb_cycle + 20000;
-    grant_phase(env, equal, "grant_waits 1,1,1,1", pages, 20000);
+    grant_phase(env, skewed, "grant_waits 1,15,15,15", pages, 15000);
+    grant_phase(env, equal, "grant_waits 1,1,1,1", pages, 15000);
+
+    // At the smallest share the rewrite jobs' requests wait at the limiter while the others run
+    env.write_reg(REG_BG_SHARE, 32'd16);
+    env.dram.bg_share = 16;
+    grant_phase(env, skewed, "grant_waits 1,15,15,15 at BG_SHARE 16", pages, 15000);
     tb_tests_cold_pkg::wait_quiet(env, "grant_waits");
     for (int t = 0; t < NUM_TENANTS; t++) env.read_back(t, env.page_of(t, 0), 32);
     env.wait_idle();
