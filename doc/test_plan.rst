@@ -536,6 +536,134 @@ quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frame
 fg_behind_bg checks the fill bound on tenants 1 to 3 only, because tenant 0 has job writes
 waiting at the memory port, which the bound excludes. Its share is checked all the same.
 
+Traces beyond the proofs
+------------------------
+
+The formal proofs run at small sizes, and the bounded ones hold only short traces (the formal
+proofs document lists what each leaves out). These four tests drive the block through those
+traces at its shipped sizes, with the reference model, the image checker and the checkers of
+``formal/sva/`` on. COLD pages are loaded by RESTORE as in promote_preloaded, here pages 0 to 15
+of every tenant, one frame per tenant. The Property column names the proof whose gap a test
+fills.
+
+============= ============================================================ ================
+Test          Stimulus and checks                                          Property
+============= ============================================================ ================
+same_id_full  Pages 16 to 31 of each tenant written in five layouts. IDs 0 Responses
+              and 1 only, 250 requests per port of at most two beats (WRAP
+              bursts aside) with up to 56 outstanding, DRAM latency 100 to
+              200 cycles, RREADY and BREADY high half the time. A third of
+              the requests fall on COLD pages and park in the middle of an
+              ID's sequence, and one in eight gets SLVERR (another
+              tenant's partition, an address at or above 64 GiB, FIXED).
+              Tenants 2 and 3 are disabled once, right after two 8-beat
+              reads of IDs 0 and 1 have parked on a fresh COLD page, for
+              24 requests that must get SLVERR behind them in ID order.
+              Each port must reach as many accepted and unanswered
+              requests as its trackers (16 plus SHARED_TRK_CAP, which is 8
+              for every tenant on odd seeds, and 32 for tenant 0 and 0 for
+              the others on even seeds), so later requests wait behind a
+              full table. The error counters must add up to the SLVERR
+              count.
+jobs_hammer   128 pages per tenant: 16 COLD, eight 1 KB all-REP8, eight    Page locks
+              ZERO, eight raw, and eight compressible pages in the second
+              region. Two epochs queue two demotions per tenant there, a
+              release of tenant 1's eight raw pages starts, and every port
+              sends 250 requests over all those pages at once, in clusters
+              of ten on one page with the fifth a write, and DRAM latency
+              64 to 264 cycles. So promotions, relayouts (a single random
+              line into a 1 KB page), first writes to ZERO pages,
+              demotions and the release all take holds while reads of
+              their pages are in flight, and more requests arrive under
+              the hold. Tenant 1 writes a page of the release only once
+              RELEASE_NEXT has passed it, and its reads before that may
+              see the page from before the release, wholly. Every tenant
+              must run a promotion, a relayout and a demotion (committed
+              or given up) with no JOB_ERRORS, RELEASED_PAGES of tenant 1
+              must read 8, and every page but the COLD ones is read back.
+alloc_churn   DATA_LIMIT 32 frames above DATA_BASE, 8 pages per tenant,    Chunk ownership
+              and every DRAM write answered 200 to 600 cycles late, so
+              freed chunks are handed out again while the writes of their
+              free still wait for B. Two rounds, each of which writes
+              every page in one of five layouts (raw 4 KB, 1 KB all-REP8,
+              compressible raw, and zeros with 2 or 9 REP8 lines) chosen
+              so that most pages change size, demotes three pages per
+              tenant in two epochs, promotes pages 0 to 3 with a read,
+              overflows page 0, releases pages 6 and 7 of one tenant and 0
+              to 2 of another, and ends with FLUSH and a structure check
+              of that image. Then every page is released. USAGE and
+              CHUNK_BYTES must read 0, which holds only if every freed
+              chunk merged back into a whole frame, and the flushed free
+              bytes must equal the data area. The pages are then written
+              again into the freed space and read back.
+grant_waits   4,096 pages per tenant and BG_SHARE written as 0x1FFF.       Grant bound
+              Tenant 0 keeps three single-line reads in flight over pages
+              beyond the translation cache, and every 2,500 cycles, once
+              nothing of it is left in the block, writes 16 whole nonzero
+              lines into a raw page. Tenants 1 to 3 keep 48 requests in
+              flight (reads of 1 to 16 lines, writes of whole random lines
+              into raw pages) and overflow a 1 KB page every 1,500 to
+              3,000 cycles, so rewrite jobs run in the background. This
+              runs for 15,000 cycles at weights 1, 15, 15, 15, then at
+              equal weights, then at 1, 15, 15, 15 with BG_SHARE 16, where
+              the jobs' requests wait at the limiter. Every fill of tenant
+              0 must reach AR within F\ :sub:`t` + R of its read's AR, and
+              every write of tenant 0 must get its B within B\ :sub:`t`
+              with U = 0.
+============= ============================================================ ================
+
+The bounds of grant_waits come from the testbench's own computation of the interface
+specification's formulas, with R and W the longest latencies of tenant 0's own accesses in the
+run. At weights 1, 15, 15, 15 tenant 0 has N\ :sub:`t` = 30,600 and F\ :sub:`t` = 91,806, and at
+equal weights N\ :sub:`t` = 3,720 and F\ :sub:`t` = 11,166. The grant bound itself is checked
+inside the memory port by ``a_grant_bound`` at the live weights, since the port's ready flags
+cannot be seen from outside.
+
+The four tests are not yet in the regression list of ``dv/dv.mk``, so they run by name through
+``dv/scripts/run_tests.py``. Each passed in the simulator on the seeds below. The wall clocks were
+taken on a shared machine with a load average of 60 to 80 on 8 cores, at which ``smoke`` took
+20 s against 4 s on a quieter one.
+
+============= ===== ========= ========== =======================================================
+Test          Seed  Cycles    Wall clock Figures
+============= ===== ========= ========== =======================================================
+same_id_full  1     158,320   216 s      At most 29 requests accepted and unanswered on every
+                                         port (24 trackers each), 30 to 60 SLVERR per port,
+                                         12 or 13 promotions per tenant, both disabled runs
+                                         behind parked reads
+same_id_full  2     158,331   200 s      52 on port 0 (48 trackers), 21 on the others (16)
+jobs_hammer   1     122,883   339 s      2 demotions, 4 to 8 promotions and 4 to 8 relayouts
+                                         per tenant, release of 8 pages in 55,521 cycles
+jobs_hammer   2     117,857   161 s
+alloc_churn   1     213,377   290 s      USAGE and CHUNK_BYTES 0 and 131,072 free bytes (the
+                                         whole area) after the final release
+alloc_churn   2     216,380   287 s      The same
+grant_waits   1     179,559   445 s      Worst fill wait of tenant 0 111, 106 and 96 cycles
+                                         (bounds 91,941, 11,283 and 91,909), worst write
+                                         89, 138 and 145 cycles (bounds 262,041, 57,992 and
+                                         262,008) in the three phases
+============= ===== ========= ========== =======================================================
+
+To see whether the tests find the faults the proofs look for, the deliberate test bugs F1 to F4
+of the formal proofs document were applied by hand, each to its own copy of ``rtl/`` under
+``build/``, and the test of the same property was run once on seed 1 in the simulator. These are
+deliberate test bugs, never switches in the product, and this run is not part of any make target.
+
+===== ============= ===========================================================================
+Bug   Test          Outcome
+===== ============= ===========================================================================
+F1    same_id_full  Fails: ``a_single_link`` of the tracker table, ``a_r_length`` of the bound
+                    ingress checker, and wrong data and RLAST at the port
+F2    jobs_hammer   Fails: ``a_hold_none_at_hot`` of the bound ingress checker and the lock
+                    table's own ``a_no_active_under_hold``. An earlier form of the test, with
+                    requests spread evenly over the pages, passed with this bug.
+F3    alloc_churn   Fails: the port monitor sees two writes in flight to the same bytes. The
+                    test passed with this bug before the DRAM model's write responses were
+                    slowed down.
+F4    grant_waits   Fails: ``a_grant_bound`` of tenant 2 in the phase at BG_SHARE 16. The two
+                    phases at the largest share passed with this bug.
+===== ============= ===========================================================================
+
 Cover points
 ------------
 
@@ -655,3 +783,18 @@ Known weaknesses
 * The reference model keeps no account of space or charges. A directed test marks each write
   that must be refused for space or quota, and the model then expects SLVERR and unchanged
   lines. Random traffic therefore runs with no quota and far from the data limit.
+* same_id_full judges order through data, lengths and responses, so two same-ID requests with
+  the same outcome that swap places are not seen (two SLVERR reads of one length, say). It
+  counts requests accepted and unanswered, not trackers, because the port queues also hold
+  accepted requests, so reaching the count shows that the table could fill, not that it did.
+* jobs_hammer cannot tell a demotion that gave up under traffic from one that committed and was
+  promoted again. It judges the data and the job counters only.
+* In jobs_hammer the release of tenant 1 barely moves while the ports keep parking requests. On
+  seed 1 its first page took about 36,000 cycles and its second 15,600, while the last six took
+  100 to 3,000 cycles each once the ports had gone quiet. An earlier form of the test, with
+  requests spread evenly, held the first page for 88,000 cycles, until one port went quiet. No
+  bound is specified for a release, so the test allows it 200,000 cycles and does not fail.
+* grant_waits sees fills and B responses, not the memory port's grants. Its bounds lie far above
+  the waits it sees, so it catches only a gross starvation. Tenants 1 to 3 keep many requests in
+  the block, which the conditions of B\ :sub:`t` on the other tenants do not allow, so a write
+  over B\ :sub:`t` there would still have to be judged against those conditions.
