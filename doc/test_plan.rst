@@ -655,8 +655,10 @@ Bug   Test          Outcome
 F1    same_id_full  Fails: ``a_single_link`` of the tracker table, ``a_r_length`` of the bound
                     ingress checker, and wrong data and RLAST at the port
 F2    jobs_hammer   Fails: ``a_hold_none_at_hot`` of the bound ingress checker and the lock
-                    table's own ``a_no_active_under_hold``. An earlier form of the test, with
-                    requests spread evenly over the pages, passed with this bug.
+                    table's own ``a_no_active_under_hold``, early in the traffic. That
+                    run had the test's final traffic but a longer read-back after it. An
+                    earlier form of the test, with requests spread evenly over the pages,
+                    passed with this bug.
 F3    alloc_churn   Fails: the port monitor sees two writes in flight to the same bytes. The
                     test passed with this bug before the DRAM model's write responses were
                     slowed down.
