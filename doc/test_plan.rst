@@ -644,6 +644,14 @@ grant_waits   1     179,559   445 s      Worst fill wait of tenant 0 111, 106 an
                                          262,008) in the three phases
 ============= ===== ========= ========== =======================================================
 
+The same five runs passed in Verilator. Its build for them had the options of ``make
+test-top-verilator`` but no coverage and ``-O0``, because the ``-Os`` build with coverage had not
+finished after 30 minutes at that load (two compile jobs). The runs took 164 s (jobs_hammer),
+209 to 211 s (same_id_full, grant_waits) and 269 s (alloc_churn) of CPU time, and 477 to 786 s
+of wall clock three at a time. grant_waits ran 150,676 cycles there, with worst fill waits of 110,
+106 and 103 cycles and worst writes of 75, 158 and 94 cycles. The others ran the same number of
+cycles as in the simulator.
+
 To see whether the tests find the faults the proofs look for, the deliberate test bugs F1 to F4
 of the formal proofs document were applied by hand, each to its own copy of ``rtl/`` under
 ``build/``, and the test of the same property was run once on seed 1 in the simulator. These are
