@@ -649,8 +649,9 @@ test-top-verilator`` but no coverage and ``-O0``, because the ``-Os`` build with
 finished after 30 minutes at that load (two compile jobs). The runs took 164 s (jobs_hammer),
 209 to 211 s (same_id_full, grant_waits) and 269 s (alloc_churn) of CPU time, and 477 to 786 s
 of wall clock three at a time. grant_waits ran 150,676 cycles there, with worst fill waits of 110,
-106 and 103 cycles and worst writes of 75, 158 and 94 cycles. The others ran the same number of
-cycles as in the simulator.
+106 and 103 cycles and worst writes of 75, 158 and 94 cycles, and jobs_hammer ran 123,702
+cycles with the release taking 56,631. same_id_full and alloc_churn ran the same number of cycles
+as in the simulator.
 
 To see whether the tests find the faults the proofs look for, the deliberate test bugs F1 to F4
 of the formal proofs document were applied by hand, each to its own copy of ``rtl/`` under
