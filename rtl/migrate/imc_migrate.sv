@@ -146,6 +146,8 @@ module imc_migrate
   logic scan_idle;
   logic queue_demote_valid;
   logic queue_demote_ready;
+  logic queue_demote_admit;
+  logic demote_offer;
 
   assign scan_entry_valid = i_entry_valid && (i_entry.job == LOOKUP_ID_SCAN);
 
@@ -209,9 +211,11 @@ module imc_migrate
       .o_done_pulse(o_release_irq)
   );
 
-  // A release that was offered keeps the input until taken, so the queue sees it stable
-  assign release_pick = release_valid &&
-                        (release_turn_r || (!scan_demote_valid && !i_demote_valid));
+  // A release that was offered keeps the input until taken, so the queue sees it stable. A
+  // demotion is offered only while the queue's cap admits it, so a release never waits behind
+  // one that cannot get in. The cap does not close while a demotion is offered.
+  assign demote_offer  = (scan_demote_valid || i_demote_valid) && queue_demote_admit;
+  assign release_pick  = release_valid && (release_turn_r || !demote_offer);
   assign release_ready = release_pick && queue_demote_ready;
 
   always_ff @(posedge i_clk) begin
@@ -223,7 +227,7 @@ module imc_migrate
   end
 
   // The scanner's demotions go first
-  assign queue_demote_valid = scan_demote_valid || i_demote_valid || release_valid;
+  assign queue_demote_valid = demote_offer || release_valid;
   assign scan_demote_ready  = queue_demote_ready && !release_pick;
   assign o_demote_ready     = queue_demote_ready && !scan_demote_valid && !release_pick;
 
@@ -354,35 +358,36 @@ module imc_migrate
   end
 
   imc_migrate_queue u_queue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_park_valid  (i_park_valid),
-      .o_park_ready  (o_park_ready),
-      .i_park        (i_park),
-      .i_demote_valid(queue_demote_valid),
-      .o_demote_ready(queue_demote_ready),
-      .i_demote      (release_pick ? release_req : scan_demote_valid ? scan_demote : i_demote),
-      .i_demote_release(release_pick),
-      .i_job_busy    (job_busy),
-      .i_job_demoting(job_demoting),
-      .i_job_holding (job_holding),
-      .i_job_finish  (job_finish),
-      .o_start       (job_start),
-      .o_start_demote(start_demote),
-      .o_start_release(start_release),
-      .o_start_tenant(start_tenant),
-      .o_start_hpn   (start_hpn),
-      .o_start_head  (start_head),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_park_valid       (i_park_valid),
+      .o_park_ready       (o_park_ready),
+      .i_park             (i_park),
+      .i_demote_valid     (queue_demote_valid),
+      .o_demote_ready     (queue_demote_ready),
+      .i_demote           (release_pick ? release_req : scan_demote_valid ? scan_demote : i_demote),
+      .i_demote_release   (release_pick),
+      .o_demote_admit     (queue_demote_admit),
+      .i_job_busy         (job_busy),
+      .i_job_demoting     (job_demoting),
+      .i_job_holding      (job_holding),
+      .i_job_finish       (job_finish),
+      .o_start            (job_start),
+      .o_start_demote     (start_demote),
+      .o_start_release    (start_release),
+      .o_start_tenant     (start_tenant),
+      .o_start_hpn        (start_hpn),
+      .o_start_head       (start_head),
       .o_start_first_block(start_first_block),
-      .o_tail        (job_tail),
-      .i_info_tag    (info_tag),
-      .o_info        (info),
-      .i_relink      (relink),
-      .i_relink_tag  (relink_tag),
-      .i_relink_next (relink_next),
-      .i_relink_tail (relink_tail),
-      .i_pause       (i_pause),
-      .o_empty       (queue_empty)
+      .o_tail             (job_tail),
+      .i_info_tag         (info_tag),
+      .o_info             (info),
+      .i_relink           (relink),
+      .i_relink_tag       (relink_tag),
+      .i_relink_next      (relink_next),
+      .i_relink_tail      (relink_tail),
+      .i_pause            (i_pause),
+      .o_empty            (queue_empty)
   );
 
   for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job

@@ -20,6 +20,7 @@ module imc_migrate_queue
     output logic        o_demote_ready,
     input  demote_req_t i_demote,
     input  logic        i_demote_release,
+    output logic        o_demote_admit,
 
     // Job engines
     input  logic [NUM_JOBS-1:0]            i_job_busy,
@@ -101,16 +102,20 @@ module imc_migrate_queue
 
   // Queued demotions are capped, so parks always find room behind them. A demotion is taken
   // into the input register only while the cap leaves room for it, so it never waits there in
-  // front of a park.
+  // front of a park. Releases are not capped, because the release walk keeps at most one of
+  // them in the queue.
   always_comb begin
     int count;
     count = 0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       count += int'(valid_r[i] && slot_r[i].demote);
     end
-    demote_room  = (count < DEMOTE_ENTRIES_MAX);
-    demote_admit = (count + int'(park_valid_r && in_demote_r) < DEMOTE_ENTRIES_MAX);
+    demote_room = (count < DEMOTE_ENTRIES_MAX);
+    demote_admit = (count + int'(park_valid_r && in_demote_r && !in_release_r) <
+                    DEMOTE_ENTRIES_MAX);
   end
+
+  assign o_demote_admit = demote_admit;
 
   assign demote_drop = in_demote_r && !in_release_r && (same_page != '0);
   assign free_slots = ~valid_r;
@@ -146,13 +151,36 @@ module imc_migrate_queue
   logic in_ready;
   logic new_entry;
 
-  assign park_taken     = park_valid_r && (demote_drop || merge_hit ||
-                                            (free_hit && (!in_demote_r || in_release_r ||
-                                                          demote_room)));
-  assign new_entry      = park_taken && !demote_drop && !merge_hit;
-  assign in_ready       = awake_r && (!park_valid_r || park_taken);
-  assign o_park_ready   = in_ready;
-  assign o_demote_ready = in_ready && !i_park_valid && demote_admit;
+  assign park_taken = park_valid_r && (demote_drop || merge_hit ||
+                                        (free_hit && (!in_demote_r || in_release_r ||
+                                                      demote_room)));
+  assign new_entry = park_taken && !demote_drop && !merge_hit;
+  assign in_ready = awake_r && (!park_valid_r || park_taken);
+
+  // Input turn. Parks go first, but once a park has been taken while the demotion input
+  // waited, the demotion input has the next turn and o_park_ready stays low for it. Waiting
+  // parks would otherwise take every entry that frees in a full queue.
+  logic demote_turn_r;
+  logic demote_wait;
+  logic demote_first;
+  logic park_in;
+  logic demote_in;
+
+  assign demote_wait = i_demote_valid && (i_demote_release || demote_admit);
+  assign demote_first = demote_turn_r && demote_wait;
+  assign o_park_ready = in_ready && !demote_first;
+  assign o_demote_ready = in_ready && (i_demote_release || demote_admit) &&
+                          (demote_first || !i_park_valid);
+  assign park_in = i_park_valid && o_park_ready;
+  assign demote_in = i_demote_valid && o_demote_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demote_turn_r <= 1'b0;
+    end else if (in_ready) begin
+      demote_turn_r <= park_in && demote_wait;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,16 +188,16 @@ module imc_migrate_queue
       in_demote_r  <= 1'b0;
       in_release_r <= 1'b0;
     end else if (in_ready) begin
-      park_valid_r <= i_park_valid || (i_demote_valid && demote_admit);
-      in_demote_r  <= !i_park_valid && i_demote_valid && demote_admit;
-      in_release_r <= !i_park_valid && i_demote_valid && demote_admit && i_demote_release;
+      park_valid_r <= park_in || demote_in;
+      in_demote_r  <= demote_in;
+      in_release_r <= demote_in && i_demote_release;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_ready && i_park_valid) begin
+    if (park_in) begin
       park_r <= i_park;
-    end else if (o_demote_ready && i_demote_valid) begin
+    end else if (demote_in) begin
       park_r        <= '0;
       park_r.tenant <= i_demote.tenant;
       park_r.hpn    <= i_demote.hpn;
@@ -307,21 +335,21 @@ module imc_migrate_queue
     if (park_taken && merge_hit) begin
       slot_r[merge_idx].tail <= park_r.tag;
       if (slot_r[merge_idx].demote) begin
-        slot_r[merge_idx].demote     <= 1'b0;
-        slot_r[merge_idx].head       <= park_r.tag;
+        slot_r[merge_idx].demote      <= 1'b0;
+        slot_r[merge_idx].head        <= park_r.tag;
         slot_r[merge_idx].first_block <= park_r.first_line[5:4];
       end
     end
     if (new_entry) begin
-      slot_r[free_idx].running    <= 1'b0;
-      slot_r[free_idx].demote     <= in_demote_r && !in_release_r;
+      slot_r[free_idx].running      <= 1'b0;
+      slot_r[free_idx].demote       <= in_demote_r && !in_release_r;
       slot_r[free_idx].release_page <= in_release_r;
-      slot_r[free_idx].job        <= '0;
-      slot_r[free_idx].tenant     <= park_r.tenant;
-      slot_r[free_idx].hpn        <= park_r.hpn;
-      slot_r[free_idx].head       <= park_r.tag;
-      slot_r[free_idx].tail       <= park_r.tag;
-      slot_r[free_idx].first_block <= park_r.first_line[5:4];
+      slot_r[free_idx].job          <= '0;
+      slot_r[free_idx].tenant       <= park_r.tenant;
+      slot_r[free_idx].hpn          <= park_r.hpn;
+      slot_r[free_idx].head         <= park_r.tag;
+      slot_r[free_idx].tail         <= park_r.tag;
+      slot_r[free_idx].first_block  <= park_r.first_line[5:4];
     end
   end
 
@@ -346,6 +374,15 @@ module imc_migrate_queue
 
   assign o_empty = !park_valid_r && (valid_r == '0);
 
+  // Release entries, for the assertions
+  logic [QUEUE_DEPTH-1:0] release_slots;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      release_slots[i] = valid_r[i] && slot_r[i].release_page;
+    end
+  end
+
   // Assertions
   a_park_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -362,7 +399,12 @@ module imc_migrate_queue
   ));
   a_demote_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    park_valid_r && in_demote_r && !demote_drop |-> demote_room);
+    park_valid_r && in_demote_r && !in_release_r && !demote_drop |-> demote_room);
+  a_demote_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    demote_turn_r && i_demote_valid && in_ready |-> o_demote_ready && !o_park_ready);
+  a_one_release_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(release_slots));
   a_relink_holding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_relink[0] || i_relink_tail[0] |-> i_job_holding[0]);

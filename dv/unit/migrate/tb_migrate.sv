@@ -2669,6 +2669,89 @@ module tb_migrate;
     check_chunks(what);
   endtask
 
+  // Parks offered every cycle to a full queue while a release page waits at the demotion
+  // input: at most one park is taken into the queue while the release is offered
+  int release_passed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && park_valid && park_ready && u_dut.release_valid) release_passed++;
+  end
+
+  task automatic test_release_under_parks();
+    logic [HPN_W-1:0] base;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    int tags[$];
+    string what;
+    what = "release under parks";
+    base = 24'h3500;
+    set_partition(1, base, base + 24'h10);
+    store_page(base, 1, mixed_page(2));
+    hold_block = 1;
+    lines = '{rep8_line()};
+    masks = '{'1};
+    for (int p = 0; p < 40; p++) begin
+      store_page(24'h3600 + HPN_W'(p), p % 4, zero_page());
+      tags.push_back(park_write(24'h3600 + HPN_W'(p), p % 4, p % 64, lines, masks));
+      expect_write(24'h3600 + HPN_W'(p), p % 64, lines, masks);
+    end
+    repeat (40) @(posedge clk);
+    start_release(1, base, base + 1);
+    repeat (20) @(posedge clk);
+    if (!u_dut.release_valid) fail({what, ": the release got into a full queue"});
+    release_passed = 0;
+    hold_block = 0;
+    while (u_dut.release_valid && park_q.size() > 0) @(posedge clk);
+    if (u_dut.release_valid) fail({what, ": the release waited until the parks stopped"});
+    if (release_passed > 1) begin
+      fail($sformatf("%s: %0d parks taken while the release waited, at most 1 expected", what,
+                     release_passed));
+    end
+    wait_release();
+    wait_done(tags);
+    wait_idle();
+    if (release_err) fail({what, ": error"});
+    foreach (tags[k]) check_resp(tags[k], RESP_OKAY, what);
+    if (entry_of(base) !== '0) fail({what, ": the page was not released"});
+    set_model(base, zero_page());
+    check_page(base, 1, what);
+    for (int p = 0; p < 40; p++) check_page(24'h3600 + HPN_W'(p), p % 4, what);
+    check_chunks(what);
+  endtask
+
+  // Four demotions fill their share of the queue and a fifth waits at the port: a release is
+  // still taken into the queue
+  task automatic test_release_behind_demotions();
+    logic [HPN_W-1:0] base;
+    int count_before;
+    string what;
+    what = "release behind demotions";
+    base = 24'h3700;
+    set_partition(0, base, base + 24'h10);
+    store_page(base, 0, mixed_page(1));
+    count_before = demotions[3];
+    pause = 1'b1;
+    for (int p = 0; p < 5; p++) begin
+      store_page(24'h3800 + HPN_W'(p), 3, mixed_page(p));
+      push_demote(24'h3800 + HPN_W'(p), 3);
+    end
+    repeat (30) @(posedge clk);
+    if (demote_q.size() != 0 || !demote_valid) fail({what, ": not one demotion at the port"});
+    start_release(0, base, base + 1);
+    repeat (30) @(posedge clk);
+    if (u_dut.release_valid) fail({what, ": the release waits behind the demotions"});
+    pause = 1'b0;
+    wait_release();
+    while (demotions[3] != count_before + 5) @(posedge clk);
+    wait_idle();
+    if (release_err) fail({what, ": error"});
+    if (entry_of(base) !== '0) fail({what, ": the page was not released"});
+    set_model(base, zero_page());
+    check_page(base, 0, what);
+    for (int p = 0; p < 5; p++) check_cold_page(24'h3800 + HPN_W'(p), 3, what);
+    check_chunks(what);
+  endtask
+
   task automatic test_release();
     test_release_range();
     test_release_refused();
@@ -2676,6 +2759,8 @@ module tb_migrate;
     test_release_error(1);
     test_release_parks();
     test_release_pause();
+    test_release_under_parks();
+    test_release_behind_demotions();
     scan_tenant_en   = '0;
     release_range_on = 0;
   endtask
