@@ -667,7 +667,8 @@ Buffers
   A release job runs on one of the two migration buffers and uses none of its RAM or the cold
   codec. At most one release job is queued or running at a time, so a release takes at most one
   buffer and the other buffer stays free for rewrites and promotions. A release job does not
-  count against the four queue entries that demotions may take.
+  count against the four queue entries that demotions may take. Steady host traffic cannot keep
+  it out of the queue, because parked requests and the release take turns to enter it.
 
 Requests on the page
   Requests on a page under release wait for the hold as for any job (see the table above). A

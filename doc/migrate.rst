@@ -46,8 +46,8 @@ instantiated once of each per buffer. The cold codec (``imc_cold``) is instantia
 Queue
 -----
 
-A park from the ingress or a demotion from the scanner is first registered, a park first when
-both are offered. In the next cycle it is compared with the job table (eight entries, by HPN).
+A park from the ingress or a demotion from the scanner is first registered. In the next cycle
+it is compared with the job table (eight entries, by HPN).
 
 * A park joins an entry of its page whose job has not had its hold granted yet. Otherwise it
   takes a free entry. A queued demotion that a park joins turns into a rewrite of the page,
@@ -58,18 +58,34 @@ both are offered. In the next cycle it is compared with the job table (eight ent
   there in front of a park.
 
 * A release takes a free entry of its own. It never joins an entry and no park joins it, and it
-  does not count against the four demotion entries.
+  does not count against the four demotion entries. The release walk keeps at most one release
+  in the queue, so at most five entries hold a demotion or a release and at least three are
+  always left for parks.
 
 When no entry can take the registered request, the park or demotion waits, so nothing is
 dropped except a demotion for a page that already has a job.
+
+A park takes the input register ahead of a demotion or release that is offered in the same
+cycle. The queue then gives the demotion input the next turn. When a park has been taken while
+that input waited, the input takes the register at its next opening and ``o_park_ready`` stays
+low in that cycle. So while a demotion or release waits at the input (a demotion only while the
+cap admits it), at most one park is taken ahead of it. It enters the table no later than the
+third entry that frees after it was offered, because the first two can go to the park that was
+already registered and the one taken ahead of it. Without the turn, parks that wait at a full
+queue would take every entry that frees, and a release would make no progress under steady host
+traffic.
 
 Releases come from the release walk (``imc_migrate_release``), which offers one page of its
 range at a time on the demotion input, with a flag that marks it as a release. The next page is
 offered only after the job of the previous one has released its hold, so at most one release
 entry exists. A release that has been offered keeps the input until the queue takes it, and
-otherwise the scanner and ``i_demote`` go first. The walk checks the command in the cycle of the
-CTRL write against the tenant's enable and partition, counts the page, and stops on a job that
-ends with ``job_error``, as the interface specification (Page release) states.
+otherwise the scanner and ``i_demote`` go first. Their demotions are offered to the queue only
+while its cap admits them, so a demotion that waits for the cap never holds the input against a
+release. The cap cannot close while a demotion is offered, because only the demotion input adds
+demotions to the queue, so an offered demotion also keeps the input. The walk checks the command
+in the cycle of the CTRL write against the tenant's enable and partition, counts the page, and
+stops on a job that ends with ``job_error``, as the interface specification (Page release)
+states.
 
 Demotions come from the epoch scanner (``imc_migrate_scan``), which sits inside the engine and
 shares its lookup port with the two jobs through a three-way round robin. Answers with id
@@ -533,6 +549,10 @@ release with parks    A read and a write parked on a COLD page before the releas
                       the release holds its page run after it on the ZERO page
 release paused        Pause in mid-range: the unit goes idle with the walk waiting, and the rest
                       of the range is released after the pause
+release under parks   A release page waits at a full queue while 40 parks are offered every
+                      cycle: at most one park is taken while the release waits, and all complete
+release behind        Four demotions queued while paused and a fifth waiting at the port: a
+demotions             release is still taken into the queue, and all of them complete
 reset                 Reset during a page load and a write-out, then a park in the first cycle
 ===================== ===========================================================================
 

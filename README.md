@@ -128,7 +128,6 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
-| While four demotions fill their share of the migration queue, a release can wait behind them | Found by reading the queue; no test shows it |
 | CI takes about 34 minutes, over its half-hour aim | One clean-clone run of `.ci/run` on this machine; the top-level testbench's Verilator build takes about 20 minutes of it |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
