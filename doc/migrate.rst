@@ -564,8 +564,7 @@ that the buffers never hold two different pages of a release range at once.
 
 ``make test-migrate`` runs seeds 1 to 4 in the simulator, one more from a random initial state of
 the unit, and seeds 1 to 4 in Verilator from random initial values. All of them passed when this
-document was written, except that the Verilator runs were last made before the RELAYOUTS event
-was narrowed to HOT pages. The Verilator build of the testbench takes long, because Verilator
+document was written. The Verilator build of the testbench takes long, because Verilator
 inlines the testbench's functions into every caller. Loops over bytes therefore run to a
 variable bound, and random draws go to variables before they index, because Verilator evaluates
 an index expression more than once.
