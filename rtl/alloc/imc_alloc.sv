@@ -1,7 +1,12 @@
 // Buddy allocator of the compression controller, with its free lists kept in DRAM
 module imc_alloc
   import imc_pkg::*;
-(
+#(
+    // Smaller list counts, next-node caches and write tables are for the proofs only
+    parameter int LIST_COUNT_W = 32,
+    parameter int NEXT_DEPTH = 3,
+    parameter int WRITE_TABLE_DEPTH = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -68,7 +73,7 @@ module imc_alloc
 
   localparam int NUM_LISTS = NUM_TENANTS * (NUM_CLASSES - 1) + 1;
   localparam int LIST_W = $clog2(NUM_LISTS);
-  localparam int COUNT_W = 32;
+  localparam int COUNT_W = LIST_COUNT_W;
 
   // Sequencer command
   logic                                cmd_valid;
@@ -204,7 +209,9 @@ module imc_alloc
       .o_free_frame_bytes (free_frame_bytes)
   );
 
-  imc_alloc_mem u_mem (
+  imc_alloc_mem #(
+      .TABLE_DEPTH(WRITE_TABLE_DEPTH)
+  ) u_mem (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cmd_valid      (cmd_valid),
@@ -239,8 +246,9 @@ module imc_alloc
   );
 
   imc_alloc_lists #(
-      .NUM_LISTS(NUM_LISTS),
-      .COUNT_W  (COUNT_W)
+      .NUM_LISTS (NUM_LISTS),
+      .COUNT_W   (COUNT_W),
+      .NEXT_DEPTH(NEXT_DEPTH)
   ) u_lists (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

@@ -287,8 +287,10 @@ module imc_alloc_ctrl
   end
 
   // The shared list never holds more frames than the data area has
-  logic unused_count_high;
-  assign unused_count_high = ^i_shared_count[COUNT_W-1:FRAME_W+1];
+  if (COUNT_W > FRAME_W + 1) begin : g_count_high
+    logic unused_count_high;
+    assign unused_count_high = ^i_shared_count[COUNT_W-1:FRAME_W+1];
+  end
 
   // Whole free frames, on the shared list or past the frontier
   always_ff @(posedge i_clk) begin
