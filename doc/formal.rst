@@ -24,8 +24,9 @@ Responses        imc_ingress  6 trackers (1 reserved per       Bounded,       sm
                               0 and 1, 4 pages
 Page locks       imc_ingress  6 trackers, port 0, 4 pages,     Bounded,       smtbmc yices
                               both hold slots                  depth 12
-Chunk ownership  imc_alloc    2 frames of data area            Bounded,       smtbmc yices
-                                                               depth 20
+Chunk ownership  imc_alloc    1 frame, 2 KB and 4 KB chunks,   Unbounded,     smtbmc yices
+                              4 tenants, 2-bit list counts,    induction over
+                              1 cached node, 2 write entries   rest states
 Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      abc pdr
                  arbiter      weight, debt limit 2, bursts of  (PDR), not
                               1 beat, equal weights            decided
@@ -118,38 +119,104 @@ not part of the proof.
 Chunk ownership
 ---------------
 
-A chunk handed out is never handed out again, never written as free and never inside or around
-another chunk held, until it is freed. The harness keeps a shadow map with one bit per 64 B
-granule of the data area and checks:
+A chunk handed out is never handed out again, never on a free list and never inside or around
+another chunk held, until it is freed. A merge takes only free buddies, and the free bytes plus
+the bytes held equal the data area. The harness keeps a shadow map of the chunks held, with their
+class and tenant, and a small DRAM behind the allocator's memory port that holds the frame record
+and the first 16 bytes of every chunk. It checks that:
 
-* a chunk handed out lies in the data area, is aligned to its size and overlaps no held granule,
+* a chunk handed out lies in the data area, is aligned to its size and overlaps no held chunk,
 * no write that waits for its B lies in that chunk or on its frame's record beat,
-* every header write goes to a granule that nobody holds,
-* every record write leaves no free bit set on a node that covers a held granule, so a merge never
-  takes a held buddy and no held chunk is on a free list,
+* every header write and every header read goes to a chunk that nobody holds, so a pop or a
+  merge takes only a free chunk,
+* every record write leaves no free bit set on a node that covers a held chunk,
+* the head of every non-empty list is a chunk that nobody holds,
 * free bytes plus held bytes equal the data area whenever the allocator is idle with no request
   open,
-* DRAM accesses are single beats to a header or a record.
+* DRAM accesses are single beats to a header or a record,
+* whenever the allocator rests, its state is one of the rest states below.
 
-The memory model behind the allocator's port keeps the first 16 bytes of every data beat and the
-records of both frames. It takes requests with free READY, answers a read after a free delay, and
-answers each write with its B after a free delay and in any order. Its contents start free, so
-the allocator may never rely on DRAM starting clean.
+The data area is one frame, and requests are for 2 KB and 4 KB chunks, so the shadow map has two
+bits. For the proof ``imc_alloc`` is built with list counts of 2 bits (``LIST_COUNT_W``), one
+cached next node per list (``NEXT_DEPTH``) and two entries in its table of writes waiting for a B
+(``WRITE_TABLE_DEPTH``), where the shipped values are 32, 3 and 8. All four tenants, both jobs
+and all 25 lists are in the build.
+
+Rest states
+~~~~~~~~~~~
+
+The allocator rests when ``o_idle`` is high and no access command, access or list update is under
+way. No allocation is then open and no write waits for its B. With one frame, every rest state
+is one of these:
+
+====================================== ================================= ============ ==========
+Frame                                  Lists                             Free nodes   Free bytes
+                                                                         in record
+====================================== ================================= ============ ==========
+Beyond the frontier                    All empty                         (not read)   4,096
+Held whole                             All empty                         None         0
+Free whole                             Shared list holds the frame       Node 0       4,096
+Split, one half held                   Other half alone on its tenant's  Other half   2,048
+                                       2 KB list
+Split, both halves held by one tenant  All empty                         None         0
+====================================== ================================= ============ ==========
+
+Once the frame is carved, its record has the carved bit set and no free bit below 2 KB, and the
+header of a listed chunk has ``next`` and ``prev`` at 0. A response may be on its way in the rest
+cycle. The table is then read with that chunk already held.
+
+Proof
+~~~~~
+
+The proof is an induction over the rest points, in two tasks of ``formal/alloc.sby``:
+
+========= ================================ ================== ======= ==========================
+Task      Start                            Memory             Depth   Shows
+========= ================================ ================== ======= ==========================
+``reset`` Reset                            Free delays        20      The first rest state is in
+                                                                      the table, and the checks
+                                                                      hold for 20 cycles
+``step``  Any rest state of the table,     Fixed latency      47      Every check holds until
+          with one request or none offered                            the next rest, which is
+          in the first cycle                                          in the table again
+========= ================================ ================== ======= ==========================
+
+The step also asserts that an operation started in the first cycle ends within 46 cycles, so its
+depth holds every operation whole. Requests offered while the allocator works are ignored until
+it rests, and a request offered at a rest starts the next step, so one request per step loses no
+trace. Together the two tasks show that every check holds on every trace from reset with the
+fixed-latency memory, at any length.
+
+The fixed-latency memory takes every request at once, answers a read in the next cycle and sends
+the B of a write five cycles after it. That is late enough for the hand-out check to find the
+record write of its own allocation still waiting for its B. In the reset task the memory takes
+requests with free READY, answers a read after a free delay and each write's B after a free delay
+and in any order. Its contents start free, so the allocator may never rely on DRAM starting
+clean.
 
 Assumptions:
 
 * Every DRAM response is OKAY. An error response loses a chunk by design (the allocator
   specification, Errors), so the balance does not hold after one.
 * A job has one allocation open at a time, and frees only chunks that its tenant holds, with
-  their class.
+  their class. Requests are for 2 KB and 4 KB chunks only.
 * No reservation, flush, restore or init command is issued. Reset leaves the allocator as init
   does.
 
-The proof is bounded at depth 20 (cycles 0 to 19). The first chunk is handed out at cycle 17 at the
-earliest, so the depth covers one allocation from the frontier with its splits, header and record
-writes, the hand-out check and the response. A second allocation, a free and a merge are not
-reached: the hand-run cover of the second hand-out found none within 24 cycles in 25 minutes. They
-are left to ``tb_alloc`` and to the concurrent assertions in the top-level tests.
+The proof does not reach chunks below 2 KB, so splits and merges of more than one level, or a
+second frame, so lists of more than one chunk, pops that take the next node from a header or from
+the cache, unlinks from the middle of a list and pushes in front of another chunk. Nor does it
+reach error responses, commands, or free memory delays past the first 20 cycles. These are left
+to ``tb_alloc`` and to the concurrent assertions in the top-level tests.
+
+Cover
+~~~~~
+
+``ownership-cover`` runs the cover task of ``formal/alloc.sby`` in cover mode, from reset with
+the fixed-latency memory and one schedule of requests: tenant 0 takes a 2 KB chunk from a new
+frame and frees it, which merges it with its free buddy, and tenant 1 then takes the merged 4 KB
+chunk. It passes when it reaches the first hand-out, the end of the free, the merge's read of the
+buddy's header and the hand-out of the merged chunk.
 
 Grant bound
 -----------
@@ -229,6 +296,8 @@ F3   ownership    ``imc_alloc_ctrl.sv``           A chunk is handed out while a 
                                                   onto its record still waits for its B
 F4   grant        ``imc_memport_drr.sv``          The turn stays with a blocked tenant while a
                                                   tenant that cannot borrow waits
+F5   ownership    ``imc_alloc_ctrl.sv``           A free merges with its buddy whether or not the
+                                                  record shows the buddy free
 ==== ============ =============================== ===============================================
 
 Results

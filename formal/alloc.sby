@@ -1,13 +1,26 @@
+[tasks]
+step_alloc step default
+step_free step default
+reset default
+cover
+
 [options]
-mode bmc
-depth 20
+step: mode bmc
+step: depth 45
+reset: mode bmc
+reset: depth 20
+cover: mode cover
+cover: depth 110
 
 [engines]
 smtbmc yices
 
 [script]
 read_slang --ignore-assertions -f rtl/imc.f -f rtl/macros.f imc_formal_alloc_shell.sv --top imc_formal_alloc_shell
-read_verilog -formal -sv imc_formal_alloc.sv
+step_alloc: read_verilog -formal -sv -DSTEP -DFAST imc_formal_alloc.sv
+step_free: read_verilog -formal -sv -DSTEP -DSTEP_FREE -DFAST imc_formal_alloc.sv
+reset: read_verilog -formal -sv imc_formal_alloc.sv
+cover: read_verilog -formal -sv -DFAST -DCOVER imc_formal_alloc.sv
 prep -top imc_formal_alloc
 setundef -anyseq
 

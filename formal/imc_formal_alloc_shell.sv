@@ -1,7 +1,10 @@
-// imc_alloc for the proofs, with its struct ports taken apart and no commands or reservations
+// imc_alloc at its proof sizes, with its struct ports taken apart and no commands or reservations
 module imc_formal_alloc_shell
   import imc_pkg::*;
-(
+#(
+    localparam int NUM_LISTS = NUM_TENANTS * (NUM_CLASSES - 1) + 1,
+    localparam int COUNT_W = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -47,7 +50,15 @@ module imc_formal_alloc_shell
 
     output logic                 o_idle,
     output logic                 o_meta_err,
-    output logic [DRAM_ADDR_W:0] o_free_bytes
+    output logic [DRAM_ADDR_W:0] o_free_bytes,
+
+    // Allocator state, read inside the unit
+    output logic [NUM_LISTS-1:0][CHUNK_PTR_W-1:0] o_list_head,
+    output logic [NUM_LISTS-1:0][    COUNT_W-1:0] o_list_count,
+    output logic [NUM_LISTS-1:0]                  o_list_nonempty,
+    output logic [ DRAM_ADDR_W-13:0]              o_frontier,
+    output logic [ DRAM_ADDR_W-13:0]              o_frames_total,
+    output logic                                  o_quiet
 );
 
   alloc_rsp_t alloc_rsp;
@@ -73,7 +84,22 @@ module imc_formal_alloc_shell
   assign mem_rdata       = '{ctx: '0, beat: '0, last: 1'b1, resp: RESP_OKAY, data: i_mem_rdata};
   assign mem_b           = '{ctx: i_mem_b_ctx, resp: RESP_OKAY};
 
-  imc_alloc u_alloc (
+  assign o_list_head     = u_alloc.u_lists.head_r;
+  assign o_list_count    = u_alloc.u_lists.count_r;
+  assign o_list_nonempty = u_alloc.u_lists.o_nonempty;
+  assign o_frontier      = u_alloc.u_ctrl.frontier_r;
+  assign o_frames_total  = u_alloc.u_ctrl.frames_total_r;
+
+  // No command, list update or access under way, as between two operations
+  assign o_quiet = !u_alloc.cmd_valid && u_alloc.cmd_ready &&
+      u_alloc.u_ctrl.prep_count_r == '0 && !u_alloc.list_push && !u_alloc.list_pop &&
+      !u_alloc.list_unlink && !u_alloc.list_clear && !u_alloc.list_load;
+
+  imc_alloc #(
+      .LIST_COUNT_W     (COUNT_W),
+      .NEXT_DEPTH       (1),
+      .WRITE_TABLE_DEPTH(2)
+  ) u_alloc (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_alloc_valid(i_alloc_valid),

@@ -21,6 +21,7 @@ PROOFS = {
     "responses": ("ingress.sby", "responses", 1800),
     "locks": ("ingress.sby", "locks", 1800),
     "ownership": ("alloc.sby", "", 1800),
+    "ownership-cover": ("alloc.sby", "cover", 1800),
     "grant": ("memport.sby", "small_equal", 600),
 }
 
