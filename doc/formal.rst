@@ -168,23 +168,27 @@ cycle. The table is then read with that chunk already held.
 Proof
 ~~~~~
 
-The proof is an induction over the rest points, in two tasks of ``formal/alloc.sby``:
+The proof is an induction over the rest points, in three tasks of ``formal/alloc.sby`` that
+``make formal`` runs together as ``ownership``:
 
-========= ================================ ================== ======= ==========================
-Task      Start                            Memory             Depth   Shows
-========= ================================ ================== ======= ==========================
-``reset`` Reset                            Free delays        20      The first rest state is in
-                                                                      the table, and the checks
-                                                                      hold for 20 cycles
-``step``  Any rest state of the table,     Fixed latency      47      Every check holds until
-          with one request or none offered                            the next rest, which is
-          in the first cycle                                          in the table again
-========= ================================ ================== ======= ==========================
+============== =============================== ============== ======= =========================
+Task           Start                           Memory         Depth   Shows
+============== =============================== ============== ======= =========================
+``reset``      Reset                           Free delays    20      The first rest state is
+                                                                      in the table, and the
+                                                                      checks hold for 20 cycles
+``step_alloc`` Any rest state of the table,    Fixed latency  45      Every check holds until
+               with an allocation or nothing                          the next rest, which is
+               offered in the first cycle                             in the table again
+``step_free``  Any rest state of the table,    Fixed latency  45      The same, for a free
+               with a free offered in the
+               first cycle
+============== =============================== ============== ======= =========================
 
-The step also asserts that an operation started in the first cycle ends within 46 cycles, so its
-depth holds every operation whole. Requests offered while the allocator works are ignored until
-it rests, and a request offered at a rest starts the next step, so one request per step loses no
-trace. Together the two tasks show that every check holds on every trace from reset with the
+The two step tasks also assert that an operation started in the first cycle ends within 44 cycles,
+so their depth holds every operation whole. Requests offered while the allocator works are ignored
+until it rests, and a request offered at a rest starts the next step, so one request per step loses
+no trace. Together the tasks show that every check holds on every trace from reset with the
 fixed-latency memory, at any length.
 
 The fixed-latency memory takes every request at once, answers a read in the next cycle and sends
