@@ -24,9 +24,10 @@ Responses        imc_ingress  6 trackers (1 reserved per       Bounded,       sm
                               0 and 1, 4 pages
 Page locks       imc_ingress  6 trackers, port 0, 4 pages,     Bounded,       smtbmc yices
                               both hold slots                  depth 12
-Chunk ownership  imc_alloc    1 frame, 2 KB and 4 KB chunks,   Unbounded,     smtbmc yices
-                              4 tenants, 2-bit list counts,    induction over
-                              1 cached node, 2 write entries   rest states
+Chunk ownership  imc_alloc    1 frame, 2 KB and 4 KB chunks,   Bounded,       smtbmc yices
+                              4 tenants, 2-bit list counts,    depth 20 (the
+                              1 cached node, 2 write entries   step tasks are
+                                                               not decided)
 Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      abc pdr
                  arbiter      weight, debt limit 2, bursts of  (PDR), not
                               1 beat, equal weights            decided
@@ -168,8 +169,9 @@ cycle. The table is then read with that chunk already held.
 Proof
 ~~~~~
 
-The proof is an induction over the rest points, in three tasks of ``formal/alloc.sby`` that
-``make formal`` runs together as ``ownership``:
+The proof is meant as an induction over the rest points, in three tasks of ``formal/alloc.sby``.
+``make formal`` runs only the ``reset`` task as ``ownership``, because the two step tasks are not
+decided within its time limit (see `Status of the step`_):
 
 ============== =============================== ============== ======= =========================
 Task           Start                           Memory         Depth   Shows
@@ -188,8 +190,8 @@ Task           Start                           Memory         Depth   Shows
 The two step tasks also assert that an operation started in the first cycle ends within 44 cycles,
 so their depth holds every operation whole. Requests offered while the allocator works are ignored
 until it rests, and a request offered at a rest starts the next step, so one request per step loses
-no trace. Together the tasks show that every check holds on every trace from reset with the
-fixed-latency memory, at any length.
+no trace. Once the step tasks pass, the tasks together would show that every check holds on every
+trace from reset that rests between its operations, with the fixed-latency memory, at any length.
 
 The fixed-latency memory takes every request at once, answers a read in the next cycle and sends
 the B of a write five cycles after it. That is late enough for the hand-out check to find the
@@ -213,14 +215,32 @@ the cache, unlinks from the middle of a list and pushes in front of another chun
 reach error responses, commands, or free memory delays past the first 20 cycles. These are left
 to ``tb_alloc`` and to the concurrent assertions in the top-level tests.
 
+Status of the step
+~~~~~~~~~~~~~~~~~~
+
+The step tasks have not been decided. In the one run on the shared machine, with about 70 jobs on
+8 cores, ``step_alloc`` reached step 28 and ``step_free`` step 33 of 45 in 31 minutes without a
+counterexample, and both were stopped before the end. An earlier version of the step found a
+counterexample in the harness, not in the allocator (a free of the chunk handed out in the first
+cycle, before the shadow map held it), which the first-cycle assumption now excludes.
+
+The induction also has a gap that a pass would not close. The allocator takes a new request as
+soon as its FSM is idle, while the last B of the previous operation may still be outstanding, and
+``o_idle`` is low until that B arrives. Operations that follow each other this closely never pass
+through a rest state, so the step does not cover them. The rest states have to admit writes that
+wait for their B, with the table entries, the B pipeline and the beats they name, before the
+proof can be called unbounded.
+
 Cover
 ~~~~~
 
 ``ownership-cover`` runs the cover task of ``formal/alloc.sby`` in cover mode, from reset with
 the fixed-latency memory and one schedule of requests: tenant 0 takes a 2 KB chunk from a new
 frame and frees it, which merges it with its free buddy, and tenant 1 then takes the merged 4 KB
-chunk. It passes when it reaches the first hand-out, the end of the free, the merge's read of the
-buddy's header and the hand-out of the merged chunk.
+chunk. It passes when it reaches, within 110 cycles, the first hand-out, the end of the free
+(the next allocation is taken), the merge's read of the buddy's header and the hand-out of the
+merged chunk. In its one run the first hand-out came at step 29 and the merge's header read at
+step 45. It has not been shown to pass (see ``formal/known_issues.txt``).
 
 Grant bound
 -----------

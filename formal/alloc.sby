@@ -1,7 +1,7 @@
 [tasks]
-step_alloc step default
-step_free step default
 reset default
+step_alloc step
+step_free step
 cover
 
 [options]

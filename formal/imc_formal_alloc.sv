@@ -565,7 +565,7 @@ module imc_formal_alloc (
   always @* begin
     if (!init) begin
       cover(handed == 1);
-      cover(freed && idle);
+      cover(freed && alloc_fire);
       cover(merged);
       cover(merged_out);
     end

@@ -20,7 +20,7 @@ FORMAL = ROOT / "formal"
 PROOFS = {
     "responses": ("ingress.sby", "responses", 1800),
     "locks": ("ingress.sby", "locks", 1800),
-    "ownership": ("alloc.sby", "", 1800),
+    "ownership": ("alloc.sby", "reset", 1800),
     "ownership-cover": ("alloc.sby", "cover", 1800),
     "grant": ("memport.sby", "small_equal", 600),
 }
