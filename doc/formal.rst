@@ -26,8 +26,8 @@ Page locks       imc_ingress  6 trackers, port 0, 4 pages,     Bounded,       sm
                               both hold slots                  depth 12
 Chunk ownership  imc_alloc    1 frame, 2 KB and 4 KB chunks,   Bounded,       smtbmc yices
                               4 tenants, 2-bit list counts,    depth 20 (the
-                              1 cached node, 2 write entries   step tasks are
-                                                               not decided)
+                              1 cached node, 2 write entries   step tasks run
+                                                               by hand)
 Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      abc pdr
                  arbiter      weight, debt limit 2, bursts of  (PDR), not
                               1 beat, equal weights            decided
@@ -170,8 +170,8 @@ Proof
 ~~~~~
 
 The proof is meant as an induction over the rest points, in three tasks of ``formal/alloc.sby``.
-``make formal`` runs only the ``reset`` task as ``ownership``, because the two step tasks are not
-decided within its time limit (see `Status of the step`_):
+``make formal`` runs only the ``reset`` task as ``ownership``, because the two step tasks take
+longer than its time limit (see `Status of the step`_):
 
 ============== =============================== ============== ======= =========================
 Task           Start                           Memory         Depth   Shows
@@ -190,8 +190,8 @@ Task           Start                           Memory         Depth   Shows
 The two step tasks also assert that an operation started in the first cycle ends within 44 cycles,
 so their depth holds every operation whole. Requests offered while the allocator works are ignored
 until it rests, and a request offered at a rest starts the next step, so one request per step loses
-no trace. Once the step tasks pass, the tasks together would show that every check holds on every
-trace from reset that rests between its operations, with the fixed-latency memory, at any length.
+no trace. Together the tasks show that every check holds on every trace from reset that rests
+between its operations, with the fixed-latency memory, at any length.
 
 The fixed-latency memory takes every request at once, answers a read in the next cycle and sends
 the B of a write five cycles after it. That is late enough for the hand-out check to find the
@@ -218,13 +218,14 @@ to ``tb_alloc`` and to the concurrent assertions in the top-level tests.
 Status of the step
 ~~~~~~~~~~~~~~~~~~
 
-The step tasks have not been decided. In the one run on the shared machine, with about 70 jobs on
-8 cores, ``step_alloc`` reached step 28 and ``step_free`` step 33 of 45 in 31 minutes without a
-counterexample, and both were stopped before the end. An earlier version of the step found a
-counterexample in the harness, not in the allocator (a free of the chunk handed out in the first
-cycle, before the shadow map held it), which the first-cycle assumption now excludes.
+Both step tasks passed at depth 45 when run by hand with SymbiYosys on the shared machine, at a
+load average of 20 to 90 on its 8 cores. ``step_free`` took 2,985 s of wall clock
+(1,050 s of processor time) and ``step_alloc`` 3,439 s (1,497 s). That is past the limit of
+``make formal``, which therefore runs the ``reset`` task alone. An earlier version of the step
+found a counterexample in the harness, not in the allocator (a free of the chunk handed out in
+the first cycle, before the shadow map held it), which the first-cycle assumption now excludes.
 
-The induction also has a gap that a pass would not close. The allocator takes a new request as
+The induction still has a gap, which these passes do not close. The allocator takes a new request as
 soon as its FSM is idle, while the last B of the previous operation may still be outstanding, and
 ``o_idle`` is low until that B arrives. Operations that follow each other this closely never pass
 through a rest state, so the step does not cover them. The rest states have to admit writes that
