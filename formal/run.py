@@ -22,7 +22,8 @@ PROOFS = {
     "locks": ("ingress.sby", "locks", 900),
     "responses-cover": ("ingress.sby", "responses_cover", 900),
     "locks-cover": ("ingress.sby", "locks_cover", 900),
-    "ownership": ("alloc.sby", "", 1800),
+    "ownership": ("alloc.sby", "reset", 900),
+    "ownership-cover": ("alloc.sby", "reset_cover", 900),
     "grant": ("memport.sby", "small_any", 600),
     "grant-cover": ("memport.sby", "small_cover", 600),
 }
