@@ -1,6 +1,6 @@
 # Formal proofs and their deliberate test bugs, included by the Makefile
 PYTHON       ?= python3
-FORMAL_JOBS  ?= 4
+FORMAL_JOBS  ?= $(shell nproc)
 
 .PHONY: formal formal-proofs
 

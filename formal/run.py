@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run the formal proofs, then check that every deliberate test bug of formal/bugs.tsv fails its proof."""
+"""Run the formal proofs and cover runs, and check that every deliberate test bug of formal/bugs.tsv
+fails its proof."""
 
 import argparse
 import concurrent.futures
@@ -15,8 +16,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 FORMAL = ROOT / "formal"
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from jobslots import JobSlots, start_all  # noqa: E402
 
-# Proof name: .sby file, task, wall-clock limit in seconds
+# Proof name: .sby file, task, wall-clock limit in seconds. A name ending in -cover is a cover run.
 PROOFS = {
     "responses": ("ingress.sby", "responses", 1800),
     "locks": ("ingress.sby", "locks", 1800),
@@ -112,7 +115,8 @@ def apply_bug(bug, build):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="runs at once, within make's jobserver when there is one")
     parser.add_argument("--bugs", default=str(FORMAL / "bugs.tsv"))
     parser.add_argument("--only", nargs="*", help="proofs to run, all when absent")
     parser.add_argument("--no-bugs", action="store_true")
@@ -126,7 +130,8 @@ def main():
     jobs = []
     for name in [] if args.bugs_only else names:
         sby, task, limit = PROOFS[name]
-        jobs.append(("proof", name, sby, task, limit, build / name, ROOT / "rtl"))
+        kind = "cover" if name.endswith("-cover") else "proof"
+        jobs.append((kind, name, sby, task, limit, build / name, ROOT / "rtl"))
     failed = []
     if not args.no_bugs:
         for bug in read_bugs(args.bugs):
@@ -139,23 +144,24 @@ def main():
                 continue
             jobs.append(("bug", bug["id"], sby, task, limit, rtl.parent / "run", rtl))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_sby, name, sby, task, limit, directory, rtl): kind
-                   for kind, name, sby, task, limit, directory, rtl in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            kind = futures[future]
-            name, outcome, seconds, step = future.result()
-            wanted = "PASS" if kind == "proof" else "FAIL"
-            if outcome == wanted:
-                verdict = "ok"
-            elif name in known:
-                verdict = f"known issue: {known[name]}"
-            else:
-                verdict = "FAILED"
-                failed.append(f"{kind} {name}: {outcome}, expected {wanted}")
-            where = f", step {step}" if step else ""
-            print(f"formal: {kind} {name}: {outcome} in {seconds:.0f} s{where} ({verdict})",
-                  flush=True)
+    # Longest limit first, a proof ahead of a bug with the same limit
+    jobs.sort(key=lambda job: (-job[4], job[0] == "bug"))
+    futures = start_all(JobSlots(args.jobs), lambda job: run_sby(*job[1:]), jobs)
+    kinds = {future: job[0] for future, job in zip(futures, jobs)}
+    for future in concurrent.futures.as_completed(futures):
+        kind = kinds[future]
+        name, outcome, seconds, step = future.result()
+        wanted = "FAIL" if kind == "bug" else "PASS"
+        if outcome == wanted:
+            verdict = "ok"
+        elif name in known:
+            verdict = f"known issue: {known[name]}"
+        else:
+            verdict = "FAILED"
+            failed.append(f"{kind} {name}: {outcome}, expected {wanted}")
+        where = f", step {step}" if step else ""
+        print(f"formal: {kind} {name}: {outcome} in {seconds:.0f} s{where} ({verdict})",
+              flush=True)
 
     for line in failed:
         print(f"formal: {line}")

@@ -1,7 +1,7 @@
 # Mutant runs against the unit tests, and the one-time draw of the table
 PYTHON             ?= python3
 MUTANT_TABLE       ?= dv/mutants/mutants.tsv
-MUTANT_JOBS        ?= 4
+MUTANT_JOBS        ?= $(shell nproc)
 MUTANT_SEED        ?= 1
 MUTANT_DRAW_UNITS  ?= alloc cold hot ingress memport migrate regs xlat
 

@@ -14,6 +14,9 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from jobslots import JobSlots, start_all  # noqa: E402
+
 COPIED = ["Makefile", "tools", "rtl", "dv", "sw"]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "target", "waiver"]
 WAIVER_LIMIT = 2
@@ -104,7 +107,8 @@ def main():
     parser.add_argument("units", nargs="*", default=os.environ.get("MUTANT_UNITS", "").split())
     parser.add_argument("--table", default=ROOT / "dv/mutants/mutants.tsv", type=Path)
     parser.add_argument("--build", default=ROOT / "build/mutants", type=Path)
-    parser.add_argument("--jobs", default=int(os.environ.get("MUTANT_JOBS", "4")), type=int)
+    parser.add_argument("--jobs", default=int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1)),
+                        type=int, help="mutants run at once, within make's jobserver when there is one")
     parser.add_argument("--timeout", type=float,
                         help="seconds per mutant (default: 120 plus twenty times the unchanged run)")
     parser.add_argument("--build-error", default=BUILD_ERROR,
@@ -133,9 +137,10 @@ def main():
         copy_tree(directory)
         return make(directory, target, BASELINE_LIMIT, args.build_error)
 
+    slots = JobSlots(args.jobs)
     targets = sorted({row["target"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        baseline = dict(zip(targets, pool.map(unchanged, targets)))
+    futures = start_all(slots, unchanged, targets)
+    baseline = {target: future.result() for target, future in zip(targets, futures)}
     for target, (outcome, seconds) in baseline.items():
         verdict = "passed" if outcome == "survived" else f"FAILED ({outcome})"
         print(f"unchanged {target}: {verdict} in {seconds:.1f} s")
@@ -157,17 +162,17 @@ def main():
             outcome, note = "waived", row["waiver"]
         return row, outcome, seconds, note
 
-    # Mutants, several at a time
+    # Mutants, several at a time, those of the slowest targets first
     results = []
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for future in concurrent.futures.as_completed([pool.submit(run, row) for row in rows]):
-            row, outcome, seconds, note = future.result()
-            results.append((row, outcome, seconds))
-            place = f"{row['file']}:{row['line']}"
-            extra = f", {note}" if note else ""
-            print(f"{row['id']} {row['unit']} {place} {row['operator']} {row['kind']}: "
-                  f"{outcome} ({seconds:.1f} s{extra})", flush=True)
+    order = sorted(rows, key=lambda row: -baseline[row["target"]][1])
+    for future in concurrent.futures.as_completed(start_all(slots, run, order)):
+        row, outcome, seconds, note = future.result()
+        results.append((row, outcome, seconds))
+        place = f"{row['file']}:{row['line']}"
+        extra = f", {note}" if note else ""
+        print(f"{row['id']} {row['unit']} {place} {row['operator']} {row['kind']}: "
+              f"{outcome} ({seconds:.1f} s{extra})", flush=True)
     wall = time.monotonic() - start
 
     # Timings for sizing the CI run

@@ -2,13 +2,14 @@
 """Run top-level tests in a simulator, check each DRAM image, and summarize."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
 import subprocess
 import sys
 import time
+
+from jobslots import JobSlots, start_all
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
@@ -96,7 +97,7 @@ def main():
     parser.add_argument("--cover", default="", help="cover points to report")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="tests run at once")
+                        help="tests run at once, within make's jobserver when there is one")
     parser.add_argument("tests", nargs="+", help="NAME:SEED or NAME:SEED:random")
     args = parser.parse_args()
 
@@ -108,26 +109,24 @@ def main():
         parts = spec.split(":")
         specs.append((parts[0], int(parts[1]) if len(parts) > 1 else 1,
                       len(parts) > 2 and parts[2] == "random"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, args, test, seed, random_state)
-                   for test, seed, random_state in specs]
-        for (test, seed, _), future in zip(specs, futures):
-            ok, notes, lines, seconds, covers = future.result()
-            for name, hits in covers.items():
-                totals[name] = totals.get(name, 0) + hits
-            for line in lines:
-                print(f"    {line}")
-            if ok:
-                passed += 1
-                print(f"PASS {test} seed {seed} ({seconds:.0f} s)")
-            elif test in issues:
-                known += 1
-                print(f"KNOWN {test} seed {seed} ({seconds:.0f} s): {'; '.join(notes)} "
-                      f"[known issue: {issues[test]}]")
-            else:
-                failed += 1
-                print(f"FAIL {test} seed {seed} ({seconds:.0f} s): {'; '.join(notes)}")
-            sys.stdout.flush()
+    futures = start_all(JobSlots(args.jobs), lambda spec: run_one(args, *spec), specs)
+    for (test, seed, _), future in zip(specs, futures):
+        ok, notes, lines, seconds, covers = future.result()
+        for name, hits in covers.items():
+            totals[name] = totals.get(name, 0) + hits
+        for line in lines:
+            print(f"    {line}")
+        if ok:
+            passed += 1
+            print(f"PASS {test} seed {seed} ({seconds:.0f} s)")
+        elif test in issues:
+            known += 1
+            print(f"KNOWN {test} seed {seed} ({seconds:.0f} s): {'; '.join(notes)} "
+                  f"[known issue: {issues[test]}]")
+        else:
+            failed += 1
+            print(f"FAIL {test} seed {seed} ({seconds:.0f} s): {'; '.join(notes)}")
+        sys.stdout.flush()
     if args.cover:
         with open(args.cover) as handle:
             points = [t.strip() for t in handle if t.strip() and not t.startswith("#")]
