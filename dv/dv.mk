@@ -82,10 +82,13 @@ DV_REGRESSION := \
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
-# Verilator runs the same testbench, for coverage
+# Verilator runs the same testbench, for coverage. Its build is the longest step of CI, so it
+# compiles with jobs of its own, one a core but no more than one per 3 GB of memory.
 DV_VERILATOR_DIR := $(DV_BUILD)/verilator
+DV_VERILATOR_JOBS ?= $(shell awk -v cores=$$(nproc) '/^MemTotal/ { jobs = int($$2 / 3145728); \
+  if (jobs > cores) jobs = cores; print (jobs > 0 ? jobs : 1) }' /proc/meminfo)
 DV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -j 0
+  --x-initial unique --x-assign unique -j $(DV_VERILATOR_JOBS)
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 
 .PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
