@@ -84,7 +84,9 @@ DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
 # Verilator runs the same testbench, for coverage. Its build is the longest step of CI, so it
 # compiles with jobs of its own, one a core but no more than one per 3 GB of memory. MAKEFLAGS is
-# cleared for it because Verilator's compile would otherwise queue for make's job slots.
+# cleared for it because Verilator's compile would otherwise queue for make's job slots. It runs
+# in a session of its own, because the kernel shares the cores between sessions first, and its
+# largest file would otherwise get a small part of a core among all the other jobs of CI.
 DV_VERILATOR_DIR := $(DV_BUILD)/verilator
 DV_VERILATOR_JOBS ?= $(shell awk -v cores=$$(nproc) '/^MemTotal/ { jobs = int($$2 / 3145728); \
   if (jobs > cores) jobs = cores; print (jobs > 0 ? jobs : 1) }' /proc/meminfo)
@@ -101,7 +103,7 @@ test-top:
 
 $(DV_VERILATOR_BIN): $(DV_FILES) $(wildcard dv/tb/*.sv dv/tests/*.sv rtl/*.f rtl/*.sv rtl/*/*.sv)
 	mkdir -p $(DV_VERILATOR_DIR)
-	env -u MAKEFLAGS $(VERILATOR) $(DV_VERILATOR_FLAGS) --top-module tb_top -f $(DV_FILES) -Mdir $(DV_VERILATOR_DIR) \
+	setsid --wait env -u MAKEFLAGS $(VERILATOR) $(DV_VERILATOR_FLAGS) --top-module tb_top -f $(DV_FILES) -Mdir $(DV_VERILATOR_DIR) \
 	  > $(DV_VERILATOR_DIR)/build.log 2>&1 || (tail -40 $(DV_VERILATOR_DIR)/build.log; exit 1)
 
 test-top-verilator: $(DV_VERILATOR_BIN)

@@ -57,9 +57,11 @@ def run_sby(name, sby, task, limit, directory, rtl):
     path = sby_copy(sby, directory, rtl)
     command = ["sby", "-f", path.name] + ([task] if task else [])
     start = time.monotonic()
+    # The run gets a process group of its own, so that a time-out ends all of it, but stays in
+    # the caller's session, where the kernel shares the cores among CI's jobs one by one.
     with open(directory / "sby.log", "w") as log:
         process = subprocess.Popen(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   process_group=0)
         try:
             code = process.wait(timeout=limit)
             outcome = SBY_OUTCOME.get(code, f"ERROR {code}")

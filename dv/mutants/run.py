@@ -58,10 +58,12 @@ def make(directory, target, limit, build_error):
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     log_path = directory / "mutant.log"
     start = time.monotonic()
+    # The run gets a process group of its own, so that a time-out ends all of it, but stays in
+    # the caller's session, where the kernel shares the cores among CI's jobs one by one.
     with open(log_path, "w") as log:
         process = subprocess.Popen(["make", "BUILD=build", target], cwd=directory, stdout=log,
                                    stderr=subprocess.STDOUT, env=environment,
-                                   start_new_session=True)
+                                   process_group=0)
         try:
             code = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
