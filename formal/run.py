@@ -57,11 +57,12 @@ def run_sby(name, sby, task, limit, directory, rtl):
     path = sby_copy(sby, directory, rtl)
     command = ["sby", "-f", path.name] + ([task] if task else [])
     start = time.monotonic()
-    # The run gets a process group of its own, so that a time-out ends all of it, but stays in
-    # the caller's session, where the kernel shares the cores among CI's jobs one by one.
+    # The run gets a session of its own, so that a time-out ends all of it. The kernel shares the
+    # cores between sessions first, so the run keeps its share however many jobs of CI run in the
+    # caller's session. Its limit is wall-clock time and needs that share.
     with open(directory / "sby.log", "w") as log:
         process = subprocess.Popen(command, cwd=directory, stdout=log, stderr=subprocess.STDOUT,
-                                   process_group=0)
+                                   start_new_session=True)
         try:
             code = process.wait(timeout=limit)
             outcome = SBY_OUTCOME.get(code, f"ERROR {code}")
