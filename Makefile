@@ -45,8 +45,9 @@ test: test-top test-top-verilator test-dv-selftest
 lint: lint-dv
 
 # Make starts prerequisites in their order, so the longest chains come first: the top-level
-# Verilator build ahead of its runs and coverage, then the proofs and the simulator's runs
-ci: $(DV_VERILATOR_BIN) formal test-top mutants lint test elab coverage
+# Verilator build ahead of its runs and coverage, the migration unit's Verilator build, then the
+# proofs and the simulator's runs
+ci: $(DV_VERILATOR_BIN) test-migrate-verilator formal test-top mutants lint test elab coverage
 
 # Synthesis read of the whole design and of the codec, which joins the top later
 elab:
