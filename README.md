@@ -151,7 +151,7 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 
 ## Build and test
 
-The test command is `make -j 4 --output-sync=target ci`, which runs `lint`, `test`, `elab`,
+The test command is `make -j $(nproc) --output-sync=target ci`, which runs `lint`, `test`, `elab`,
 `mutants`, `formal` and `coverage`. CI calls it through `.ci/run` on a clean clone. It needs the
 simulator and synthesis tool listed in tools/README.rst, Verilator 5.052 with
 `verilator_coverage`, slang, SymbiYosys with Yosys (and its `read_slang`), ABC and Yices, and
@@ -168,3 +168,32 @@ Python 3 with the `lz4` package.
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
 | `make measure-latency`, `make measure-share`, `make measure-churn-share`, `make measure-job-rate` | The latency, fairness and job rate figures above |
+
+### CI
+
+`.ci/run` installs the Python package, checks that the tools are on the path and runs the test
+command on a clean clone with one make job per core. The runners of the top-level tests, the
+proofs and the mutants take their job slots from make's jobserver, so the whole run keeps to
+`-j` however the work falls between the targets. The simulator keeps each compiled design under
+`build/sim-cache`, and every later run of the same sources starts from it.
+
+The longest chain is the top-level testbench's Verilator build, its runs and then coverage, so
+`ci` starts that build first. It compiles with jobs of its own (one per core, at most one per
+3 GB of memory) in a session of its own, because the kernel shares the cores between sessions
+before it shares them between processes. The proofs start next, the longest limit first, then
+the top-level runs in the simulator and the mutants, those of the slowest unit targets first.
+
+The largest file of that build holds the testbench's test list as one coroutine. In the
+`.ci/run` builds gcc took about 17 minutes of CPU time on it at `-Os`, and compiled by hand at
+`-O0` it took about 70 s. That one file sets the shortest CI time there can be. Its optimization
+level is the next thing to weigh against the slower top-level runs that `-O0` would give, which
+were not measured.
+
+| Run | Wall clock | Load average (1 min) at start and end | Result |
+| --- | --- | --- | --- |
+| `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, before these changes | 33 m 54 s | not recorded | passed |
+| `.ci/run` on a clean clone with an empty HOME, this version without the last change of the `ci` order | 36 m 53 s | 20 at start, 1.3 at end | passed (formal 8 runs with 0 failed, 34 mutants passed, 59 top-level tests passed in each simulator, coverage 97.5 % of lines and 97.4 % of branches); the migration unit's Verilator build, started 21 minutes in, ended last |
+
+The machine was shared with other work during these runs, so the figures depend on its load.
+The run is over its half-hour aim. The migration unit's Verilator build now starts second, which
+was not measured in a whole run.
