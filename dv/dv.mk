@@ -34,8 +34,16 @@ DV_RELEASE_TESTS := \
   release_refused:1 \
   release_buffers:1
 
-# Regression list, NAME:SEED, with :random for a random start state
+# Traces beyond the formal proofs
+DV_PROPS_TESTS := \
+  same_id_full:1 \
+  jobs_hammer:1 \
+  alloc_churn:1 \
+  grant_waits:1
+
+# Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
+  $(DV_PROPS_TESTS) \
   smoke:1 \
   partition:1 \
   fixed_exclusive:1 \
