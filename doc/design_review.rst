@@ -23,7 +23,8 @@ test does not exist yet says so.
        granted and its migration buffer never frees. Two such pages block every cold access.
      - H
      - A write becomes ACTIVE only once its last W beat is in the write buffer.
-     - ``withheld_wdata`` (top level)
+     - ``withheld_wdata`` (top level). The page-lock proof (``make formal``, doc/formal.rst)
+       shows that a hold is granted only once no request on its page is ACTIVE.
    * - 2
      - A promotion keeps running after its read is answered. A flush then writes back entries and
        list heads before the job commits and frees its old chunks, so DRAM names chunks that are
@@ -88,7 +89,8 @@ test does not exist yet says so.
      - Three miss registers per tenant and four for jobs, fills round robin, two metadata slots
        per tenant, and every request of every class waits for its tenant's turn.
      - ``make measure-share`` and ``fair_miss`` (top level), ``a_grant_bound`` in the top-level
-       tests. The grant bound proof (``make formal``, doc/formal.rst) is not decided yet.
+       tests. The grant bound proof by induction with its deliberate test bug F4 (``make
+       formal``, doc/formal.rst).
    * - 10
      - One compressor lane per page could not reach 4 B per cycle on one-port macros.
      - H
@@ -144,7 +146,8 @@ test does not exist yet says so.
      - ``tb_migrate`` release tests (unit): a range of HOT, COLD, ZERO and unwritten pages at the
        quota with no reservation or allocation, refusals, errors, parks and a pause. The top-level
        tests ``release_quota``, ``release_queued``, ``release_migrating``, ``release_zero_range``,
-       ``release_flush_reset``, ``release_refused`` and ``release_buffers``.
+       ``release_flush_reset``, ``release_refused`` and ``release_buffers``. The
+       page-lock proof covers the release jobs' holds (``make formal``, doc/formal.rst).
    * - 17
      - The hot unit answers a host read SLVERR for a memory error while a failed job answers a
        parked write of the same tenant SLVERR in the same cycle. ERR_MEMORY took the OR of the

@@ -9,9 +9,11 @@ assertion sections left out, since those use implications. A small shell module
 (``imc_formal_*_shell.sv``), read together with the RTL, sets the small sizes and takes the struct
 ports apart into plain fields for the harness, which Yosys reads as Verilog.
 
-The harnesses also hold cover statements under the ``COVER`` define. They are not part of ``make
-formal``. We ran them by hand, with SymbiYosys in cover mode on the same scripts and the define
-added, to find the depths that the sections below quote.
+Each harness also holds cover statements, run by SymbiYosys in cover mode on the same script
+with a define added. A cover run shows that the assumptions leave the property's scenario
+reachable within the depth that the proof looks at, so the proof is not vacuous. ``make formal``
+runs one per proof, named after the proof with ``-cover`` appended, and a cover run passes only
+when every cover statement is reached.
 
 Each property is also written as concurrent SVA on the real units at their shipped sizes, in
 ``formal/sva/``, and bound into the top-level tests (see `Assertions in simulation`_).
@@ -35,11 +37,12 @@ Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      sm
                               requesters, every weight setting
 ================ ============ ================================ ============== ==============
 
-``make formal`` runs the four proofs and then the deliberate test bugs of ``formal/bugs.tsv``
-(see `Deliberate test bugs`_), four runs at a time, each under its own time limit. Every proof
-must pass and every bug must give a counterexample. A proof that fails, stays undecided, hits its
-time limit or does not run fails the target, unless it is listed in ``formal/known_issues.txt``
-with its reason. A listed run still runs and its outcome is printed, never as a pass. ``make
+``make formal`` runs the four proofs and their cover runs, and then the deliberate test bugs of
+``formal/bugs.tsv`` (see `Deliberate test bugs`_), each run under its own time limit and the
+longest limits first. Every proof and cover run must pass and every bug must give a
+counterexample. A run that fails, stays undecided, hits its time limit or does not run fails the
+target, unless it is listed in ``formal/known_issues.txt`` with its reason. A listed run still
+runs and its outcome is printed, never as a pass. ``make
 formal-proofs`` runs the proofs alone.
 
 Responses
@@ -733,15 +736,19 @@ their limit.
 Known issues
 ------------
 
-* The grant bound is not decided at any size tried, so the specification's N\ :sub:`t` is neither
-  proved nor refuted. Its bug F4 is not caught for the same reason. Both are listed in
-  ``formal/known_issues.txt``.
-* The three other proofs are bounded at depths of 9 to 20 cycles, which hold only the shortest
-  traces of their scenarios (see each section). Their properties at longer traces rest on the
-  concurrent assertions in the top-level tests.
-* The responses proof drives port 0 only and checks order through burst lengths, not data.
-* The ownership proof does not reach a second allocation, a free or a merge.
-* The page-lock harness reads tracker and response-path registers by hierarchical names, so
-  renaming them in ``imc_ingress`` breaks the proof until the shell follows.
-* In Verilator the checkers have run in five top-level tests only (see `Assertions in
-  simulation`_).
+* The chunk-ownership proof in ``make formal`` is bounded at 20 cycles from reset, which holds one
+  allocation. Its step tasks, which carry it over allocations and frees between rest states, ran
+  only by hand (about 50 minutes each), and their induction misses operations that start before
+  the previous one's last B has arrived (see `Status of the step`_). Its deliberate test bug F5
+  (a merge of a held buddy) is therefore not caught in ``make formal`` and is listed in
+  ``formal/known_issues.txt``. It was caught by ``step_free`` by hand.
+* The ownership proof's size does not reach chunks below 2 KB, a second frame, error responses
+  or commands.
+* The responses and page-lock proofs drive port 0 only, with two IDs and two pages. The responses
+  proof checks order through the trackers and burst lengths, not data, and its bug F1 is caught
+  by an invariant of the search stage rather than by an order check, which would need six cycles
+  of base case.
+* The grant bound is proved for weights that do not change during a wait, at the small size for
+  every weight setting and at the shipped sizes for two fixed settings only.
+* The ingress and allocator harnesses read design registers through hierarchical names in their
+  shells, so renaming those registers breaks the proofs until the shells follow.

@@ -94,8 +94,11 @@ Not built yet: place and route and the checks that follow it.
 The synthesis figures are from one run on this tree before its last fix, which only changed how a
 release job starts its park list. All 30 failing endpoints run from the hot read scheduler's line
 position (`u_hot.u_rd_sched.cur_line_r`) into its burst table (`bursts_r`). doc/synthesis.rst
-describes the flow and the derate; its unit tables come from earlier trees. The formal proofs and their results are in doc/formal.rst (`make formal`), and the
-models of the page lock protocol and their state counts in doc/page_lock_model.rst
+describes the flow and the derate; its unit tables come from earlier trees.
+
+The formal proofs and their results are in doc/formal.rst (`make formal`). The responses,
+page-lock and grant-bound proofs close by induction, and the chunk-ownership proof is bounded.
+The models of the page lock protocol and their state counts are in doc/page_lock_model.rst
 (`make model`).
 
 ## Known issues
@@ -106,9 +109,11 @@ models of the page lock protocol and their state counts in doc/page_lock_model.r
 | Top-level test `epoch_skip` fails | STATUS.SCAN_BUSY stays set for over 60,000 cycles in both of its epochs; the cause is not found yet |
 | Top-level test `cold_job_error` fails | An error on a promotion's allocator read counts ERR_SPACE instead of JOB_ERRORS and ERR_MEMORY, because the allocator's answer carries only `ok`; and the test's scanner error case saw no scanner lookup reach the DRAM |
 | Top-level test `bg_window_cold` fails | Only 8 of 14 promotions of tenant 0 finished within the test's 60,000 cycles at its background share; not yet told whether the test waits too little or the jobs run too slowly |
-| The grant bound proof is not decided, and its deliberate test bug F4 is not caught | PDR and BMC run out of time at a wait of N cycles at every size tried; both stop at their 600 s limit (`make formal`) |
-| The responses, page-lock and chunk-ownership proofs are bounded at 9, 12 and 20 cycles | Deeper runs did not finish; doc/formal.rst says what each depth holds (`make formal`) |
-| The grant proof's harness models the memory port's arbiter with four requesters per channel | The port now has eight read requesters (a fill path per tenant); the proof is undecided in either form |
+| The chunk-ownership proof in `make formal` is bounded at 20 cycles from reset, which holds one allocation, and its deliberate test bug F5 (a merge of a held buddy) is not caught there | The step tasks that carry the proof over allocations and frees at one frame take about 50 minutes each, so they ran by hand only, and their induction misses an operation that starts before the previous one's last B; `step_free` caught F5 by hand (doc/formal.rst) |
+| The responses and page-lock proofs run on port 0 with two IDs, two pages and three trackers; the grant bound is proved for weights that stay unchanged during a wait | The sizes at which the inductions close in minutes (`make formal`) |
+| The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 111 cycles against 91,941), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
+| The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
+| The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
 | Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); the same paths met with +216.5 ps on an earlier tree with the derate and miss since the hot unit's per-tenant paths and the cold-page logic joined; every path meets without wire loads, and none is checked after placement because place and route has not run |
 | Without the derate the whole design missed by 259.7 ps on an earlier tree | On the allocator's list counts and the hot read scheduler (`make synth SYNTH_DERATE=0`); the allocator's paths were cut since, and the run was not repeated on this tree |
 | The cold codec alone misses the clock with the derate | -45.1 ps on 7 endpoints of the decompressor's parser (`make synth-unit UNIT=cold`, on an earlier tree); it met with +117.8 ps without the derate, and after two attempts the parser was not cut again |
@@ -162,7 +167,7 @@ Python 3 with the `lz4` package.
 | `make test` | Unit testbenches and top-level tests, in the simulator and in Verilator |
 | `make elab` | Synthesis read of each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
-| `make formal` | The four SymbiYosys proofs at small sizes and their deliberate test bugs (doc/formal.rst) |
+| `make formal` | The four SymbiYosys proofs at small sizes, their cover runs and their deliberate test bugs (doc/formal.rst) |
 | `make coverage` | Line and branch coverage of the RTL over the top-level tests in Verilator, against 90 % |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
