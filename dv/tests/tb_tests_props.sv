@@ -80,22 +80,14 @@ package tb_tests_props_pkg;
     endfunction
   endclass
 
-  task automatic read_figure(tb_env env, bit [15:0] low_addr, output longint unsigned value);
-    bit [31:0] low;
-    bit [31:0] high;
-    env.read_reg(low_addr, low);
-    env.read_reg(low_addr + 4, high);
-    value = {high[3:0], low};
-  endtask
-
   task automatic print_jobs(tb_env env, string name);
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tb_tests_cold_pkg::job_counts_t counts;
       longint unsigned usage;
       longint unsigned chunk_bytes;
       tb_tests_cold_pkg::job_counts(env, t, counts);
-      read_figure(env, env.tenant_reg(t, TREG_USAGE_LO), usage);
-      read_figure(env, env.tenant_reg(t, TREG_CHUNK_BYTES_LO), chunk_bytes);
+      tb_tests_cold_pkg::read_figure(env, env.tenant_reg(t, TREG_USAGE_LO), usage);
+      tb_tests_cold_pkg::read_figure(env, env.tenant_reg(t, TREG_CHUNK_BYTES_LO), chunk_bytes);
       $display(
           "%s: tenant %0d promotions %0d, relayouts %0d, demotions %0d, abandoned %0d, job errors %0d, USAGE %0d, CHUNK_BYTES %0d",
           name, t, counts.promotions, counts.relayouts, counts.demotions, counts.abandoned,
