@@ -711,27 +711,30 @@ F5   ownership    ``imc_alloc_ctrl.sv``           A free merges with its buddy w
 Results
 -------
 
-One run of ``make formal`` (four runs at a time) inside ``.ci/run`` on the tree of this release
-gave the figures below. The grant proof and its deliberate test bug F4 stop at their 600 s limit.
+One run of ``make formal`` inside ``.ci/run`` on a clean clone of this tree (before its last
+change, which only moved a testbench helper), sharing the machine's eight cores with the rest of
+CI, gave the figures below. The step is the last one the log names
+(for an induction, the step at which it closed).
 
-=========== ========================= ============= ============
-Run         Outcome                   Deepest step  Wall clock
-=========== ========================= ============= ============
-responses   Pass                      8             99 s
-locks       Pass                      11            187 s
-ownership   Pass                      19            100 s
-grant       Time limit (600 s), not   not known     600 s
-            decided, known issue
-F1          Counterexample            6             37 s
-F2          Counterexample            5             32 s
-F3          Counterexample            16            56 s
-F4          Time limit (600 s), no    not known     600 s
-            counterexample, known
-            issue
-=========== ========================= ============= ============
+================= ============================== ====== ==========
+Run               Outcome                        Step   Wall clock
+================= ============================== ====== ==========
+responses         Pass, k-induction              4      86 s
+locks             Pass, k-induction              7      54 s
+ownership         Pass, bounded at depth 20      19     111 s
+grant             Pass, k-induction              5      99 s
+responses-cover   Pass, every cover reached             106 s
+locks-cover       Pass, every cover reached             59 s
+ownership-cover   Pass, every cover reached             32 s
+grant-cover       Pass, every cover reached             54 s
+F1                Counterexample                 4      60 s
+F2                Counterexample                 5      47 s
+F3                Counterexample                 16     42 s
+F4                Counterexample                 4      39 s
+F5                No counterexample, known issue 19     114 s
+================= ============================== ====== ==========
 
-The target passed with the two known issues. Its wall clock is set by the two runs that sit at
-their limit.
+The target passed with F5 as its one known issue: 13 runs, none failed.
 
 Known issues
 ------------
