@@ -643,10 +643,11 @@ Test                        Seed Outcome Test                         Seed Outco
 ``min_bg_share``            1    Pass    ``release_buffers``          1    Pass
 =========================== ==== ======= ============================ ==== ============
 
-The top-level regression has not run in Verilator with these checkers, so ``make
-test-top-verilator`` and ``make coverage`` are unchecked with them. The Verilator build of the
-top-level testbench did not finish in the time we had on the shared machine, with or without the
-checkers (after 27 minutes of compiling, 5 of about 120 objects were built). The testbench lint of
+Since then, one clean-clone run of ``.ci/run`` ran the whole top-level regression (68 tests,
+``a_park_once`` and the four tests of traces beyond the proofs included) with all three checkers
+bound, in the simulator (``make test-top``) and in Verilator (``make test-top-verilator``, whose
+runs also give ``make coverage``). In each simulator 63 tests passed and the five listed known
+issues failed as listed. No checker assertion failed. The testbench lint of
 ``make lint`` (Verilator ``-Wall`` and slang on ``tb_top``) passes with all three checkers. By
 hand, each unit testbench also ran (seed 1) with its own checker bound, read from the command line
 as the unit's file lists do not include it. ``tb_memport``, ``tb_alloc`` and ``tb_ingress``

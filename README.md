@@ -87,7 +87,7 @@ Not built yet: place and route and the checks that follow it.
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
-| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.5 % of lines, 97.4 % of branches | 90 % each | `make coverage` |
+| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (915,343 cells, 184 macros) | -29.6 ps (30 of 217,391 endpoints) | 0 | `make synth` |
 | The same without wire loads | +602.6 ps (none failing) | 0 | `make synth` |
 
@@ -133,7 +133,6 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
-| CI takes about 34 minutes, over its half-hour aim | One clean-clone run of `.ci/run` on this machine; the top-level testbench's Verilator build takes about 20 minutes of it |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 
@@ -193,11 +192,9 @@ The largest file of that build holds the testbench's test list as one coroutine.
 level is the next thing to weigh against the slower top-level runs that `-O0` would give, which
 were not measured.
 
-| Run | Wall clock | Load average (1 min) at start and end | Result |
+| Run | Wall clock | Load average (1 min) at start | Result |
 | --- | --- | --- | --- |
 | `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, before these changes | 33 m 54 s | not recorded | passed |
-| `.ci/run` on a clean clone with an empty HOME, this version without the last change of the `ci` order | 36 m 53 s | 20 at start, 1.3 at end | passed (formal 8 runs with 0 failed, 34 mutants passed, 59 top-level tests passed in each simulator, coverage 97.5 % of lines and 97.4 % of branches); the migration unit's Verilator build, started 21 minutes in, ended last |
+| `.ci/run` on a clean clone of this tree (before its last change, which only moved a testbench helper) with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed (M008 and M025 waived), 68 top-level tests in each simulator with the 5 listed known issues failing as listed, coverage 97.9 % of lines and 97.5 % of branches |
 
-The machine was shared with other work during these runs, so the figures depend on its load.
-The run is over its half-hour aim. The migration unit's Verilator build now starts second, which
-was not measured in a whole run.
+The first run shared the machine with other work. The second had it to itself until its end.
