@@ -197,4 +197,5 @@ were not measured.
 | `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, before these changes | 33 m 54 s | not recorded | passed |
 | `.ci/run` on a clean clone of this tree (before its last change, which only moved a testbench helper) with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed (M008 and M025 waived), 68 top-level tests in each simulator with the 5 listed known issues failing as listed, coverage 97.9 % of lines and 97.5 % of branches |
 
-The first run shared the machine with other work. The second had it to itself until its end.
+The first run shared the machine with other work. The second shared it only with a testbench
+lint and two top-level tests in the simulator.
