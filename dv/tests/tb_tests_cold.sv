@@ -337,57 +337,61 @@ package tb_tests_cold_pkg;
     for (int i = 4; i < 16; i++) stream.push_back(pattern[8*i+:8]);
   endfunction
 
-  // Sixteen pages of four 64 B blocks fill frame 0. The allocator state goes into the control
-  // block and RESTORE loads it, so pages 0 to 15 of tenant 0 start COLD with no demotion.
+  // Sixteen pages of four 64 B blocks fill frame t for each of the first tenants. The allocator
+  // state goes into the control block and RESTORE loads it, so pages 0 to 15 of those tenants
+  // start COLD with no demotion.
   localparam int PRELOADED_PAGES = 16;
   localparam int PRELOADED_STREAM = 37;
 
-  task automatic preload_cold(tb_env env);
-    longint unsigned frame = longint'(env.data_base) << 12;
+  task automatic preload_cold_tenants(tb_env env, int tenants);
     longint unsigned frames = longint'(env.data_limit) - longint'(env.data_base);
+    longint unsigned ctrl = longint'(env.ctrl_base) << 12;
     byte unsigned bytes[$];
     bit [31:0] status;
-    env.program_tenants(64, 16'h100);
-    env.set_partition(0, 16'h1000, 16'h1000 + 64);
 
     // Every entry of the partitions ZERO, as INIT would leave them
     for (int t = 0; t < NUM_TENANTS; t++)
       for (longint unsigned hpn = env.model.part_base[t]; hpn < env.model.part_limit[t]; hpn += 2)
         env.dram.poke(((longint'(env.map_base) << 12) + 32 * hpn) >> 6, '0, '1);
 
-    for (int page = 0; page < PRELOADED_PAGES; page++) begin
-      longint unsigned hpn = env.page_of(0, page);
-      bit [255:0] entry = 256'd2;
-      for (int b = 0; b < 4; b++) begin
-        bit [127:0] pattern = {env.rng.next(), env.rng.next()};
-        longint unsigned chunk = frame + 64 * (4 * page + b);
-        pattern_stream(pattern, bytes);
-        put_bytes(env, chunk, bytes);
-        entry[72+40*b+:29] = 29'(chunk >> 6);
-        entry[101+40*b+:11] = 11'(PRELOADED_STREAM);
-        for (int i = 0; i < 16; i++)
-          env.model.line_data[env.model.line_key(0, (hpn << 12) + 64 * (16 * b + i))] =
-              repeat_pattern(pattern);
+    for (int t = 0; t < tenants; t++) begin
+      longint unsigned frame = (longint'(env.data_base) + t) << 12;
+      for (int page = 0; page < PRELOADED_PAGES; page++) begin
+        longint unsigned hpn = env.page_of(t, page);
+        bit [255:0] entry = 256'd2 | (256'(t) << 2);
+        for (int b = 0; b < 4; b++) begin
+          bit [127:0] pattern = {env.rng.next(), env.rng.next()};
+          longint unsigned chunk = frame + 64 * (4 * page + b);
+          pattern_stream(pattern, bytes);
+          put_bytes(env, chunk, bytes);
+          entry[72+40*b+:29] = 29'(chunk >> 6);
+          entry[101+40*b+:11] = 11'(PRELOADED_STREAM);
+          for (int i = 0; i < 16; i++)
+            env.model.line_data[env.model.line_key(t, (hpn << 12) + 64 * (16 * b + i))] =
+                repeat_pattern(pattern);
+        end
+        bytes.delete();
+        for (int i = 0; i < 32; i++) bytes.push_back(entry[8*i+:8]);
+        put_bytes(env, (longint'(env.map_base) << 12) + 32 * hpn, bytes);
       end
-      bytes.delete();
-      for (int i = 0; i < 32; i++) bytes.push_back(entry[8*i+:8]);
-      put_bytes(env, (longint'(env.map_base) << 12) + 32 * hpn, bytes);
     end
 
-    // Frame 0 carved and full, no list holds a chunk
+    // The tenants' frames carved and full, no list holds a chunk
     bytes.delete();
-    repeat (16) bytes.push_back(0);
-    bytes[15] = 8'h80;
+    repeat (16 * tenants) bytes.push_back(0);
+    for (int f = 0; f < tenants; f++) bytes[16*f+15] = 8'h80;
     put_bytes(env, longint'(env.rec_base) << 12, bytes);
 
     bytes.delete();
     repeat (320) bytes.push_back(0);
-    put_bytes(env, longint'(env.ctrl_base) << 12, bytes);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 0, 32'h4143_4d49, 4);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 4, 1, 4);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 8, (frames - 1) * 4096, 8);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 16, 4096, 8);
-    put_value(env, (longint'(env.ctrl_base) << 12) + 264, 4096, 8);
+    put_bytes(env, ctrl, bytes);
+    put_value(env, ctrl, 32'h4143_4d49, 4);
+    put_value(env, ctrl + 4, tenants, 4);
+    put_value(env, ctrl + 8, (frames - tenants) * 4096, 8);
+    for (int t = 0; t < tenants; t++) begin
+      put_value(env, ctrl + 16 + 8 * t, 4096, 8);
+      put_value(env, ctrl + 264 + 8 * t, 4096, 8);
+    end
 
     env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
     env.wait_status(ST_RESTORE_BUSY, 1'b0, "RESTORE");
@@ -396,6 +400,12 @@ package tb_tests_cold_pkg;
       tb_error($sformatf("preload_cold: RESTORE left READY clear (%08h)", status));
     env.model.ready = 1'b1;
     env.enable_tenants('1);
+  endtask
+
+  task automatic preload_cold(tb_env env);
+    env.program_tenants(64, 16'h100);
+    env.set_partition(0, 16'h1000, 16'h1000 + 64);
+    preload_cold_tenants(env, 1);
   endtask
 
   // Cold read, then promotion

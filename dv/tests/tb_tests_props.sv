@@ -8,10 +8,6 @@ package tb_tests_props_pkg;
 
   typedef bit [DATA_W-1:0] line_map_t[longint];
 
-  // Preloaded COLD pages, 16 per tenant, four 64 B blocks each
-  localparam int COLD_PAGES = 16;
-  localparam int COLD_STREAM = 37;
-
   // Page release registers
   localparam bit [15:0] REG_RELEASE_NEXT = 16'h05c;
   localparam int ST_RELEASE_BUSY = 10;
@@ -95,66 +91,10 @@ package tb_tests_props_pkg;
     end
   endtask
 
-  // Pages 0 to 15 of every tenant start COLD. Frame t holds the 64 blocks of tenant t, and the
-  // allocator state goes into the control block, so RESTORE loads the pages with no demotion.
+  // Pages 0 to 15 of every tenant start COLD, with no demotion
   task automatic preload_cold_all(tb_env env, longint unsigned pages);
-    longint unsigned frames = longint'(env.data_limit) - longint'(env.data_base);
-    longint unsigned ctrl = longint'(env.ctrl_base) << 12;
-    byte unsigned bytes[$];
-    bit [31:0] status;
     env.program_tenants(pages, 16'h100);
-
-    // Every entry of the partitions ZERO, as INIT would leave them
-    for (int t = 0; t < NUM_TENANTS; t++)
-      for (longint unsigned hpn = env.model.part_base[t]; hpn < env.model.part_limit[t]; hpn += 2)
-        env.dram.poke(((longint'(env.map_base) << 12) + 32 * hpn) >> 6, '0, '1);
-
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      longint unsigned frame = (longint'(env.data_base) + t) << 12;
-      for (int page = 0; page < COLD_PAGES; page++) begin
-        longint unsigned hpn = env.page_of(t, page);
-        bit [255:0] entry = 256'd2 | (256'(t) << 2);
-        for (int b = 0; b < 4; b++) begin
-          bit [127:0] pattern = {env.rng.next(), env.rng.next()};
-          longint unsigned chunk = frame + 64 * (4 * page + b);
-          tb_tests_cold_pkg::pattern_stream(pattern, bytes);
-          tb_tests_cold_pkg::put_bytes(env, chunk, bytes);
-          entry[72+40*b+:29] = 29'(chunk >> 6);
-          entry[101+40*b+:11] = 11'(COLD_STREAM);
-          for (int i = 0; i < 16; i++)
-            env.model.line_data[env.model.line_key(t, (hpn << 12) + 64 * (16 * b + i))] =
-                tb_tests_cold_pkg::repeat_pattern(pattern);
-        end
-        bytes.delete();
-        for (int i = 0; i < 32; i++) bytes.push_back(entry[8*i+:8]);
-        tb_tests_cold_pkg::put_bytes(env, (longint'(env.map_base) << 12) + 32 * hpn, bytes);
-      end
-    end
-
-    // Frames 0 to 3 carved and full, no list holds a chunk
-    bytes.delete();
-    repeat (64) bytes.push_back(0);
-    for (int f = 0; f < NUM_TENANTS; f++) bytes[16*f+15] = 8'h80;
-    tb_tests_cold_pkg::put_bytes(env, longint'(env.rec_base) << 12, bytes);
-
-    bytes.delete();
-    repeat (320) bytes.push_back(0);
-    tb_tests_cold_pkg::put_bytes(env, ctrl, bytes);
-    tb_tests_cold_pkg::put_value(env, ctrl, 32'h4143_4d49, 4);
-    tb_tests_cold_pkg::put_value(env, ctrl + 4, NUM_TENANTS, 4);
-    tb_tests_cold_pkg::put_value(env, ctrl + 8, (frames - NUM_TENANTS) * 4096, 8);
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      tb_tests_cold_pkg::put_value(env, ctrl + 16 + 8 * t, 4096, 8);
-      tb_tests_cold_pkg::put_value(env, ctrl + 264 + 8 * t, 4096, 8);
-    end
-
-    env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
-    env.wait_status(ST_RESTORE_BUSY, 1'b0, "RESTORE");
-    env.read_reg(REG_STATUS, status);
-    if (!status[ST_READY])
-      tb_error($sformatf("preload_cold_all: RESTORE left READY clear (%08h)", status));
-    env.model.ready = 1'b1;
-    env.enable_tenants('1);
+    tb_tests_cold_pkg::preload_cold_tenants(env, NUM_TENANTS);
   endtask
 
   // Long same-ID sequences
