@@ -243,9 +243,11 @@ chunk bytes and the charges stay exact for the chunks as they then lie.
 An allocation does its reads before it changes anything. It reads the frame
 record of the chunk it is about to take and, when the next node is not cached
 and the list holds more than one chunk, the header of the list head. If
-either read fails, the allocation answers ``ok = 0`` and leaves the lists, the
-frontier, the free bytes, the chunk bytes and the charges as they were, and it
-has sent no write. A carve from the frontier reads nothing.
+either read fails, the allocation answers ``ok = 0`` with ``err = 1`` and
+leaves the lists, the frontier, the free bytes, the chunk bytes and the charges
+as they were, and it has sent no write. The flag tells the job that its
+allocation failed on DRAM rather than on space, so the job aborts as on any
+other error response. A carve from the frontier reads nothing.
 
 A free that cannot read its frame record pushes the chunk unmerged onto the
 list of its own class and leaves the record unwritten. The record then lacks
@@ -423,7 +425,9 @@ Ports
      - Allocation request (job, tenant, class)
    * - ``o_alloc_rsp_valid``, ``o_alloc_rsp``
      - out
-     - Response with job, ``ok`` and chunk pointer; no ready
+     - Response with job, ``ok``, ``err`` and chunk pointer; no ready. ``err``
+       is set with ``ok = 0`` when a read of the allocation failed, and is
+       clear when there was no space
    * - ``i_free_valid``, ``o_free_ready``, ``i_free``
      - in, out, in
      - Free of a chunk (tenant, class, pointer)
@@ -503,8 +507,9 @@ write whose B it fails still lands.
 
 The testbench checks:
 
-* every response against the model, including ``ok = 0`` when there is no
-  space;
+* every response against the model, including ``ok = 0`` with ``err = 0``
+  when there is no space, and ``err = 1`` when a read of the allocation was
+  answered with an error;
 * that no 64 B unit has two owners, and that every chunk lies inside the data
   area and is aligned to its size;
 * after every injected error, that each 64 B unit of each carved frame lies in

@@ -261,10 +261,10 @@ load. New chunks that are given up are freed only after every B of the job.
 Failures
 --------
 
-A job fails on an error response (lookup answer with ``err``, an R beat or B that is not OKAY, a
-commit answer with ``err``), on a decode fault in a stored slot, on a malformed cold block (a lane
-error or a length outside the stored range), on a refused reservation and on an allocation with
-``ok`` = 0. It always waits for its outstanding reads and B responses first. It then frees the new
+A job fails on an error response (lookup answer with ``err``, an R beat or B that is not OKAY, an
+allocation or commit answer with ``err``), on a decode fault in a stored slot, on a malformed cold
+block (a lane error or a length outside the stored range), on a refused reservation and on an
+allocation with ``ok`` = 0 and ``err`` = 0, which means no space. It always waits for its outstanding reads and B responses first. It then frees the new
 chunks it took, ends the reservation if it had one, leaves the entry as it was, releases the hold
 and completes every parked write, and every parked read not yet answered, with SLVERR.
 
@@ -576,11 +576,6 @@ Known issues
   ``i_hold_waiting``. The demotion then commits and the request parks for a promotion, as the
   interface specification states. A request still in its port queue is not seen at all, which
   the ingress documents.
-* An allocation answered with ``ok`` = 0 is taken as no space, also when the allocator saw an
-  error response on its list accesses, because the answer carries no error flag. Such a job then
-  counts ERR_SPACE (and PROMO_SKIPPED for a COLD page) instead of JOB_ERRORS and ERR_MEMORY, and
-  raises no MIG_ERR, although the interface specification counts allocator accesses among the
-  job's traffic. The allocator sets META_ERR in that case.
 * Each buffer has its own four feed registers of 512 bits, although only the buffer that owns a
   codec direction uses them.
 * The write-out of a rewrite starts only after the whole chunk is packed. A rewrite of a page

@@ -313,6 +313,7 @@ package imc_pkg;
   typedef struct packed {
     logic [JOB_W-1:0] job;
     logic ok;
+    logic err;  // with ok clear, a DRAM error rather than no space or quota
     logic [CHUNK_PTR_W-1:0] ptr;
   } alloc_rsp_t;
 

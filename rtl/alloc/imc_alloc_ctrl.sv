@@ -168,6 +168,7 @@ module imc_alloc_ctrl
   logic                           carve_r;
   logic                           pop_read_r;
   logic                           err_r;
+  logic                           read_err_r;
   logic         [CHUNK_PTR_W-1:0] next_ptr_r;
   logic         [      NODES-1:0] set_mask_r;
   logic         [      NODES-1:0] clear_mask_r;
@@ -316,6 +317,7 @@ module imc_alloc_ctrl
       list_sel_r        <= '0;
       prep_count_r      <= '0;
       err_r             <= 1'b0;
+      read_err_r        <= 1'b0;
       o_cmd_valid       <= 1'b0;
       o_alloc_rsp_valid <= 1'b0;
       o_init_done       <= 1'b0;
@@ -366,7 +368,8 @@ module imc_alloc_ctrl
 
       case (state_r)
         S_IDLE: begin
-          err_r <= 1'b0;
+          err_r      <= 1'b0;
+          read_err_r <= 1'b0;
           if (!running_r) begin
             // Out of reset the allocator starts as after an init
             free_bytes_r <= {1'b0, frames_total_r, 12'd0};
@@ -461,8 +464,9 @@ module imc_alloc_ctrl
           if (i_cmd_done) begin
             if (i_cmd_err) begin
               // Nothing has changed yet, so the list stays as it was
-              err_r   <= 1'b1;
-              state_r <= S_CHECK;
+              err_r      <= 1'b1;
+              read_err_r <= 1'b1;
+              state_r    <= S_CHECK;
             end else begin
               next_ptr_r <= i_cmd_rdata[CHUNK_PTR_W-1:0];
               state_r    <= S_POP_PREV;
@@ -668,8 +672,9 @@ module imc_alloc_ctrl
               state_r <= S_MERGE;
             end else if (i_cmd_err) begin
               // Nothing has changed yet, so the allocation fails cleanly
-              err_r   <= 1'b1;
-              state_r <= S_CHECK;
+              err_r      <= 1'b1;
+              read_err_r <= 1'b1;
+              state_r    <= S_CHECK;
             end else begin
               record_r <= i_cmd_rdata[RECORD_W*record_slot_r+:RECORD_W];
               state_r  <= (op_r == OP_FREE) ? S_MERGE : S_POP_FETCH;
@@ -713,6 +718,7 @@ module imc_alloc_ctrl
             o_alloc_rsp_valid <= 1'b1;
             o_alloc_rsp.job   <= job_r;
             o_alloc_rsp.ok    <= !err_r;
+            o_alloc_rsp.err   <= read_err_r;
             o_alloc_rsp.ptr   <= err_r ? '0 : ptr_r;
             if (!err_r) begin
               o_usage_update <= 1'b1;
@@ -840,6 +846,9 @@ module imc_alloc_ctrl
     o_alloc_rsp_valid && o_alloc_rsp.ok |-> (o_alloc_rsp.ptr & ~class_mask(
       class_r
   )) == '0);
+  a_rsp_err_not_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_rsp_valid && o_alloc_rsp.err |-> !o_alloc_rsp.ok);
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(

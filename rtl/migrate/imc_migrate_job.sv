@@ -419,7 +419,10 @@ module imc_migrate_job
       end
       J_ALLOC_WAIT: begin
         if (i_alloc_rsp_valid) begin
-          if (!i_alloc_rsp.ok) begin
+          if (i_alloc_rsp.err) begin
+            fail_nxt  = FAIL_MEMORY;
+            state_nxt = J_FREE_NEW;
+          end else if (!i_alloc_rsp.ok) begin
             fail_nxt  = demote_r ? FAIL_ABANDON : FAIL_SPACE;
             state_nxt = J_FREE_NEW;
           end else if ((alloc_left & ~(NUM_BLOCKS'(1) << alloc_idx_r)) != '0) begin

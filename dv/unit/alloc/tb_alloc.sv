@@ -515,6 +515,9 @@ module tb_alloc;
            expected_ptr
            ));
     end
+    if (rsp.err) begin
+      fail($sformatf("alloc t%0d c%0d: err set with no read error", tenant, cclass));
+    end
     if (rsp.ok) begin
       allocs_ok++;
       chunk.ptr = rsp.ptr;
@@ -893,6 +896,7 @@ module tb_alloc;
     if (ok) fail("2 KB alloc succeeded with no 2 KB free");
     raw_alloc(1, 7, rsp);
     if (rsp.ok) fail("alloc of class 7 answered ok");
+    if (rsp.err) fail("alloc of class 7 answered err = 1");
     check_counters("no space");
     data_limit = DATA_BASE + 24;
   endtask
@@ -1038,6 +1042,7 @@ module tb_alloc;
     u_dram.fail_next_read = 1'b1;
     raw_alloc(3, 0, rsp);
     if (rsp.ok) fail("alloc answered ok after a read error");
+    if (!rsp.err) fail("alloc answered err = 0 after a read error");
     check_counters("read error");
     if (meta_errs_seen == errors_before) fail("read error not reported");
     do_alloc(3, 0, ok, ptr);
@@ -1055,6 +1060,7 @@ module tb_alloc;
     u_dram.fail_next_read = 1'b1;
     raw_alloc(2, 6, rsp);
     if (rsp.ok) fail("alloc answered ok after a header read error");
+    if (!rsp.err) fail("alloc answered err = 0 after a header read error");
     do_alloc(2, 6, ok, ptr);
     do_alloc(2, 6, ok, ptr);
     check_counters("header read error");
@@ -1223,6 +1229,7 @@ module tb_alloc;
           accesses = u_dram.access_count;
           if (u_dram.failed_read) begin
             if (rsp.ok) fail($sformatf("%s: answered ok", where));
+            if (!rsp.err) fail($sformatf("%s: answered err = 0", where));
           end else begin
             check_alloc(tenant, 0, rsp, ok, ptr);
           end

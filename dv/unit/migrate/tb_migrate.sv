@@ -825,6 +825,7 @@ module tb_migrate;
   bit reserved_valid[NUM_JOBS];
   int reserved_tenant[NUM_JOBS];
   bit alloc_fail = 0;
+  bit alloc_err = 0;
   typedef struct {
     alloc_rsp_t answer;
     longint due;
@@ -866,7 +867,9 @@ module tb_migrate;
         answer     = '0;
         answer.job = alloc.job;
         if (!reserved_valid[alloc.job]) fail("allocation without a reservation");
-        if (!alloc_fail) begin
+        if (alloc_err) begin
+          answer.err = 1'b1;
+        end else if (!alloc_fail) begin
           answer.ok  = 1'b1;
           answer.ptr = CHUNK_PTR_W'(take_chunk(int'(alloc.cclass), int'(alloc.tenant)));
         end
@@ -1608,6 +1611,34 @@ module tb_migrate;
     if (err_space[2] != count_before + 1) fail("no space: space error not counted");
   endtask
 
+  // An allocation that failed on a DRAM error aborts the rewrite as an error, not for space
+  task automatic test_alloc_error();
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    int tag;
+    int errs;
+    int before_jobs;
+    int before_memory;
+    int before_space;
+    for (int i = 0; i < 64; i++) page[i] = rep8_line();
+    store_page(24'h780, 2, page);
+    errs = mig_errs;
+    before_jobs = job_errors[2];
+    before_memory = err_memory[2];
+    before_space = err_space[2];
+    alloc_err = 1;
+    lines = '{random_line()};
+    masks = '{'1};
+    tag = park_write(24'h780, 2, 7, lines, masks);
+    expect_refused(24'h780, 2, tag, entries[24'h780], "allocation error");
+    alloc_err = 0;
+    if (mig_errs != errs + 1) fail("allocation error: migration error not signalled once");
+    if (job_errors[2] != before_jobs + 1) fail("allocation error: job error not counted once");
+    if (err_memory[2] != before_memory + 1) fail("allocation error: memory error not counted");
+    if (err_space[2] != before_space) fail("allocation error: counted as a space error");
+  endtask
+
   task automatic test_error(input int phase);
     page_t page;
     line_t lines[$];
@@ -1991,6 +2022,49 @@ module tb_migrate;
     check_chunks("skipped promotion");
     if (promo_skipped[2] != before_skipped + 1) fail("skipped promotion: not counted once");
     if (err_space[2] != before_space + 1) fail("skipped promotion: space error not counted");
+  endtask
+
+  // A promotion whose allocation fails on a DRAM error is a job error, not a skipped promotion
+  task automatic test_promote_alloc_error();
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    entry_t old_entry;
+    int rd;
+    int wr;
+    int errs;
+    int before_jobs;
+    int before_memory;
+    int before_space;
+    int before_skipped;
+    logic [HPN_W-1:0] hpn;
+    hpn = 24'h1280;
+    page = mixed_page(2);
+    store_cold_page(hpn, 2, page);
+    old_entry = entries[hpn];
+    errs = mig_errs;
+    before_jobs = job_errors[2];
+    before_memory = err_memory[2];
+    before_space = err_space[2];
+    before_skipped = promo_skipped[2];
+    alloc_err = 1;
+    rd = park_read(hpn, 2, 17, 30);
+    lines = '{random_line()};
+    masks = '{'1};
+    wr = park_write(hpn, 2, 3, lines, masks);
+    wait_done('{rd, wr});
+    wait_idle();
+    alloc_err = 0;
+    check_resp(rd, RESP_OKAY, "promotion allocation error");
+    check_resp(wr, RESP_SLVERR, "promotion allocation error");
+    if (entry_of(hpn) !== old_entry) fail("promotion allocation error: entry changed");
+    check_cold_page(hpn, 2, "promotion allocation error");
+    check_chunks("promotion allocation error");
+    if (mig_errs != errs + 1) fail("promotion allocation error: migration error not signalled once");
+    if (job_errors[2] != before_jobs + 1) fail("promotion allocation error: job error not counted once");
+    if (err_memory[2] != before_memory + 1) fail("promotion allocation error: memory error not counted");
+    if (err_space[2] != before_space) fail("promotion allocation error: counted as a space error");
+    if (promo_skipped[2] != before_skipped) fail("promotion allocation error: counted as skipped");
   endtask
 
   // Errors on each phase of a promotion: 0 the lookup, 1 a block read, 2 a malformed block,
@@ -2768,6 +2842,7 @@ module tb_migrate;
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
     test_promote_skipped();
+    test_promote_alloc_error();
     test_tag_reuse();
     for (int phase = 0; phase < 5; phase++) test_promote_error(phase);
     test_demote(24'h1400, 3, 0);
@@ -2800,6 +2875,7 @@ module tb_migrate;
     test_both_buffers();
     test_quota();
     test_no_space();
+    test_alloc_error();
     for (int phase = 0; phase < 4; phase++) test_error(phase);
     test_decode_fault();
     test_start_order();
