@@ -321,9 +321,10 @@ marks_during_scan          Single-line reads of a ZERO page in region 1, one per
 bg_window_cold             BG_SHARE of 256 beats, DRAM latency up to 364 cycles and AR  Finding 5
                            accepted 60% of cycles, tenants 1 to 3 reading at random as
                            fast as they can, while tenant 0 promotes eight COLD pages
-                           loaded by RESTORE, then demotes six pages and promotes them
-                           again. No 4,096-cycle window at the port may
-                           hold more background beats than the share.
+                           loaded by RESTORE, then demotes all 14 HOT pages of its
+                           region and promotes six of them again. No 4,096-cycle
+                           window at the port may hold more background beats than
+                           the share.
 quota_demotion             Tenant 0 holds one raw page (4 KB) with a QUOTA of 6 KB. A   Finding 8
                            first write to a ZERO page must be refused before the page
                            is demoted. One issued during the demotion may end either

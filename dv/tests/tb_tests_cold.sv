@@ -1154,7 +1154,9 @@ package tb_tests_cold_pkg;
     env.wait_idle();
     env.max_outstanding = 32;
 
-    // Eight preloaded COLD pages promoted, then six pages demoted and promoted again
+    // Eight preloaded COLD pages promoted. Tenant 0's partition is one region, so the second
+    // epoch demotes all 14 HOT pages in HPN order, the eight promoted ones first, and only then
+    // do the reads of pages 20 to 25 park and promote them again.
     fork
       reader(env, 1, 0, 16, stop);
       reader(env, 2, 0, 16, stop);
@@ -1162,7 +1164,7 @@ package tb_tests_cold_pkg;
       begin
         for (int i = 0; i < 8; i++) env.issue(env.new_txn(0, 1'b0, env.page_of(0, i), 0, 63));
         wait_count(env, 0, CNT_PROMOTIONS, 8, "bg_window_cold", ok);
-        if (ok) demote_pages(env, 0, 6, "bg_window_cold", ok, 1'b0);
+        if (ok) demote_pages(env, 0, 14, "bg_window_cold", ok, 1'b0);
         if (ok) begin
           for (int i = 0; i < 6; i++)
             env.issue(env.new_txn(0, 1'b0, env.page_of(0, 20 + i), 0, 63));
