@@ -12,16 +12,16 @@ module imc_migrate_cold_load
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                  i_start,
+    input  logic                    i_start,
     // Only the COLD fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  entry_t                i_entry,
+    input  entry_t                  i_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [   BLOCK_W-1:0] i_first_block,
-    input  logic [  TENANT_W-1:0] i_tenant,
-    output logic                  o_done,
-    output logic                  o_err,
-    output logic [NUM_BLOCKS-1:0] o_block_ready,
+    input  logic   [   BLOCK_W-1:0] i_first_block,
+    input  logic   [  TENANT_W-1:0] i_tenant,
+    output logic                    o_done,
+    output logic                    o_err,
+    output logic   [NUM_BLOCKS-1:0] o_block_ready,
 
     output logic       o_mem_rd_valid,
     input  logic       i_mem_rd_ready,
@@ -63,17 +63,15 @@ module imc_migrate_cold_load
 
   typedef logic [NUM_BLOCKS-1:0][BLOCK_BEATS_W-1:0] block_counts_t;
 
-  cold_state_e                  state_r;
-  block_counts_t                beats;
-  block_counts_t                landed_r;
-  block_counts_t                fed_r;
-  logic          [         2:0] rd_pos_r;
-  logic          [         5:0] beats_out_r;
+  cold_state_e                    state_r;
+  block_counts_t                  beats;
+  block_counts_t                  landed_r;
+  block_counts_t                  fed_r;
+  logic          [           2:0] rd_pos_r;
+  logic          [           5:0] beats_out_r;
   logic          [NUM_BLOCKS-1:0] done_r;
   logic          [NUM_BLOCKS-1:0] bad_r;
-  logic                         started_r;
-  logic          [   BLOCK_W-1:0] feed_rr_r;
-  logic          [   BLOCK_W-1:0] out_rr_r;
+  logic                           started_r;
 
   for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_len
     assign o_dec_len[b] = i_entry.layout.cold.block[b].len;
@@ -102,7 +100,7 @@ module imc_migrate_cold_load
   assign rd_take = o_mem_rd_valid && i_mem_rd_ready;
 
   // Landed beats go to their staging row
-  logic [ROW_W-1:0] land_row;
+  logic [  ROW_W-1:0] land_row;
   logic [BLOCK_W-1:0] land_block;
 
   assign land_row   = i_rdata.ctx[ROW_W-1:0] + ROW_W'(i_rdata.beat);
@@ -110,6 +108,7 @@ module imc_migrate_cold_load
 
   // Feed: one staging read per cycle, round robin over lanes with a word landed and room
   logic [NUM_BLOCKS-1:0] feedable;
+  logic [NUM_BLOCKS-1:0] feed_grant;
   logic feed_any;
   logic [BLOCK_W-1:0] feed_lane;
 
@@ -117,36 +116,44 @@ module imc_migrate_cold_load
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       feedable[b] = started_r && (fed_r[b] < landed_r[b]) && i_feed_can_issue[b];
     end
-    feed_any  = 1'b0;
-    feed_lane = '0;
-    for (int k = NUM_BLOCKS - 1; k >= 0; k--) begin
-      if (feedable[feed_rr_r+BLOCK_W'(k)]) begin
-        feed_any  = 1'b1;
-        feed_lane = feed_rr_r + BLOCK_W'(k);
-      end
-    end
   end
+
+  imc_rr_arb #(
+      .N(NUM_BLOCKS)
+  ) u_feed_rr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (feedable),
+      .i_take     (o_rd_en),
+      .o_valid    (feed_any),
+      .o_grant    (feed_grant),
+      .o_grant_idx(feed_lane)
+  );
 
   assign o_rd_en     = feed_any && !i_rd_block;
   assign o_rd_addr   = ROW_W'(STAGE_BASE) + {feed_lane, fed_r[feed_lane][3:0]};
   assign o_feed_lane = feed_lane;
 
   // Lines out: one row write per cycle, after any landing beat
+  logic [NUM_BLOCKS-1:0] out_grant;
   logic out_any;
+  logic out_take;
   logic [BLOCK_W-1:0] out_lane;
 
-  always_comb begin
-    out_any  = 1'b0;
-    out_lane = '0;
-    for (int k = NUM_BLOCKS - 1; k >= 0; k--) begin
-      if (i_dec_out_valid[out_rr_r+BLOCK_W'(k)]) begin
-        out_any  = 1'b1;
-        out_lane = out_rr_r + BLOCK_W'(k);
-      end
-    end
-    o_dec_out_ready = '0;
-    o_dec_out_ready[out_lane] = out_any && !i_rdata_valid && (state_r == K_RUN);
-  end
+  imc_rr_arb #(
+      .N(NUM_BLOCKS)
+  ) u_out_rr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_dec_out_valid),
+      .i_take     (out_take),
+      .o_valid    (out_any),
+      .o_grant    (out_grant),
+      .o_grant_idx(out_lane)
+  );
+
+  assign out_take        = out_any && !i_rdata_valid && (state_r == K_RUN);
+  assign o_dec_out_ready = out_take ? out_grant : '0;
 
   always_comb begin
     o_wr_en   = 1'b0;
@@ -156,7 +163,7 @@ module imc_migrate_cold_load
       o_wr_en   = 1'b1;
       o_wr_addr = land_row;
       o_wr_data = i_rdata.data;
-    end else if (o_dec_out_ready[out_lane]) begin
+    end else if (out_take) begin
       o_wr_en   = 1'b1;
       o_wr_addr = {1'b0, out_lane, i_dec_out_index[out_lane]};
       o_wr_data = i_dec_out_data[out_lane];
@@ -178,8 +185,6 @@ module imc_migrate_cold_load
       done_r      <= '0;
       bad_r       <= '0;
       started_r   <= 1'b0;
-      feed_rr_r   <= '0;
-      out_rr_r    <= '0;
     end else begin
       beats_out_r <= beats_out_r + (rd_take ? 6'(beats[rd_block]) : 6'd0) - 6'(i_rdata_valid);
       if (i_rdata_valid) begin
@@ -188,12 +193,10 @@ module imc_migrate_cold_load
           bad_r[land_block] <= 1'b1;
         end
       end
-      if (o_rd_en) begin
-        fed_r[feed_lane] <= fed_r[feed_lane] + 5'd1;
-        feed_rr_r <= feed_lane + 1'b1;
-      end
-      if (o_dec_out_ready[out_lane]) begin
-        out_rr_r <= out_lane + 1'b1;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (o_rd_en && feed_grant[b]) begin
+          fed_r[b] <= fed_r[b] + 5'd1;
+        end
       end
       if (rd_take || rd_skip) begin
         rd_pos_r <= rd_pos_r + 3'd1;
@@ -247,11 +250,15 @@ module imc_migrate_cold_load
       o_mem_rd
   ));
   a_lengths_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == K_RUN |-> cold_len_valid(i_entry.layout.cold.block[0].len) &&
-      cold_len_valid(i_entry.layout.cold.block[1].len) &&
-      cold_len_valid(i_entry.layout.cold.block[2].len) &&
-      cold_len_valid(i_entry.layout.cold.block[3].len));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == K_RUN |-> cold_len_valid(
+      i_entry.layout.cold.block[0].len
+  ) && cold_len_valid(
+      i_entry.layout.cold.block[1].len
+  ) && cold_len_valid(
+      i_entry.layout.cold.block[2].len
+  ) && cold_len_valid(
+      i_entry.layout.cold.block[3].len
+  ));
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rdata_valid |-> beats_out_r != '0 && land_row >= ROW_W'(STAGE_BASE));

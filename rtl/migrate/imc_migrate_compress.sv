@@ -10,9 +10,9 @@ module imc_migrate_compress
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                                   i_start,
-    output logic                                   o_done,
-    output logic [LINES_PER_PAGE-1:0]              o_zero_map,
+    input  logic                                       i_start,
+    output logic                                       o_done,
+    output logic [LINES_PER_PAGE-1:0]                  o_zero_map,
     output logic [    NUM_BLOCKS-1:0][BLOCK_LEN_W-1:0] o_len,
 
     output logic                  o_rd_en,
@@ -48,13 +48,12 @@ module imc_migrate_compress
   logic [NUM_BLOCKS-1:0][BLOCK_BEATS_W-1:0] fed_r;
   logic [NUM_BLOCKS-1:0] done_r;
   logic started_r;
-  logic [BLOCK_W-1:0] feed_rr_r;
-  logic [BLOCK_W-1:0] out_rr_r;
   logic inflight_r;
   logic [LINE_W-1:0] inflight_line_r;
 
   // Feed, one row per cycle round robin over the lanes
   logic [NUM_BLOCKS-1:0] feedable;
+  logic [NUM_BLOCKS-1:0] feed_grant;
   logic feed_any;
   logic [BLOCK_W-1:0] feed_lane;
 
@@ -62,43 +61,48 @@ module imc_migrate_compress
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       feedable[b] = started_r && !fed_r[b][4] && i_feed_can_issue[b];
     end
-    feed_any  = 1'b0;
-    feed_lane = '0;
-    for (int k = NUM_BLOCKS - 1; k >= 0; k--) begin
-      if (feedable[feed_rr_r+BLOCK_W'(k)]) begin
-        feed_any  = 1'b1;
-        feed_lane = feed_rr_r + BLOCK_W'(k);
-      end
-    end
   end
+
+  imc_rr_arb #(
+      .N(NUM_BLOCKS)
+  ) u_feed_rr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (feedable),
+      .i_take     (feed_any),
+      .o_valid    (feed_any),
+      .o_grant    (feed_grant),
+      .o_grant_idx(feed_lane)
+  );
 
   assign o_rd_en     = feed_any;
   assign o_rd_addr   = {feed_lane, fed_r[feed_lane][3:0]};
   assign o_feed_lane = feed_lane;
 
   // Stored words into the staging rows
+  logic [NUM_BLOCKS-1:0] out_grant;
   logic out_any;
   logic [BLOCK_W-1:0] out_lane;
 
-  always_comb begin
-    out_any  = 1'b0;
-    out_lane = '0;
-    for (int k = NUM_BLOCKS - 1; k >= 0; k--) begin
-      if (i_cmp_out_valid[out_rr_r+BLOCK_W'(k)]) begin
-        out_any  = 1'b1;
-        out_lane = out_rr_r + BLOCK_W'(k);
-      end
-    end
-    o_cmp_out_ready = '0;
-    o_cmp_out_ready[out_lane] = out_any && (state_r == P_RUN);
-  end
+  imc_rr_arb #(
+      .N(NUM_BLOCKS)
+  ) u_out_rr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_cmp_out_valid),
+      .i_take     (o_wr_en),
+      .o_valid    (out_any),
+      .o_grant    (out_grant),
+      .o_grant_idx(out_lane)
+  );
 
-  assign o_wr_en   = o_cmp_out_ready[out_lane];
-  assign o_wr_addr = ROW_W'(STAGE_BASE) + {1'b0, out_lane, i_cmp_out_index[out_lane]};
-  assign o_wr_data = i_cmp_out_data[out_lane];
+  assign o_wr_en         = out_any && (state_r == P_RUN);
+  assign o_cmp_out_ready = o_wr_en ? out_grant : '0;
+  assign o_wr_addr       = ROW_W'(STAGE_BASE) + {1'b0, out_lane, i_cmp_out_index[out_lane]};
+  assign o_wr_data       = i_cmp_out_data[out_lane];
 
-  assign o_cmp_req   = (state_r == P_RUN);
-  assign o_cmp_start = (state_r == P_RUN) && i_cmp_grant && !started_r;
+  assign o_cmp_req       = (state_r == P_RUN);
+  assign o_cmp_start     = (state_r == P_RUN) && i_cmp_grant && !started_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,17 +110,13 @@ module imc_migrate_compress
       fed_r      <= '0;
       done_r     <= '0;
       started_r  <= 1'b0;
-      feed_rr_r  <= '0;
-      out_rr_r   <= '0;
       inflight_r <= 1'b0;
     end else begin
       inflight_r <= o_rd_en;
-      if (o_rd_en) begin
-        fed_r[feed_lane] <= fed_r[feed_lane] + 5'd1;
-        feed_rr_r <= feed_lane + 1'b1;
-      end
-      if (o_wr_en) begin
-        out_rr_r <= out_lane + 1'b1;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        if (o_rd_en && feed_grant[b]) begin
+          fed_r[b] <= fed_r[b] + 5'd1;
+        end
       end
       if (o_cmp_start) begin
         started_r <= 1'b1;
