@@ -161,16 +161,17 @@ module imc_migrate_queue
   // waited, the demotion input has the next turn and o_park_ready stays low for it. Waiting
   // parks would otherwise take every entry that frees in a full queue.
   logic demote_turn_r;
+  logic demote_allowed;
   logic demote_wait;
   logic demote_first;
   logic park_in;
   logic demote_in;
 
-  assign demote_wait = i_demote_valid && (i_demote_release || demote_admit);
+  assign demote_allowed = i_demote_release || demote_admit;
+  assign demote_wait = i_demote_valid && demote_allowed;
   assign demote_first = demote_turn_r && demote_wait;
   assign o_park_ready = in_ready && !demote_first;
-  assign o_demote_ready = in_ready && (i_demote_release || demote_admit) &&
-                          (demote_first || !i_park_valid);
+  assign o_demote_ready = in_ready && demote_allowed && (demote_first || !i_park_valid);
   assign park_in = i_park_valid && o_park_ready;
   assign demote_in = i_demote_valid && o_demote_ready;
 
