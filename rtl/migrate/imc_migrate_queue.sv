@@ -393,6 +393,9 @@ module imc_migrate_queue
   a_park_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid |-> i_park.tag < TRK_W'(NUM_TRACKERS));
+  a_park_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_ready && !i_demote_valid |-> o_park_ready);
   a_demote_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_demote_valid && !o_demote_ready |=> i_demote_valid && $stable(
