@@ -519,9 +519,9 @@ alloc_error_exact      Three jobs of tenant 0, each started from INIT: a first  
                        then once per access with an error response on that access
                        alone. A job that fails must leave free bytes (from the
                        control block after FLUSH), USAGE and CHUNK_BYTES as they
-                       were and count ERR_SPACE. A failed write must change no
-                       figure of the clean run. A failed read in a free may leave
-                       USAGE up to 4 KB higher. After each failed read the flushed
+                       were and count JOB_ERRORS, not ERR_SPACE. A failed write
+                       must change no figure of the clean run. A failed read in
+                       a free may leave USAGE up to 4 KB higher. After each failed read the flushed
                        image must account for every chunk, with the unmerged
                        chunks that the allocator specification allows.
 quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frames   Finding 8

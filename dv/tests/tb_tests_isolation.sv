@@ -420,6 +420,7 @@ package tb_tests_isolation_pkg;
     longint unsigned usage;
     longint unsigned chunk_bytes;
     longint unsigned space_errors;
+    longint unsigned job_errors;
   } alloc_figures_t;
 
   task automatic alloc_figures(tb_env env, output alloc_figures_t figures);
@@ -429,11 +430,13 @@ package tb_tests_isolation_pkg;
     read_figure(env, env.tenant_reg(0, TREG_USAGE_LO), figures.usage);
     read_figure(env, env.tenant_reg(0, TREG_CHUNK_BYTES_LO), figures.chunk_bytes);
     env.read_counter(0, CNT_ERR_SPACE, figures.space_errors);
+    env.read_counter(0, CNT_JOB_ERRORS, figures.job_errors);
   endtask
 
   function automatic string show(alloc_figures_t figures);
-    return $sformatf("free bytes %0d USAGE %0d CHUNK_BYTES %0d ERR_SPACE %0d", figures.free_bytes,
-                     figures.usage, figures.chunk_bytes, figures.space_errors);
+    return $sformatf("free bytes %0d USAGE %0d CHUNK_BYTES %0d ERR_SPACE %0d JOB_ERRORS %0d",
+                     figures.free_bytes, figures.usage, figures.chunk_bytes, figures.space_errors,
+                     figures.job_errors);
   endfunction
 
   // Starts from INIT, so every trial of one case runs the same job. Index -1 arms nothing and
@@ -506,7 +509,8 @@ package tb_tests_isolation_pkg;
         end else if (failed) begin
           if (after.free_bytes != prior.free_bytes || after.usage != prior.usage ||
               after.chunk_bytes != prior.chunk_bytes ||
-              after.space_errors != prior.space_errors + 1)
+              after.space_errors != prior.space_errors ||
+              after.job_errors != prior.job_errors + 1)
             tb_error($sformatf("alloc_error_exact: %s read %0d failed the job, %s prior it",
                                name.name(), index, show(prior)));
         end else if (after.free_bytes != clean.free_bytes ||
