@@ -264,9 +264,10 @@ Failures
 A job fails on an error response (lookup answer with ``err``, an R beat or B that is not OKAY, an
 allocation or commit answer with ``err``), on a decode fault in a stored slot, on a malformed cold
 block (a lane error or a length outside the stored range), on a refused reservation and on an
-allocation with ``ok`` = 0 and ``err`` = 0, which means no space. It always waits for its outstanding reads and B responses first. It then frees the new
-chunks it took, ends the reservation if it had one, leaves the entry as it was, releases the hold
-and completes every parked write, and every parked read not yet answered, with SLVERR.
+allocation with ``ok`` = 0 and ``err`` = 0, which means no space. It always waits for its
+outstanding reads and B responses first. It then frees the new chunks it took, ends the
+reservation if it had one, leaves the entry as it was, releases the hold and completes every
+parked write, and every parked read not yet answered, with SLVERR.
 
 ================================== ============== ============================== =========
 Cause                              ``o_mig_err``  Counters                       Entry
@@ -501,6 +502,8 @@ becomes zero          Zeros written over the only nonzero lines give the all-zer
 merge                 Two overlapping parks on one page while the hold waits share one job
 both buffers          Two jobs hold their pages at the same time
 quota, no space       Refused reservation and failed allocation give SLVERR, entry and chunks kept
+allocation error      An allocation answered with ``err`` fails the rewrite with JOB_ERRORS,
+                      ERR_MEMORY and one MIG_ERR pulse, and no ERR_SPACE
 decode fault          A stored 16 B slot with header 0x07 fails the job like an error response
 error 0 to 7          Error on the lookup, a load read, a write and the commit, fast and slow
 start order           Round robin over tenants, oldest first within a tenant
@@ -515,6 +518,8 @@ tag reuse             Two writes to another page reuse the tag of a read that a 
                       writes
 skipped promotion     Quota refuses the promotion: the read OKAY, the write SLVERR, entry and
                       chunks unchanged, PROMO_SKIPPED and ERR_SPACE once
+promotion alloc error An allocation answered with ``err``: the read OKAY, the write SLVERR, the
+                      page COLD, JOB_ERRORS and MIG_ERR once, no PROMO_SKIPPED or ERR_SPACE
 promotion error 0-4   Error on the lookup, a block read, a malformed block, a write and the
                       commit: SLVERR for what was not answered, JOB_ERRORS and the interrupt once
 demotion              Pages with zero, repeating, near-duplicate and random blocks become COLD,
