@@ -413,6 +413,19 @@ was, releases the hold and completes its parked writes with SLVERR. An error res
 MIG_ERR. The two job engines share the engine's ports through round-robin arbiters, and answers
 find their job by job index, by memory context or, for the write buffer, by request order.
 
+The epoch scanner sits inside ``imc_migrate`` and queues the demotions. Each 256 KB region has
+two bits: an access bit that the ingress sets for every request, and a hot bit that a job sets
+when it leaves a page of the region possibly HOT. At each epoch the scanner reads both in words
+of 64 regions, one word per cycle, over the enabled partitions, and clears the access bits. Only
+a region whose access bit stayed clear and whose hot bit is set is looked up, page by page, with
+four lookups in flight. The lookups share the jobs' port to ``imc_xlat`` and carry ids 4 to 7,
+the buffers keeping ids 0 and 1. The jobs' lookups go first, and ``imc_xlat`` keeps two of the six
+job-class miss registers free of scanner lookups, so a job's lookup never waits for the scanner.
+Answers retire in page order, so the demotions still leave in ascending HPN order. A region
+whose pages were all looked up without an error, with every HOT page queued, gets its hot bit
+cleared. INIT clears all hot bits and RESTORE sets them all, because the restored table may hold
+HOT pages anywhere. The Migration engine document (Epoch scanner) has the pipeline.
+
 Cold codec
 ----------
 
@@ -577,8 +590,11 @@ wide register-file macros with a bit write mask.
      - Beat buffer, 64 x 512
      - 8 x ``fakeregfile_64x64``
    * - ``imc_migrate``
-     - Job buffers, 2 of 64 x 512
-     - 16 x ``fakeregfile_64x64``
+     - Job buffers, 2 of 128 x 512
+     - 16 x ``fakeregfile_128x64``
+   * - ``imc_migrate``, scanner
+     - Access bits and hot bits, 2 of 4,096 x 64
+     - 64 x ``fakeregfile_128x64``
    * - ``imc_cold``, per compressor lane
      - Hash table 128 x 80, two probe copies 128 x 64, line copy 16 x 512
      - 4 x ``fakeregfile_128x64`` and 8 x ``fakeregfile_64x64`` (the line copy uses 16 of their
@@ -590,8 +606,9 @@ wide register-file macros with a bit write mask.
 Everything else is flops. The largest flop arrays are the cache tags with their valid, dirty and
 tree bits (about 20,000 bits), the 96 x 96 conflict matrix, the four write buffer masks of 64 x 64
 bits (at the macro threshold), the 80 counters of 64 bits, which can all step in one cycle, and the
-allocator's list state. The access bits, planned as 262,144 bits in register-file macros, are not
-built yet.
+allocator's list state, and the 4,096 stale flags of the access bits. The hot bits need no such
+flags and have no reset. INIT and RESTORE write all their words in 4,096 cycles, and no scan reads
+them before, because every tenant is disabled until one of the two.
 
 Not built in this release
 -------------------------

@@ -321,50 +321,142 @@ compresses each block:
 
 The zero bits of the COLD entry are those of the page's all-zero lines. The demotion gives up
 and leaves the page HOT if the chunks of the four blocks together are not smaller than the hot
-chunk, or if a request on the page waits or is parked at any time from the hold's grant until
-the demotion sends its commit. Otherwise it allocates the block chunks, writes them, commits the
-COLD entry after every write has its B, frees the hot chunk, and counts DEMOTIONS. A demotion
-never needs quota, because it always frees more than it takes (it reserves 0 bytes, which is
-always granted), and it never allocates before its size check has passed. Its allocations are
-charged when they are made and its free when it is applied, so between the two the tenant's
-USAGE can exceed QUOTA by the frames the demotion carved. A rewrite of the same tenant that
-reserves in that window is checked against the raised charge and may be refused, although it
-would fit after the demotion's free. An allocation that finds no space also makes the demotion
-give up. Every demotion that gives up, and every one that finds the page no longer HOT or owned
-by another tenant, counts once in DEMO_ABANDONED and leaves the entry and chunks as they were.
+chunk, or if a request on the page stops it (see the stop window below). Otherwise it allocates
+the block chunks, writes them, commits the COLD entry after every write has its B, frees the hot
+chunk, and counts DEMOTIONS. A demotion never needs quota, because it always frees more than it
+takes (it reserves 0 bytes, which is always granted), and it never allocates before its size
+check has passed. Its allocations are charged when they are made and its free when it is
+applied, so between the two the tenant's USAGE can exceed QUOTA by the frames the demotion
+carved. A rewrite of the same tenant that reserves in that window is checked against the raised
+charge and may be refused, although it would fit after the demotion's free. An allocation that
+finds no space also makes the demotion give up. Every demotion that gives up, and every one that
+finds the page no longer HOT or owned by another tenant, counts once in DEMO_ABANDONED and leaves
+the entry and chunks as they were.
 
-So a write to a page during its demotion makes the demotion give up. The write then completes
-as a hot write, and the page stays HOT. A request accepted in the last few cycles before the
-commit may not be seen waiting in time; it then finds the page COLD after the hold is released
-and parks for a promotion, so the data it reads or writes is the same either way. A request
-accepted after the commit finds the page COLD and parks for a promotion.
+**Stop window.** A request on the page stops the demotion if it is outstanding at any time in
+the demotion's stop window. A request is outstanding from its AR or AW handshake until it has
+finished its access (a read once its data has been read, a write once its data has been
+written). A write whose W data has not all arrived is outstanding, although it never delays the
+grant. The window opens when the hold is granted and closes in a cycle that is seen at the
+memory port:
+
+* for a demotion that writes at least one block chunk, the cycle of the last B handshake of its
+  chunk writes (``i_m_bvalid`` and ``o_m_bready`` high);
+* for a demotion whose four blocks are all zero, so that it writes no chunk, the cycle of the
+  last R beat that its load reads from the hot chunk.
+
+The hold is granted only once no request on the page is ACTIVE, and every request that arrives
+later waits for the hold, so a request on the page is outstanding in the window exactly when its
+handshake is no later than the closing cycle and its access had not finished when the hold was
+granted. The outcomes are:
+
+============================================= ==============================================
+Request                                       Outcome
+============================================= ==============================================
+Access finished before the hold was granted   It is ordered before the demotion, whose COLD
+                                              page holds its data.
+Outstanding in the window                     The demotion gives up and counts
+                                              DEMO_ABANDONED. The page stays HOT, and the
+                                              request runs on it after the hold is released.
+                                              Nothing is promoted.
+Handshake after the closing cycle             The demotion commits COLD and counts DEMOTIONS.
+                                              The request waits for the hold, finds the page
+                                              COLD, parks and is served by the promotion, so
+                                              it reads and writes the same data.
+============================================= ==============================================
+
+A testbench can aim at both edges. For the closing edge it holds back the B of the demotion's
+last chunk write and presents the request with its handshake in the cycle of that B (the
+demotion gives up) or in the cycle after it (the demotion commits). The grant is not seen at the
+ports. Note that a request made before the scan reads its region's bits marks the region, so
+the scan demotes nothing there. For the opening edge the testbench therefore uses a page whose
+entry is not cached and presents the request after the scanner's read of that entry (a
+background metadata read of the entry's address). A request whose access has not finished by
+the demotion's first read of the hot chunk was outstanding at the grant and stops the demotion.
+A write whose W data is held back until after that read is such a request. A demotion that
+neither reads nor writes a chunk (slot size 0 and every line's zero bit set) has no edge at the
+ports. A request accepted while it holds the page may fall on either side of it, and the data it
+sees is the same either way.
 
 Access bits and epochs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Host space is divided into regions of 256 KB (64 pages, HPN bits 23:6). Each region has one
-access bit, which every request that passes the partition check sets. An epoch starts when the
-epoch timer expires (every EPOCH_CYCLES cycles, if that register is not 0) or when software writes
-CTRL.EPOCH. At the start of an epoch each tenant's token count is set to its DEMOTE_TOKENS, and the
-scanner visits the regions that overlap an enabled tenant's partition, in ascending order. It reads
-and clears each region's bit. For a region whose bit was clear, it looks up every page of the
-region inside the partition, in ascending HPN order and without filling the translation cache
-with them, and queues a demotion for each HOT page while the tenant has a token left. A lookup
-that gets an error response queues nothing for its page and sets STATUS.META_ERR and its
-interrupt, as any mapping entry fill does. Each queued demotion takes one
-token. A tenant whose tokens run out gets no more demotions in this epoch. Tokens left over are
-not carried into the next epoch.
+Host space is divided into regions of 256 KB (64 pages, HPN bits 23:6). Each region has two
+bits. Its access bit is set by every request that passes the partition check. Its hot bit is set
+whenever a page of the region may have become HOT, and it is cleared by a scan that leaves no
+HOT page in the region. A region whose hot bit is clear holds no HOT page, apart from pages of
+running jobs and queued demotions, so a scan skips it without a lookup. A region never written since INIT, and one holding only ZERO and COLD pages,
+therefore costs a scan nothing but its share of one bit-word read.
 
-The bits are read and cleared in words of 64 regions (HPN bits 23:12). A word is cleared whole,
-so a region that shares a word with a visited region is cleared too, even when no enabled
-partition covers it. A request sets its bit a few cycles after it takes its tracker. A request
-that takes its tracker while a scan runs, or in the 8 cycles before an epoch starts, counts as an
-access in that epoch's scan or in the next one, and always in one of them. So a mark that arrives
-while the scanner clears the same region is kept, and the region counts as accessed in the next
-epoch. Reset clears the access bits. Marks made before an
+An epoch starts when the epoch timer expires (every EPOCH_CYCLES cycles, if that register is not
+0) or when software writes CTRL.EPOCH. At the start of an epoch each tenant's token count is set
+to its DEMOTE_TOKENS, and the scanner visits the regions that overlap an enabled tenant's
+partition, in ascending order. It reads each region's two bits and clears the access bit. A
+region is a candidate when its access bit was clear and its hot bit was set. For each candidate
+the scanner looks up every page of the region inside the partition, without filling the
+translation cache with them, and queues a demotion for each HOT page while the tenant has a
+token left. Up to four lookups are in flight, and their answers may return in any order, but
+the demotions are queued in ascending HPN order and the tokens are taken in that order. A
+lookup is sent only while its tenant has a token left, so up to three lookups of a tenant may be
+sent that its tokens no longer cover, and their answers queue nothing. A lookup that gets an
+error response queues nothing for its page and sets STATUS.META_ERR and its interrupt, as any
+mapping entry fill does. Each queued demotion takes one token. A tenant whose tokens run out
+gets no more demotions in this epoch. Tokens left over are not carried into the next epoch.
+
+**Hot bits.** A region's hot bit is set when a migration job releases the hold of one of its
+pages and the page may be HOT after the job. That is every job end except one that committed a
+COLD or ZERO entry, or that found the page COLD or ZERO and left it as it was. So a rewrite that
+commits a HOT entry (an overflow relayout, the first nonzero write to a ZERO page or a
+promotion) sets it, and so do a demotion that gives up or fails, a rewrite or release that
+fails on a HOT page, and a job whose entry lookup got an error response. A demotion that the
+queue drops, because its page already has a job, sets the bit in the cycle it is dropped. No
+other event makes a page HOT.
+
+The scanner clears a candidate's hot bit when it has looked up all 64 pages of the region in
+this scan, every answer came without an error, and every HOT page was queued for demotion. A
+demotion that then gives up, fails or is dropped sets the bit again when it ends. A region
+keeps its hot bit when the scan could not look at all of it:
+
+* a page of the region lies outside every enabled partition (a region at a partition's edge
+  keeps its bit, because the pages of the other side are not looked up);
+* the tenant ran out of tokens before the last HOT page of the region was queued, or before the
+  last page was looked up;
+* a lookup got an error response. The page's type is not known, so the region stays a
+  candidate and is looked up again in the next epoch whose scan finds its access bit clear.
+
+A set that meets the scan of its own region keeps the bit. Every set that reaches the bits from
+the start of the region's pass (before its first lookup is sent) until the cycle in which the
+clear is written cancels the clear, and a later set is written after it. So a page that becomes
+HOT in a region while the scan is in it is either looked up by this scan, or its region stays a
+candidate for the next one. A set that is written after the scan has read the region's word
+counts in the next scan.
+
+The bits keep their state through a pause, so a FLUSH in mid-scan stops the scan before its
+next lookup, and the scan goes on after RESUME with the same candidates. An epoch that starts
+while a scan runs is skipped as below and changes no bit. INIT clears every hot bit, because
+every page of the programmed partitions is ZERO afterwards, and RESTORE sets every hot bit,
+because the restored mapping table may hold HOT pages anywhere. Both do so by writing the 4,096
+words in ascending order from the cycle in which they start, and a scan reads a word only after
+it has been written. Sets that arrive during these 4,096 cycles are dropped, and a scan that is
+running when INIT or RESTORE starts clears no hot bit from then on. Reset leaves the hot bits
+undefined. After reset every tenant is disabled until INIT or RESTORE, which writes them before
+any scan can read them. So after RESTORE the second epoch's scan looks up every page of every
+region whose access bit is clear, and later scans look up only the regions that still hold HOT
+pages. A page that was outside every
+partition at INIT and is added to one later has whatever entry DRAM held, and its region is not
+a candidate until a job on it sets the bit.
+
+**Access bits.** The bits are read and cleared in words of 64 regions (HPN bits 23:12). A word's
+access bits are cleared whole, so a region that shares a word with a visited region is cleared
+too, even when no enabled partition covers it. A request sets its access bit a few cycles after
+it takes its tracker. A request that takes its tracker while a scan runs, or in the 8 cycles
+before an epoch starts, counts as an access in that epoch's scan or in the next one, and always in
+one of them. So a mark that arrives while the scanner clears the same region is kept, and the
+region counts as accessed in the next epoch. Reset clears the access bits. Marks made before an
 INIT or RESTORE say nothing about the pages after it, so the first epoch that starts after INIT or
-RESTORE has started only clears the bits and queues nothing. The scanner reads TENANT_EN and the
-partitions as it goes, so software changes them only while no scan runs (STATUS.SCAN_BUSY clear).
+RESTORE has started only clears the access bits and queues nothing. The scanner reads TENANT_EN
+and the partitions as it goes, so software changes them only while no scan runs
+(STATUS.SCAN_BUSY clear).
 
 The epoch timer counts the cycles in which the jobs are not paused, and it restarts from 0 when
 it expires and while EPOCH_CYCLES is 0. A new nonzero value takes effect without restarting the
@@ -373,10 +465,37 @@ write in the cycle in which the timer expires starts one epoch, not two. A scan 
 start of its epoch until it has handed its last demotion to the migration jobs.
 
 An epoch that starts while the previous scan is still running, or while the jobs are paused, is
-skipped and counted in EPOCH_SKIPPED, and the tokens are not refilled. EPOCH_COUNT counts the
-epochs whose scan started. While the jobs are paused the scanner stops before its next lookup. A
-lookup already sent is answered and may still queue its demotion. Scanner lookups and demotions are background traffic charged to the
-tenant that owns the partition.
+skipped and counted in EPOCH_SKIPPED, and the tokens are not refilled. The running scan goes on
+unchanged. EPOCH_COUNT counts the epochs whose scan started. While the jobs are paused the scanner
+stops before its next lookup. Lookups already sent are answered and may still queue their
+demotions. Scanner lookups and demotions are background traffic charged to the tenant that owns
+the partition. A scanner lookup holds up a migration job's own lookup by at most one turn of
+the translation cache's port arbitration and one fill read ahead of the job's, because the jobs'
+lookups go first, always find a miss register and have their fills read first (see the
+Migration engine document, section Epoch scanner).
+
+**Scan time.** A scan reads one bit-word per cycle and looks up the pages of its candidates at
+the rate its four lookups in flight allow. With V words overlapping enabled partitions, P enabled
+partitions, C candidate regions and a lookup round trip of T cycles, a scan takes about
+
+  V + 2P + 16 + 64 C max(1 / r, T / 4)
+
+cycles, where r (at most 1) is the share of cycles in which the translation cache takes a job
+lookup, 1 when it is otherwise idle and at least 1/4 under full load. T is about 5 cycles when
+the entries are cached and about 8 plus the DRAM read latency when they are not (72 at the
+memory model's 64 cycles). A scan also lasts until its last demotion has entered the queue,
+which holds four demotions while one runs. With H demotions queued by the scan, each running for
+D cycles, it therefore takes at least about (H - 5) D cycles when H is above 5, if that is
+longer.
+
+For example, with four tenants of 16 GiB each (V = 4,096 words, P = 4), of which 2,000 regions
+hold HOT pages and saw no access in the epoch, and r = 1, a scan takes about 4,120 + 160,000 = 164,120 cycles (0.51 ms at
+320 MHz) with cached entries and 4,120 + 2,304,000 = 2,308,120 cycles (7.2 ms) without. The first
+scan after RESTORE finds every region with a clear access bit a candidate, up to 262,144 of them,
+and takes about 302 million cycles (0.94 s) without cached entries. EPOCH_CYCLES should be set
+above the expected scan time, because epochs that start during a scan are skipped. These figures
+are computed from the formula. ``make measure-scan`` will measure the cycles per scan for the
+example above, cached and not cached, and has not been run.
 
 Errors on migration jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -434,8 +553,10 @@ A request on a COLD page                      Parks and is served by the page's 
                                               Cold pages). Requests that arrive while the
                                               promotion holds the page wait and then run on the
                                               HOT page.
-A request on a page under demotion            The demotion gives up, and the request runs on the
-                                              HOT page after the hold is released.
+A request on a page under demotion            In the demotion's stop window the demotion gives
+                                              up, and the request runs on the HOT page after
+                                              the hold is released. After the window it parks
+                                              for a promotion (see Demotion).
 A request on a page under release             It waits for the hold and is ordered before or
                                               after the release as Page release states.
 ============================================= ===================================================

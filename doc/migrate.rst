@@ -52,7 +52,8 @@ it is compared with the job table (eight entries, by HPN).
 * A park joins an entry of its page whose job has not had its hold granted yet. Otherwise it
   takes a free entry. A queued demotion that a park joins turns into a rewrite of the page,
   because the demotion would give up anyway. A demotion that has started takes no park.
-* A demotion is dropped if its page has any entry, queued or running. Otherwise it takes a free
+* A demotion is dropped if its page has any entry, queued or running, and its page is sent to
+  the scanner's hot bits so that its region stays a candidate. Otherwise it takes a free
   entry. At most four entries hold demotions, so parks always find room, and a demotion is
   taken into the input register only while that cap leaves room for it, so it never waits
   there in front of a park.
@@ -88,11 +89,12 @@ stops on a job that ends with ``job_error``, as the interface specification (Pag
 states.
 
 Demotions come from the epoch scanner (``imc_migrate_scan``), which sits inside the engine and
-shares its lookup port with the two jobs through a three-way round robin. Answers with id
-``LOOKUP_ID_SCAN`` go to the scanner, the others to their buffer. A second demotion input at the
-engine's boundary (``i_demote``) is tied off in ``imc_top``. The unit testbench queues its
-demotions there, and the scanner's demotions go first when both are offered. ``o_idle`` includes
-the scanner's idle, so a flush also waits for a lookup in flight.
+shares its lookup port with the two jobs. The jobs' lookups go first, and answers with id bit 2
+set go to the scanner, the others to their buffer (Epoch scanner, Sharing the job lookups). A
+second demotion input at the engine's boundary (``i_demote``) is tied off in ``imc_top``. The
+unit testbench queues its demotions there, and the scanner's demotions go first when both are
+offered. ``o_idle`` includes the scanner's idle, so a flush also waits for the lookups in
+flight.
 
 Parks are kept in a table indexed by tracker tag (96 records of tenant, direction, line range,
 buffer index and the tag of the next park). Each entry holds the head and tail of its list, so
@@ -156,11 +158,26 @@ End         Release the hold. There are no parks to complete.
 A release reserves nothing, allocates nothing and uses no buffer row. An error on the lookup or
 the commit, or a malformed COLD entry, fails it like any job.
 
-A demotion notes ``i_hold_waiting`` from its grant on. It gives up when the flag was seen after
-the load, after the compression and after the write-out, the last check right before the commit.
+A demotion notes ``i_hold_waiting`` from its grant on, through its stop window (interface
+specification, Demotion). The ingress raises the flag in the cycle after the handshake of a
+request on the held page, and keeps it up while any such request waits, is parked, lacks W data or
+is still in its port queue, so the flag of a cycle covers every request whose handshake came
+earlier. The window closes with the last B of the chunk writes at the memory port, and that B
+reaches the write-out's count a fixed number of cycles later (two cycles to ``o_b_valid`` of the
+memory port, then the count). So the job samples the flag delayed by that latency less one, and
+stops sampling when the write-out is done. Its last sample is then the flag of the cycle after
+the B's handshake. A demotion that writes no chunk stops sampling in the same way on the last R
+beat of its load, delayed by the R path's latency. The job gives up when the flag was seen after
+the load, after the compression and at the end of the window, and sends its commit only after the
+last sample. A request whose handshake comes later waits for the hold and parks on the COLD page.
 A failed allocation also makes it give up. Giving up frees the chunks it took. The block chunks
 are charged by frame as they are allocated, and the hot chunk's free only after the commit, so
 the tenant's charge can pass its quota in between, as the interface specification states.
+
+When a job releases its hold it sends its page to the scanner's hot bits, unless it committed a
+COLD or ZERO entry, or found the page COLD or ZERO and left it. That covers a rewrite that
+commits HOT, a demotion that gives up or fails, a failed rewrite or release of a HOT page, and a
+job whose lookup failed.
 
 After the last completion the job waits until ``i_hold_granted`` has fallen before the buffer
 takes its next job, so a new hold request from the same buffer always follows the release.
@@ -310,21 +327,32 @@ Output                      Width        Counts
 Epoch scanner
 -------------
 
-The epoch scanner (``imc_migrate_scan``, with the access bits in ``imc_migrate_access``) finds
-the pages to demote. The ingress marks the 256 KB region of every request that passes the
-partition check. At each epoch the scanner walks the access bits of the enabled partitions, and
-for every region whose bit stayed clear it looks up each page and queues the HOT ones for
-demotion, within each tenant's tokens. The rules it follows are those of the interface
-specification (Access bits and epochs).
+The epoch scanner (``imc_migrate_scan``, with the access bits in ``imc_migrate_access`` and the
+hot bits in ``imc_migrate_hot``) finds the pages to demote. The ingress marks the 256 KB region
+of every request that passes the partition check, and the jobs mark the regions in which a page
+may have become HOT. At each epoch the scanner walks both bit arrays over the enabled
+partitions. Only a region whose access bit stayed clear and whose hot bit is set is a candidate,
+and for each candidate it looks up every page, four lookups in flight, and queues the HOT ones
+for demotion in ascending HPN order, within each tenant's tokens. The rules it follows are those
+of the interface specification (Access bits and epochs). This section describes the scanner with
+hot bits and four lookup slots. The RTL, and the tests and figures in the subsections below,
+still build the scanner with one lookup in flight and no hot bits.
 
 =================== ===== ====================================================================
 Port                Dir   Use
 =================== ===== ====================================================================
 i_mark_valid,       in    One mark per accepted request in its partition, up to one per cycle,
 i_mark_hpn                never stalled
+i_hot_set_valid,    in    Three set lanes, one per buffer and one for the queue. A buffer's
+i_hot_set_hpn             lane carries the page of a job that released its hold with the page
+                          possibly HOT. The queue's lane carries a dropped demotion.
+o_hot_set_ready     out   The queue's lane only. The buffers' lanes are never stalled.
 i_epoch_cycles      in    EPOCH_CYCLES
 i_epoch_cmd         in    CTRL.EPOCH, one cycle
 i_bits_unknown      in    One cycle at the start of INIT or RESTORE: the next scan only clears
+                          the access bits, and the hot bits are written whole
+i_bits_restore      in    With ``i_bits_unknown``: 1 for RESTORE (hot bits set), 0 for INIT
+                          (hot bits cleared)
 i_pause             in    The jobs' pause: no epoch starts and the scan stops before its next
                           lookup
 i_tenant_en,        in    Enabled tenants and their partitions, read as the scan goes
@@ -335,11 +363,41 @@ o_tokens_left       out   TOKENS_LEFT
 o_epoch_started,    out   One cycle per epoch event, the cycle after it
 o_epoch_skipped
 o_scan_busy         out   STATUS.SCAN_BUSY
-o_idle              out   No lookup pending or in flight and, unless paused, no scan running
-o_lookup            out   Lookups with ``job`` = ``LOOKUP_ID_SCAN`` and ``noalloc`` = 1
-i_entry             in    Their answers, one per lookup
+o_idle              out   No lookup slot in use and, unless paused, no scan running
+o_lookup            out   Lookups with ``job`` = ``LOOKUP_ID_SCAN_BASE`` + slot and ``noalloc`` = 1
+i_entry             in    Their answers, one per lookup, in any order, matched by id
 o_demote            out   Demotions, tenant and HPN, held until taken
 =================== ===== ====================================================================
+
+Lookup ids
+~~~~~~~~~~
+
+``LOOKUP_ID_W`` is 3. Ids 0 to ``NUM_JOBS - 1`` (0 and 1) name the job buffers, and ids with bit 2
+set name the scanner's slots, so slot *s* (0 to 3) uses id ``LOOKUP_ID_SCAN_BASE + s`` (4 to 7),
+with ``LOOKUP_ID_SCAN_BASE`` = 4 replacing ``LOOKUP_ID_SCAN`` in ``imc_pkg``. Ids 2 and 3 are never
+sent. ``job_lookup_t`` and ``job_entry_t`` keep their fields, with ``job`` one bit wider, and
+``imc_xlat`` returns the id of a lookup in its answer as it does today. ``imc_migrate`` sends an
+answer with bit 2 set to the scanner and the others to their buffer.
+
+Sharing the job lookups
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The two buffers and the scanner share one lookup port towards ``imc_xlat``. A buffer's lookup goes
+first, the two buffers taking turns, and the scanner's lookup is offered only in cycles in which
+no buffer offers one. ``imc_xlat`` computes its job-lookup ready from the offered id, as it does
+for host lookups from the tenant, so a scanner lookup that it refuses may be withdrawn in the
+next cycle for a buffer's. The scanner itself keeps its lookup stable until it is taken.
+
+``imc_xlat`` gives the job class six miss registers instead of four (registers 12 to 17, 18 in
+all, so the register index takes five bits), raises the job lookups' outstanding limit from four
+to six and the waiting-list pool from 24 to 26 slots. It takes a scanner lookup only while at least
+three registers of the job class are free, counting the op in S1. The scanner therefore never
+takes the last two, and each buffer has at most one lookup outstanding, so a buffer's lookup
+always finds a register and is never refused for one. With no job running, the scanner's four
+slots can all miss at once. The job class's read register takes a pending register that has a
+buffer's lookup on its list before any other, and among the rest the lowest as today, so a
+buffer's fill waits for at most the one scanner fill already in the read register. Scanner fills
+carry ``bg`` and the partition's tenant, like every job-class read.
 
 Access bits
 ~~~~~~~~~~~
@@ -366,6 +424,31 @@ write: a read of the word in the lookup cycle makes it stale, and a write ahead 
 word makes it fresh, which wins. A mark that reaches the scanner in the cycle of the epoch start is
 written in the cycle of the first read at the earliest, so it counts in the next scan. Reset sets every flag, so all bits read as clear after reset whatever the RAM holds.
 
+Hot bits
+~~~~~~~~
+
+The hot bits (``imc_migrate_hot``) are a second 4,096 x 64 ``imc_ram_1r1w`` of 32 register files
+of 128 x 64, with the same word layout. The walk reads a word of each array in the same cycle at
+the same address, and both go into the word FIFO. The hot bits need no stale flags, because
+their writes are rare: a set is one masked write of the region's bit, and so is a clear. The
+write port serves, in this order, the sweep of INIT and RESTORE, the three set registers round
+robin, and the clear register.
+
+Each set lane has a one-entry register. A buffer releases at most one hold in several cycles, so
+its register is always empty again before its next set. The queue's lane holds the queue's
+demotion input with ``o_hot_set_ready`` while its register is full. On arrival, before its
+register, a set is compared with the regions of the two region records and of the clear
+register. A match marks that record to be kept, or drops the pending clear. So the set and the
+clear of one region never both reach the RAM in an order that loses the set.
+
+``i_bits_unknown`` starts the sweep, which writes the 4,096 words in ascending order, one per
+cycle, with all ones for RESTORE (``i_bits_restore`` = 1) and all zeros for INIT. While it runs,
+arriving sets and a clear waiting in its register are dropped, and the walk reads a word only once the sweep
+has passed it. The scan that is running when the sweep starts writes no clear until the next
+epoch starts. The RAM has no reset and holds no value the scanner relies on before the first
+sweep, because every tenant is disabled until INIT or RESTORE, and no partition is walked before
+then.
+
 Pipeline
 ~~~~~~~~
 
@@ -377,26 +460,45 @@ Timer       A 32-bit counter of the unpaused cycles against EPOCH_CYCLES minus 1
             in which case it is skipped.
 Walk        A word pointer that steps by one while it lies in an enabled partition's words, each
             word going to a read register, and jumps to the next partition's first word in a
-            cycle of its own. One read per cycle while fewer than four words wait.
-Words       The words read wait in a four-entry FIFO. At its head each word is masked per tenant
-            with the regions of its partition, and only tenants with tokens left keep theirs.
-            The clear regions go to the region stage, or the word is dropped at once.
+            cycle of its own. One read of both arrays per cycle while fewer than four words wait
+            and the sweep has passed the word.
+Words       The words read wait in a four-entry FIFO of 64 access and 64 hot bits. At its head each
+            word is masked per tenant with the regions of its partition, the clear access bits
+            and the set hot bits, and only tenants with tokens left keep theirs. The candidates go
+            to the region stage, or the word is dropped at once.
 Regions     A 64-bit mask per tenant, taken lowest region first. A region is started only while
-            its tenant still has tokens and the jobs are not paused.
+            its tenant still has tokens, the jobs are not paused and a region record is free.
 Pages       Pages 0 to 63 of the region, one per cycle. A page in an enabled partition whose
-            tenant has a token is loaded into the lookup register, and the others are skipped.
-Lookup      One lookup in flight. A HOT answer without ``err`` takes a token and fills the demote
-            register. An answer with ``err`` or of another type queues nothing.
+            tenant has a token waits for and takes the next lookup slot, and the others are
+            skipped and mark the region's record incomplete.
+Slots       Four lookup slots, used in a ring. Each holds the page, its tenant, its record and the
+            answer once it is in. Lookups leave in slot order from one output register.
+Retire      The oldest slot retires once its answer is in, one per cycle. A HOT answer without
+            ``err`` takes a token and fills the demote register, which must be free. A HOT answer
+            whose tenant has no token left, and an answer with ``err``, mark the record
+            incomplete. The retire of a region's last page decides its clear.
 =========== ===========================================================================================
 
-The answers carry the lookup's id but no HPN, and the scanner has one id, so only one lookup is
-in flight and the next one is loaded once the answer is in and the demote register is free. A
-word without a clear region therefore takes one cycle, and a page looked up takes the round trip
-of its lookup plus about two cycles. Pages of tenants without tokens are not looked up, so once
-every tenant is out of tokens the rest of the scan only clears, at one word per cycle.
+Answers find their slot by id, so the four lookups may return in any order, and a hit behind a
+miss waits in its slot. Retiring in slot order keeps the demotions in ascending HPN order and
+takes the tokens in that order, as with one lookup in flight. A slot is free again in the cycle
+after it retires, so with cached entries a slot comes round about every five cycles and the
+page stage sends about four lookups in five cycles.
+
+There are two region records, used in turn, so the page stage can start the next region while
+the last slots of the previous one are in flight. A record holds the region, and its kept and
+incomplete flags. A region whose last page retires with the record neither kept nor incomplete
+has its clear put into the clear register, which writes it as a one-bit masked write. A clear
+that finds the register full waits with its record, and the record is free once the clear has
+entered the register. A word without
+a candidate takes one cycle, and a candidate takes about 64 max(1 / r, T / 4) cycles, as the
+interface specification (Access bits and epochs) gives for the scan time. ``make measure-scan``
+will measure it on the whole design and has not been run.
 
 The scan ends when the walk has passed the last word, the FIFO and the region and page stages
-are empty, and no lookup or demotion is left. That is the end of ``o_scan_busy``.
+are empty, every slot is free, and no demotion is left in the demote register. That is the end of
+``o_scan_busy``. A clear may still be waiting in its register then, and the next scan reads its
+region as a candidate until it is written.
 
 Verification of the scanner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,7 +570,7 @@ The worst paths run from the read word register into the stale flag select and t
 
 ``make coverage-scan`` runs seeds 1 to 4 in Verilator with line coverage. The last run covered
 all 214 lines and all 100 branch points of ``imc_migrate_scan`` and ``imc_migrate_access``.
-The scanner is not yet instantiated by ``imc_migrate``, so it has run at unit level only.
+These figures are of the unit testbench alone.
 
 Verification
 ------------
@@ -572,10 +674,12 @@ an index expression more than once.
 Known issues
 ------------
 
-* A request accepted in the last cycles before a demotion's commit may not yet show in
-  ``i_hold_waiting``. The demotion then commits and the request parks for a promotion, as the
-  interface specification states. A request still in its port queue is not seen at all, which
-  the ingress documents.
+* The job checks ``i_hold_waiting`` for the last time when the write-out is done and then waits
+  for the commit's ready, so the RTL does not yet keep the stop window of the interface
+  specification (Demotion) exactly. A write accepted at the demotion's first line read, or at
+  the CTRL.EPOCH write, can let the demotion commit COLD and then parks for a promotion. For the
+  first case the cause is not known, because such a write shows in the flag from the cycle after
+  its handshake.
 * An allocation answered with ``ok`` = 0 is taken as no space, also when the allocator saw an
   error response on its list accesses, because the answer carries no error flag. Such a job then
   counts ERR_SPACE (and PROMO_SKIPPED for a COLD page) instead of JOB_ERRORS and ERR_MEMORY, and
