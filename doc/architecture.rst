@@ -65,7 +65,7 @@ Units
        slots, a 64-line read buffer and a 64-line write buffer per tenant
      - All features
    * - ``imc_xlat``
-     - 1,024 mapping entries in 128 sets of 8 ways, 16 miss registers, a 4-entry write-back
+     - 1,024 mapping entries in 128 sets of 8 ways, 18 miss registers, a 4-entry write-back
        buffer, the table initialization
      - All features
    * - ``imc_hot``
@@ -357,14 +357,14 @@ bank write. A miss does not stall it. The operation is parked on a miss register
 through the same pipeline once its entry is installed, so all changes to an entry happen in one
 place and in arrival order.
 
-Of the 16 miss registers, three belong to each tenant and four to the jobs. A register owns one
-HPN, and later operations on that HPN join its waiting list. Fills are issued round robin across
-the four tenants and the jobs. Each request port takes a request only while its class can spare a
-register and is below its limit of outstanding requests, so the misses of one tenant do not hold
-back another tenant. A miss allocates only into the ways of its tenant's mask (``WAY_MASK``, all
-ways when zero). Job lookups with ``noalloc`` fetch an entry without installing it. Flush sweeps
-the sets and writes back the dirty entries, which stay cached and clean. The Translation cache
-document gives the stages, the states of a miss register and the bank hazards.
+Of the 18 miss registers, three belong to each tenant and six to the jobs and the scanner. A
+register owns one HPN, and later operations on that HPN join its waiting list. Fills are issued
+round robin across the four tenants and the jobs. Each request port takes a request only while its
+class can spare a register and is below its limit of outstanding requests, so the misses of one
+tenant do not hold back another tenant. A miss allocates only into the ways of its tenant's mask
+(``WAY_MASK``, all ways when zero). Job lookups with ``noalloc`` fetch an entry without installing
+it. Flush sweeps the sets and writes back the dirty entries, which stay cached and clean. The
+Translation cache document gives the stages, the states of a miss register and the bank hazards.
 
 Hot unit
 --------
@@ -416,15 +416,21 @@ find their job by job index, by memory context or, for the write buffer, by requ
 The epoch scanner sits inside ``imc_migrate`` and queues the demotions. Each 256 KB region has
 two bits: an access bit that the ingress sets for every request, and a hot bit that a job sets
 when it leaves a page of the region possibly HOT. At each epoch the scanner reads both in words
-of 64 regions, one word per cycle, over the enabled partitions, and clears the access bits. Only
-a region whose access bit stayed clear and whose hot bit is set is looked up, page by page, with
-four lookups in flight. The lookups share the jobs' port to ``imc_xlat`` and carry ids 4 to 7,
-the buffers keeping ids 0 and 1. The jobs' lookups go first, and ``imc_xlat`` keeps two of the six
-job-class miss registers free of scanner lookups, so a job's lookup never waits for the scanner.
-Answers retire in page order, so the demotions still leave in ascending HPN order. A region
-whose pages were all looked up without an error, with every HOT page queued, gets its hot bit
-cleared. INIT clears all hot bits and RESTORE sets them all, because the restored table may hold
-HOT pages anywhere. The Migration engine document (Epoch scanner) has the pipeline.
+of 64 regions, one word per cycle, over the enabled partitions, and clears the access bits, each
+word once. Only a region whose access bit stayed clear and whose hot bit is set is looked up, with
+four lookups in flight, and each tenant's pass looks up only the pages inside its own partition.
+A pass starts at its tenant's resume point, the page after the last one that took a token when
+the previous scan used up the tenant's tokens, and wraps once at the partition's end, so pages
+that keep failing to demote do not hold back the rest of the partition. The lookups share the
+jobs' port to ``imc_xlat`` and carry ids 4 to 7, the buffers keeping ids 0 and 1. The jobs'
+lookups go first, and ``imc_xlat`` keeps two of the six job-class miss registers free of scanner
+lookups, so a job's lookup never waits for the scanner, and it reads a buffer's fill before any
+scanner fill that it has not yet taken. Answers retire in page order, so each tenant's demotions
+leave in the order of its pass. A region that the pass looked up whole in one run, without an
+error and with every HOT page queued, gets its hot bit cleared. A region crossed by a partition
+boundary or by a resume point keeps it. INIT clears all hot bits and RESTORE sets them all,
+because the restored table may hold HOT pages anywhere, and both reset the resume points. The
+Migration engine document (Epoch scanner) has the pipeline.
 
 Cold codec
 ----------
@@ -563,7 +569,7 @@ and each names its make target.
 For throughput, ``imc_ingress`` accepts and dispatches one request per cycle, the translation
 pipeline takes one operation per cycle, the hot codec encodes and decodes one line per cycle, and
 the memory port issues one read and one write per cycle. Random single-line reads spread far beyond
-the 1,024 cached entries are limited by the 16 miss registers instead, as the interface
+the 1,024 cached entries are limited by the tenants' 12 miss registers instead, as the interface
 specification states (section "Translation ceiling").
 
 Storage
@@ -595,6 +601,10 @@ wide register-file macros with a bit write mask.
    * - ``imc_migrate``, scanner
      - Access bits and hot bits, 2 of 4,096 x 64
      - 64 x ``fakeregfile_128x64``
+   * - ``imc_migrate``, scanner
+     - Per tenant a resume point (24-bit HPN and a valid flag), the start page of the running
+       scan (24 bits) and two kept masks of 64 bits with valid flags
+     - Flops, 4 x 179 bits
    * - ``imc_cold``, per compressor lane
      - Hash table 128 x 80, two probe copies 128 x 64, line copy 16 x 512
      - 4 x ``fakeregfile_128x64`` and 8 x ``fakeregfile_64x64`` (the line copy uses 16 of their

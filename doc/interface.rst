@@ -361,8 +361,13 @@ Outstanding in the window                     The demotion gives up and counts
                                               Nothing is promoted.
 Handshake after the closing cycle             The demotion commits COLD and counts DEMOTIONS.
                                               The request waits for the hold, finds the page
-                                              COLD, parks and is served by the promotion, so
-                                              it reads and writes the same data.
+                                              COLD, parks and is served by the promotion, with
+                                              the promotion's outcomes (Cold pages). A read is
+                                              answered OKAY with the same data, also when the
+                                              promotion is skipped. A write completes OKAY if
+                                              the promotion commits, and SLVERR with its old
+                                              data kept if the promotion is skipped for quota
+                                              or space.
 ============================================= ==============================================
 
 A testbench can aim at both edges. For the closing edge it holds back the B of the demotion's
@@ -375,8 +380,8 @@ background metadata read of the entry's address). A request whose access has not
 the demotion's first read of the hot chunk was outstanding at the grant and stops the demotion.
 A write whose W data is held back until after that read is such a request. A demotion that
 neither reads nor writes a chunk (slot size 0 and every line's zero bit set) has no edge at the
-ports. A request accepted while it holds the page may fall on either side of it, and the data it
-sees is the same either way.
+ports. A request accepted while it holds the page may fall on either side of it. A read sees the
+same data either way, and a write that falls after it has the promotion's outcome.
 
 Access bits and epochs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -385,23 +390,41 @@ Host space is divided into regions of 256 KB (64 pages, HPN bits 23:6). Each reg
 bits. Its access bit is set by every request that passes the partition check. Its hot bit is set
 whenever a page of the region may have become HOT, and it is cleared by a scan that leaves no
 HOT page in the region. A region whose hot bit is clear holds no HOT page, apart from pages of
-running jobs and queued demotions, so a scan skips it without a lookup. A region never written since INIT, and one holding only ZERO and COLD pages,
-therefore costs a scan nothing but its share of one bit-word read.
+running jobs and queued demotions, so a scan skips it without a lookup. A region wholly inside
+one partition that was never written since INIT, or that holds only ZERO and COLD pages,
+therefore costs a scan nothing but its share of one bit-word read. A region that a partition
+boundary crosses may cost a lookup of its pages in every epoch (see Hot bits below), so software
+that wants no such cost aligns its partitions to 256 KB.
 
 An epoch starts when the epoch timer expires (every EPOCH_CYCLES cycles, if that register is not
 0) or when software writes CTRL.EPOCH. At the start of an epoch each tenant's token count is set
-to its DEMOTE_TOKENS, and the scanner visits the regions that overlap an enabled tenant's
-partition, in ascending order. It reads each region's two bits and clears the access bit. A
-region is a candidate when its access bit was clear and its hot bit was set. For each candidate
-the scanner looks up every page of the region inside the partition, without filling the
-translation cache with them, and queues a demotion for each HOT page while the tenant has a
-token left. Up to four lookups are in flight, and their answers may return in any order, but
-the demotions are queued in ascending HPN order and the tokens are taken in that order. A
-lookup is sent only while its tenant has a token left, so up to three lookups of a tenant may be
-sent that its tokens no longer cover, and their answers queue nothing. A lookup that gets an
-error response queues nothing for its page and sets STATUS.META_ERR and its interrupt, as any
-mapping entry fill does. Each queued demotion takes one token. A tenant whose tokens run out
-gets no more demotions in this epoch. Tokens left over are not carried into the next epoch.
+to its DEMOTE_TOKENS, and the scanner makes one pass for each enabled tenant over the regions
+that overlap its partition. It reads each region's two bits and clears the access bit. A region
+is a candidate of the pass when its access bit was clear and its hot bit was set. For each
+candidate the pass looks up the pages of the region that lie inside the tenant's own partition,
+without filling the translation cache with them, and queues a demotion for each HOT page while
+the tenant has a token left. A pass starts at the tenant's resume point (below), goes up in HPN
+order to the end of the partition, then wraps to the partition's start and goes up to the page
+below the resume point, so it comes to every page of the partition once. Up to four lookups are
+in flight, and their answers may return in any order, but each tenant's demotions are queued in
+ascending HPN order from its resume point, wrapping once, and its tokens are taken in that order.
+The passes of different tenants may be interleaved. A lookup is sent only while its tenant has a
+token left, so up to three lookups of a tenant may be sent that its tokens no longer cover, and
+their answers queue nothing. A lookup that gets an error response queues nothing for its page
+and sets STATUS.META_ERR and its interrupt, as any mapping entry fill does. Each queued demotion
+takes one token. A tenant whose tokens run out gets no more demotions in this epoch. Tokens left
+over are not carried into the next epoch.
+
+**Resume points.** Each tenant has a resume point, the page at which its next pass starts. When a
+scan takes a tenant's last token, the resume point becomes the page after the one whose
+demotion took that token, or the partition's start if that page is the last of the partition.
+In every other scan that makes the tenant's pass, the resume point becomes the partition's
+start. So a tenant whose pages keep taking its tokens without being demoted (a demotion that
+gives up for size, for example) does not keep its later candidates from being reached, because
+its next pass starts after them. A tenant that a scan does not pass over keeps its resume point.
+A pass whose resume point lies outside the tenant's partition when the scan starts, because
+software has moved the partition, starts at the partition's start. INIT and RESTORE set every
+resume point to the start of its partition, and so does reset.
 
 **Hot bits.** A region's hot bit is set when a migration job releases the hold of one of its
 pages and the page may be HOT after the job. That is every job end except one that committed a
@@ -412,51 +435,64 @@ fails on a HOT page, and a job whose entry lookup got an error response. A demot
 queue drops, because its page already has a job, sets the bit in the cycle it is dropped. No
 other event makes a page HOT.
 
-The scanner clears a candidate's hot bit when it has looked up all 64 pages of the region in
-this scan, every answer came without an error, and every HOT page was queued for demotion. A
+The scanner clears a candidate's hot bit when the pass has looked up all 64 pages of the region
+in one run, every answer came without an error, and every HOT page was queued for demotion. A
 demotion that then gives up, fails or is dropped sets the bit again when it ends. A region
-keeps its hot bit when the scan could not look at all of it:
+keeps its hot bit when the pass could not look at all of it:
 
-* a page of the region lies outside every enabled partition (a region at a partition's edge
-  keeps its bit, because the pages of the other side are not looked up);
+* a partition boundary crosses the region, whether the other side is another tenant's
+  partition or lies outside every partition. Each pass looks up only the pages inside its own
+  partition, so such a region, once its bit is set, is looked up in every epoch in which its
+  access bit is clear;
+* the tenant's resume point lies inside the region and is not its first page, so the pass
+  looks at the region in two parts, at its start and after the wrap;
 * the tenant ran out of tokens before the last HOT page of the region was queued, or before the
   last page was looked up;
 * a lookup got an error response. The page's type is not known, so the region stays a
   candidate and is looked up again in the next epoch whose scan finds its access bit clear.
 
-A set that meets the scan of its own region keeps the bit. Every set that reaches the bits from
-the start of the region's pass (before its first lookup is sent) until the cycle in which the
-clear is written cancels the clear, and a later set is written after it. So a page that becomes
-HOT in a region while the scan is in it is either looked up by this scan, or its region stays a
-candidate for the next one. A set that is written after the scan has read the region's word
-counts in the next scan.
+A set of a region whose pass has started cancels the region's clear if it arrives at the scanner
+before the cycle in which the clear is written to the hot bits. A set that arrives in that cycle
+or later is written after the clear. So a page that becomes HOT in a region while the scan is in
+it is either looked up by this scan, or its region stays a candidate for the next one. A set
+that is written after the scan has read the region's word counts in the next scan.
 
-The bits keep their state through a pause, so a FLUSH in mid-scan stops the scan before its
-next lookup, and the scan goes on after RESUME with the same candidates. An epoch that starts
-while a scan runs is skipped as below and changes no bit. INIT clears every hot bit, because
-every page of the programmed partitions is ZERO afterwards, and RESTORE sets every hot bit,
-because the restored mapping table may hold HOT pages anywhere. Both do so by writing the 4,096
-words in ascending order from the cycle in which they start, and a scan reads a word only after
-it has been written. Sets that arrive during these 4,096 cycles are dropped, and a scan that is
-running when INIT or RESTORE starts clears no hot bit from then on. Reset leaves the hot bits
-undefined. After reset every tenant is disabled until INIT or RESTORE, which writes them before
-any scan can read them. So after RESTORE the second epoch's scan looks up every page of every
-region whose access bit is clear, and later scans look up only the regions that still hold HOT
-pages. A page that was outside every
+The bits and the resume points keep their state through a pause, so a FLUSH in mid-scan stops
+the scan before its next lookup, and the scan goes on after RESUME with the same candidates.
+Lookups sent before the pause are still answered, and their answers are kept in the scanner and
+queue their demotions in pass order as far as the queue takes them. An answer that waits behind
+a demotion the queue cannot take (its four demotion entries are full, and no job starts while
+paused) is kept until after RESUME. The flush waits only for the lookups that have been sent and
+not yet answered. A kept answer never hides a HOT page from the hot bits, because no job starts
+while the jobs are paused and a job that was already running sets the bit when it ends, and a
+demotion queued from a kept answer reads the entry again under its hold like any other.
+
+An epoch that starts while a scan runs is skipped as below and changes no bit. INIT clears every
+hot bit, because every page of the programmed partitions is ZERO afterwards, and RESTORE sets
+every hot bit, because the restored mapping table may hold HOT pages anywhere. Both do so by
+writing the 4,096 words in ascending order from the cycle in which they start, and a scan reads
+a word only after it has been written. Sets that arrive during these 4,096 cycles are dropped,
+and a scan that is running when INIT or RESTORE starts clears no hot bit from then on. Reset
+leaves the hot bits undefined. After reset every tenant is disabled until INIT or RESTORE, which
+writes them before any scan can read them. So after RESTORE the second epoch's scan looks up
+every page of every region whose access bit is clear, as far as the tokens allow, and later
+scans look up only the regions that still hold HOT pages. A page that was outside every
 partition at INIT and is added to one later has whatever entry DRAM held, and its region is not
 a candidate until a job on it sets the bit.
 
-**Access bits.** The bits are read and cleared in words of 64 regions (HPN bits 23:12). A word's
-access bits are cleared whole, so a region that shares a word with a visited region is cleared
-too, even when no enabled partition covers it. A request sets its access bit a few cycles after
-it takes its tracker. A request that takes its tracker while a scan runs, or in the 8 cycles
-before an epoch starts, counts as an access in that epoch's scan or in the next one, and always in
-one of them. So a mark that arrives while the scanner clears the same region is kept, and the
-region counts as accessed in the next epoch. Reset clears the access bits. Marks made before an
-INIT or RESTORE say nothing about the pages after it, so the first epoch that starts after INIT or
-RESTORE has started only clears the access bits and queues nothing. The scanner reads TENANT_EN
-and the partitions as it goes, so software changes them only while no scan runs
-(STATUS.SCAN_BUSY clear).
+**Access bits.** The bits are read and cleared in words of 64 regions (HPN bits 23:12). Every
+word is read, and its access bits cleared, once in a scan, also when it holds pages of several
+tenants or a resume point, whose pages come at two points of the pass. A word's access bits are
+cleared whole, so a region that shares a word with a visited region is cleared too, even when
+no enabled partition covers it. A request sets its access bit a few cycles after it takes its
+tracker. A request that takes its tracker while a scan runs, or in the 8 cycles before an epoch
+starts, counts as an access in that epoch's scan or in the next one, and always in one of them.
+So a mark that arrives while the scanner clears the same region is kept, and the region counts
+as accessed in the next epoch. Reset clears the access bits. Marks made before an INIT or RESTORE
+say nothing about the pages after it, so the first epoch that starts after INIT or RESTORE has
+started only clears the access bits and queues nothing. The scanner reads TENANT_EN and the
+partitions as it goes, so software changes them only while no scan runs (STATUS.SCAN_BUSY
+clear).
 
 The epoch timer counts the cycles in which the jobs are not paused, and it restarts from 0 when
 it expires and while EPOCH_CYCLES is 0. A new nonzero value takes effect without restarting the
@@ -468,34 +504,62 @@ An epoch that starts while the previous scan is still running, or while the jobs
 skipped and counted in EPOCH_SKIPPED, and the tokens are not refilled. The running scan goes on
 unchanged. EPOCH_COUNT counts the epochs whose scan started. While the jobs are paused the scanner
 stops before its next lookup. Lookups already sent are answered and may still queue their
-demotions. Scanner lookups and demotions are background traffic charged to the tenant that owns
-the partition. A scanner lookup holds up a migration job's own lookup by at most one turn of
-the translation cache's port arbitration and one fill read ahead of the job's, because the jobs'
-lookups go first, always find a miss register and have their fills read first (see the
-Migration engine document, section Epoch scanner).
+demotions. Scanner lookups, their fill reads and the demotions are background traffic charged to
+the tenant that owns the partition. A scanner lookup holds up a migration job's own lookup by at
+most one turn of the translation cache's port arbitration, because the jobs' lookups go first and
+always find a miss register. A job's fill is taken into the translation cache's job-class read
+register before any scanner fill that the register has not taken yet, so it waits for at most
+one scanner fill, the one the register already holds. The memory port gives every tenant's
+background one grant cycle in every K (4) of that tenant's grant cycles while its background
+waits (Memory port document, Background turn), so that scanner fill is granted within the
+background bound G\ :sub:`u` of the scanner's tenant *u*, whatever the foreground of *u* does.
+The Migration engine document (Epoch scanner) has the mechanism.
 
-**Scan time.** A scan reads one bit-word per cycle and looks up the pages of its candidates at
-the rate its four lookups in flight allow. With V words overlapping enabled partitions, P enabled
-partitions, C candidate regions and a lookup round trip of T cycles, a scan takes about
+**Scan time.** A scan reads one bit-word per cycle, looks up the pages of its candidates at the
+rate its four lookups in flight allow, and hands its demotions to the queue, which holds four
+demotions while one runs. With V words overlapping enabled partitions, P enabled partitions, L
+pages looked up and a lookup round trip of T cycles, the walk and the lookups take about
 
-  V + 2P + 16 + 64 C max(1 / r, T / 4)
+  V + 4P + 16 + L max(1 / r, T / 4)
 
 cycles, where r (at most 1) is the share of cycles in which the translation cache takes a job
-lookup, 1 when it is otherwise idle and at least 1/4 under full load. T is about 5 cycles when
-the entries are cached and about 8 plus the DRAM read latency when they are not (72 at the
-memory model's 64 cycles). A scan also lasts until its last demotion has entered the queue,
-which holds four demotions while one runs. With H demotions queued by the scan, each running for
-D cycles, it therefore takes at least about (H - 5) D cycles when H is above 5, if that is
-longer.
+lookup, 1 when it is otherwise idle and at least 1/4 under full load. L is 64 for every candidate
+whose pass still has tokens through it, and a pass sends no lookup once its tenant's tokens are
+gone. T is about 5 cycles when the entries are cached and about 8 plus the DRAM read latency when
+they are not (72 at the memory model's 64 cycles). With H demotions queued by the scan, each
+running for D cycles, the queue takes the last of them after about (H - 5) D cycles when H is
+above 5. The scan takes about the longer of the two. D is about 1,100 to 1,300 cycles at the
+default BG_SHARE of 1,024, an estimate of one demotion's steps that no make target has measured
+yet.
 
-For example, with four tenants of 16 GiB each (V = 4,096 words, P = 4), of which 2,000 regions
-hold HOT pages and saw no access in the epoch, and r = 1, a scan takes about 4,120 + 160,000 = 164,120 cycles (0.51 ms at
-320 MHz) with cached entries and 4,120 + 2,304,000 = 2,308,120 cycles (7.2 ms) without. The first
-scan after RESTORE finds every region with a clear access bit a candidate, up to 262,144 of them,
-and takes about 302 million cycles (0.94 s) without cached entries. EPOCH_CYCLES should be set
-above the expected scan time, because epochs that start during a scan are skipped. These figures
-are computed from the formula. ``make measure-scan`` will measure the cycles per scan for the
-example above, cached and not cached, and has not been run.
+The uncached figures assume that the memory port grants each fill read when it is issued, so
+BG_SHARE must leave room for the fills besides the demotions' own beats. With four lookups per 72
+cycles the fills take about 228 beats in every 4,096 cycles. A demotion moves at most about 140
+beats in its D cycles (under 530 in every 4,096 cycles), so the default of 1,024 leaves that
+room.
+
+The examples below take four tenants of 16 GiB each (V = 4,096 words, P = 4), r = 1 and 2,000
+candidate regions, so the walk term V + 4P + 16 is 4,128 cycles.
+
+* Tokens bound the scan. Every page of the candidates is HOT and DEMOTE_TOKENS is 16 for every
+  tenant. Each pass spends its tokens in its first candidate and sends at most 19 lookups, so L
+  is at most 76 and H is 64. The walk and the lookups take 4,128 + 95 = 4,223 cycles with cached
+  entries and 4,128 + 1,368 = 5,496 cycles without. The demotions take (64 - 5) D = 59 D, which
+  is 64,900 to 76,700 cycles, so the scan takes about 65,000 to 77,000 cycles (0.20 to 0.24 ms
+  at 320 MHz).
+* Lookups bound the scan. The candidates hold 100 HOT pages between them and every tenant has
+  tokens for all of its own, so L is 128,000 and H is 100. The demotions take 95 D, which is
+  104,500 to 123,500 cycles. The walk and the lookups take 4,128 + 160,000 = 164,128 cycles
+  (0.51 ms) with cached entries and 4,128 + 2,304,000 = 2,308,128 cycles (7.2 ms) without, so
+  the lookups bound the scan in both cases.
+
+After RESTORE of a table that holds no HOT page, the first scan that looks up pages finds every
+region with a clear access bit a candidate, up to 262,144 of them. Its tokens are never taken,
+so L is 16,777,216 and H is 0, and it takes about 4,128 + 301,989,888 = 302 million cycles
+(0.94 s) without cached entries. EPOCH_CYCLES should be set above the expected scan time,
+because epochs that start during a scan are skipped. These figures are computed from the
+formulas. ``make measure-scan`` will measure the cycles per scan for the examples above, cached
+and not cached, and has not been run.
 
 Errors on migration jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -556,7 +620,8 @@ A request on a COLD page                      Parks and is served by the page's 
 A request on a page under demotion            In the demotion's stop window the demotion gives
                                               up, and the request runs on the HOT page after
                                               the hold is released. After the window it parks
-                                              for a promotion (see Demotion).
+                                              and has the outcome of the promotion (see
+                                              Demotion).
 A request on a page under release             It waits for the hold and is ordered before or
                                               after the release as Page release states.
 ============================================= ===================================================
@@ -854,8 +919,10 @@ Reset
 Translation ceiling
 ~~~~~~~~~~~~~~~~~~~
 
-Sixteen misses can be outstanding in the translation cache. With random single-line reads spread
-over far more pages than the 1,024 cached entries, every read first needs a fill, which holds its
-miss register for about 70 cycles (the 64-cycle DRAM latency plus the pipeline). So at most about
-16 / 70 = 0.23 such reads start per cycle, and the memory port carries about 0.46 beats per cycle
-for them (one fill beat and one data beat each). The fairness target holds within this ceiling.
+Eighteen misses can be outstanding in the translation cache, three for each tenant and six for
+the migration jobs and the scanner. With random single-line reads spread over far more pages than
+the 1,024 cached entries, every read first needs a fill, which holds one of its tenant's miss
+registers for about 70 cycles (the 64-cycle DRAM latency plus the pipeline). Host reads use only
+the twelve registers of the tenants, so at most about 12 / 70 = 0.17 such reads start per cycle,
+and the memory port carries about 0.34 beats per cycle for them (one fill beat and one data beat
+each). The fairness target holds within this ceiling.

@@ -93,8 +93,8 @@ shares its lookup port with the two jobs. The jobs' lookups go first, and answer
 set go to the scanner, the others to their buffer (Epoch scanner, Sharing the job lookups). A
 second demotion input at the engine's boundary (``i_demote``) is tied off in ``imc_top``. The
 unit testbench queues its demotions there, and the scanner's demotions go first when both are
-offered. ``o_idle`` includes the scanner's idle, so a flush also waits for the lookups in
-flight.
+offered. ``o_idle`` includes the scanner's idle, so a flush also waits for the scanner's lookups
+that have been sent and not yet answered.
 
 Parks are kept in a table indexed by tracker tag (96 records of tenant, direction, line range,
 buffer index and the tag of the next park). Each entry holds the head and tail of its list, so
@@ -331,12 +331,13 @@ The epoch scanner (``imc_migrate_scan``, with the access bits in ``imc_migrate_a
 hot bits in ``imc_migrate_hot``) finds the pages to demote. The ingress marks the 256 KB region
 of every request that passes the partition check, and the jobs mark the regions in which a page
 may have become HOT. At each epoch the scanner walks both bit arrays over the enabled
-partitions. Only a region whose access bit stayed clear and whose hot bit is set is a candidate,
-and for each candidate it looks up every page, four lookups in flight, and queues the HOT ones
-for demotion in ascending HPN order, within each tenant's tokens. The rules it follows are those
-of the interface specification (Access bits and epochs). This section describes the scanner with
-hot bits and four lookup slots. The RTL, and the tests and figures in the subsections below,
-still build the scanner with one lookup in flight and no hot bits.
+partitions. Only a region whose access bit stayed clear and whose hot bit is set is a candidate.
+For each candidate it looks up the pages inside the tenant's partition, four lookups in flight,
+and queues the HOT ones for demotion in ascending HPN order from the tenant's resume point,
+wrapping once, within each tenant's tokens. The rules it follows are those of the interface
+specification (Access bits and epochs). This section describes the scanner with hot bits, resume
+points and four lookup slots. The RTL, and the tests and figures in the subsections below, still
+build the scanner with one lookup in flight, no hot bits and no resume points.
 
 =================== ===== ====================================================================
 Port                Dir   Use
@@ -350,7 +351,8 @@ o_hot_set_ready     out   The queue's lane only. The buffers' lanes are never st
 i_epoch_cycles      in    EPOCH_CYCLES
 i_epoch_cmd         in    CTRL.EPOCH, one cycle
 i_bits_unknown      in    One cycle at the start of INIT or RESTORE: the next scan only clears
-                          the access bits, and the hot bits are written whole
+                          the access bits, the hot bits are written whole and the resume
+                          points go back to the partitions' starts
 i_bits_restore      in    With ``i_bits_unknown``: 1 for RESTORE (hot bits set), 0 for INIT
                           (hot bits cleared)
 i_pause             in    The jobs' pause: no epoch starts and the scan stops before its next
@@ -363,7 +365,9 @@ o_tokens_left       out   TOKENS_LEFT
 o_epoch_started,    out   One cycle per epoch event, the cycle after it
 o_epoch_skipped
 o_scan_busy         out   STATUS.SCAN_BUSY
-o_idle              out   No lookup slot in use and, unless paused, no scan running
+o_idle              out   No lookup in the output register or waiting for its answer and,
+                          unless paused, no scan running. A slot whose answer is in counts as
+                          idle.
 o_lookup            out   Lookups with ``job`` = ``LOOKUP_ID_SCAN_BASE`` + slot and ``noalloc`` = 1
 i_entry             in    Their answers, one per lookup, in any order, matched by id
 o_demote            out   Demotions, tenant and HPN, held until taken
@@ -395,9 +399,14 @@ three registers of the job class are free, counting the op in S1. The scanner th
 takes the last two, and each buffer has at most one lookup outstanding, so a buffer's lookup
 always finds a register and is never refused for one. With no job running, the scanner's four
 slots can all miss at once. The job class's read register takes a pending register that has a
-buffer's lookup on its list before any other, and among the rest the lowest as today, so a
-buffer's fill waits for at most the one scanner fill already in the read register. Scanner fills
-carry ``bg`` and the partition's tenant, like every job-class read.
+buffer's lookup on its list before any other, and among the rest the lowest as today. A buffer's
+fill is therefore taken before every scanner fill that the read register has not taken yet, and
+waits for at most the one scanner fill already in the read register. Scanner fills carry ``bg``
+and the partition's tenant, like every job-class read, so they are background traffic of that
+tenant. The memory port gives every tenant's background one grant cycle in every K (4) of the
+tenant's grant cycles while its background waits (Memory port document, Background turn). The
+scanner fill ahead of a buffer's fill is therefore granted within the background bound
+G\ :sub:`u` of the scanner's tenant *u*, also while *u* keeps its own foreground busy.
 
 Access bits
 ~~~~~~~~~~~
@@ -436,18 +445,54 @@ robin, and the clear register.
 
 Each set lane has a one-entry register. A buffer releases at most one hold in several cycles, so
 its register is always empty again before its next set. The queue's lane holds the queue's
-demotion input with ``o_hot_set_ready`` while its register is full. On arrival, before its
-register, a set is compared with the regions of the two region records and of the clear
-register. A match marks that record to be kept, or drops the pending clear. So the set and the
-clear of one region never both reach the RAM in an order that loses the set.
+demotion input with ``o_hot_set_ready`` while its register is full. On arrival, in the cycle it
+is offered and before its register, a set's region is compared with:
+
+* the region of the slot that retires in the same cycle. The set is forwarded into that retire's
+  decision, so a retire of the region's last page decides no clear;
+* the regions of the two region records. A match marks the record kept, which also drops a
+  clear that waits with the record;
+* the clear that is loaded into the clear register in the same cycle, which a match drops;
+* the clear register, whose clear a match drops.
+
+So every set of a region that arrives before the cycle in which the clear register writes the
+region's clear to the RAM cancels that clear. A set that arrives in that cycle or later is
+written after it, because its own register is written at the earliest in the next cycle.
 
 ``i_bits_unknown`` starts the sweep, which writes the 4,096 words in ascending order, one per
 cycle, with all ones for RESTORE (``i_bits_restore`` = 1) and all zeros for INIT. While it runs,
-arriving sets and a clear waiting in its register are dropped, and the walk reads a word only once the sweep
-has passed it. The scan that is running when the sweep starts writes no clear until the next
-epoch starts. The RAM has no reset and holds no value the scanner relies on before the first
-sweep, because every tenant is disabled until INIT or RESTORE, and no partition is walked before
-then.
+arriving sets and a clear waiting in its register are dropped, and the walk reads a word only
+once the sweep has passed it. The scan that is running when the sweep starts writes no clear
+until the next epoch starts. The RAM has no reset and holds no value the scanner relies on
+before the first sweep, because every tenant is disabled until INIT or RESTORE, and no partition
+is walked before then.
+
+Resume points
+~~~~~~~~~~~~~
+
+Each tenant has a resume point, an HPN with a valid flag. When a scan starts, every tenant whose
+partition it walks takes its start page for this scan from the resume point if the flag is set
+and the HPN lies inside the partition, and from the partition's start otherwise, and its flag is
+cleared. The retire that takes a tenant's last token writes the HPN after the retiring page into
+the resume point and sets the flag, unless the retiring page is the last of the partition.
+``i_bits_unknown`` and reset clear every flag. The start pages are kept in registers for the
+whole scan, because the walk and the page stage compare against them.
+
+A tenant's pass covers two ranges of its partition: the first range from its start page to the
+partition's end, and the second from the partition's start to the page below its start page,
+which is empty when the start page is the partition's start. The walk makes two rounds. The
+first round covers the first ranges of all walked tenants and the second round their second
+ranges, so each tenant's pages come in ascending HPN order from its start page, wrapping once.
+
+A word may hold pages of a first range and of a second range, because it holds a start page, or
+a partition edge with another tenant on the other side. Such a word is read only in the first
+round, because a second read would find its access bits cleared. When the first round reads it,
+the candidate masks of the tenants whose second range covers it are taken (before the token
+mask) into that tenant's kept masks. A second range can share words with the first round only
+at its partition's first word and at the word of its start page, so each tenant has two kept
+masks of 64 bits, each with a valid flag. The second round reads no word that the first round
+has read, and when it reaches such a word it puts the tenant's kept mask into the word FIFO in
+its place.
 
 Pipeline
 ~~~~~~~~
@@ -457,46 +502,60 @@ Stage       What happens
 =========== ===========================================================================================
 Timer       A 32-bit counter of the unpaused cycles against EPOCH_CYCLES minus 1, registered. An
             expiry or the command starts an epoch, unless a scan is busy or the jobs are paused,
-            in which case it is skipped.
-Walk        A word pointer that steps by one while it lies in an enabled partition's words, each
-            word going to a read register, and jumps to the next partition's first word in a
-            cycle of its own. One read of both arrays per cycle while fewer than four words wait
-            and the sweep has passed the word.
+            in which case it is skipped. A started epoch latches the start pages.
+Walk        Two rounds, each over the ranges of the walked tenants in ascending order. A word
+            pointer steps by one while it lies in a range's words, each word going to a read
+            register, and jumps to the next range's first word in a cycle of its own. Every word
+            is read once in a round, and a word that the first round read is taken from the kept
+            masks in the second. One read of both arrays per cycle while fewer than four words
+            wait and the sweep has passed the word.
 Words       The words read wait in a four-entry FIFO of 64 access and 64 hot bits. At its head each
-            word is masked per tenant with the regions of its partition, the clear access bits
-            and the set hot bits, and only tenants with tokens left keep theirs. The candidates go
-            to the region stage, or the word is dropped at once.
+            word is masked per tenant with the regions of the tenant's range in this round, the
+            clear access bits and the set hot bits, and only tenants with tokens left keep theirs.
+            In the first round the masks of a tenant's second range go to its kept masks. The
+            candidates go to the region stage, or the word is dropped at once.
 Regions     A 64-bit mask per tenant, taken lowest region first. A region is started only while
-            its tenant still has tokens, the jobs are not paused and a region record is free.
-Pages       Pages 0 to 63 of the region, one per cycle. A page in an enabled partition whose
-            tenant has a token waits for and takes the next lookup slot, and the others are
-            skipped and mark the region's record incomplete.
+            its tenant still has tokens, the jobs are not paused and a region record is free. A
+            region in the masks of two tenants is started once for each, with a record of its own.
+Pages       Pages 0 to 63 of the region, one per cycle. A page inside the record's tenant's range
+            of this round, while the tenant has a token, waits for and takes the next lookup
+            slot. The others are skipped and mark the record incomplete, so a region crossed by
+            a partition boundary or by a start page never has its hot bit cleared.
 Slots       Four lookup slots, used in a ring. Each holds the page, its tenant, its record and the
             answer once it is in. Lookups leave in slot order from one output register.
-Retire      The oldest slot retires once its answer is in, one per cycle. A HOT answer without
-            ``err`` takes a token and fills the demote register, which must be free. A HOT answer
-            whose tenant has no token left, and an answer with ``err``, mark the record
-            incomplete. The retire of a region's last page decides its clear.
+Retire      The oldest slot retires once its answer is in, one per cycle, also while paused. A HOT
+            answer without ``err`` takes a token and fills the demote register, which must be free,
+            so the slots wait behind a demotion that the queue does not take. A HOT answer whose
+            tenant has no token left, and an answer with ``err``, mark the record incomplete. The
+            retire of a region's last page decides its clear, and the retire that takes a
+            tenant's last token writes its resume point.
 =========== ===========================================================================================
 
 Answers find their slot by id, so the four lookups may return in any order, and a hit behind a
-miss waits in its slot. Retiring in slot order keeps the demotions in ascending HPN order and
-takes the tokens in that order, as with one lookup in flight. A slot is free again in the cycle
-after it retires, so with cached entries a slot comes round about every five cycles and the
-page stage sends about four lookups in five cycles.
+miss waits in its slot. Retiring in slot order keeps each tenant's demotions in the order of its
+pass and takes the tokens in that order, as with one lookup in flight. A slot is free again in
+the cycle after it retires, so with cached entries a slot comes round about every five cycles and
+the page stage sends about four lookups in five cycles.
+
+While ``i_pause`` is high, no page is loaded into a slot, so no new lookup reaches the output
+register. A lookup already in the output register stays there until it is taken, and the
+answers of sent lookups come in and retire as far as the demote register drains. ``o_idle``
+counts only a lookup in the output register or waiting for its answer, so slots that hold
+answers behind a demotion the queue cannot take do not keep a flush waiting. They retire after
+RESUME.
 
 There are two region records, used in turn, so the page stage can start the next region while
-the last slots of the previous one are in flight. A record holds the region, and its kept and
-incomplete flags. A region whose last page retires with the record neither kept nor incomplete
-has its clear put into the clear register, which writes it as a one-bit masked write. A clear
-that finds the register full waits with its record, and the record is free once the clear has
-entered the register. A word without
-a candidate takes one cycle, and a candidate takes about 64 max(1 / r, T / 4) cycles, as the
-interface specification (Access bits and epochs) gives for the scan time. ``make measure-scan``
-will measure it on the whole design and has not been run.
+the last slots of the previous one are in flight. A record holds the region, its tenant, and its
+kept and incomplete flags. A region whose last page retires with the record neither kept nor
+incomplete, and with no set of the region arriving in that cycle, has its clear put into the
+clear register, which writes it as a one-bit masked write. A clear that finds the register full
+waits with its record, and the record is free once the clear has entered the register. A word
+without a candidate takes one cycle, and a candidate takes about 64 max(1 / r, T / 4) cycles, as
+the interface specification (Access bits and epochs) gives for the scan time. ``make
+measure-scan`` will measure it on the whole design and has not been run.
 
-The scan ends when the walk has passed the last word, the FIFO and the region and page stages
-are empty, every slot is free, and no demotion is left in the demote register. That is the end of
+The scan ends when the walk has finished both rounds, the FIFO and the region and page stages are
+empty, every slot is free, and no demotion is left in the demote register. That is the end of
 ``o_scan_busy``. A clear may still be waiting in its register then, and the next scan reads its
 region as a candidate until it is written.
 

@@ -34,7 +34,7 @@ Stage     Work
 Issue     Pick one op: a fill or replay from the miss registers first, then the flush sweep,
           then the four ports (host lookups, field updates, job lookups, job commits) in round
           robin.
-S1        Compare the 8 tags of the set, search the 16 miss registers and the 4 write-back
+S1        Compare the 8 tags of the set, search the 18 miss registers and the 4 write-back
           entries, choose a victim, and decide everything: hit, merge, new miss, install,
           eviction. Tags, dirty bits and trees are updated at the end of this cycle, so the
           next op sees them. The row is read from its bank in the same cycle.
@@ -90,10 +90,12 @@ power-of-two subtree is only approximately LRU.
 Miss registers
 --------------
 
-There are 16 miss registers: 0 to 2 belong to tenant 0, 3 to 5 to tenant 1, and so on, and 12 to
-15 to the jobs. A register holds one HPN, and every op for that HPN that arrives while the
+There are 18 miss registers: 0 to 2 belong to tenant 0, 3 to 5 to tenant 1, and so on, and 12 to
+17 to the job class, which serves the two migration buffers and the epoch scanner. The register
+index takes five bits. A register holds one HPN, and every op for that HPN that arrives while the
 register is in use (hit or miss) joins its waiting list. The waiting lists are linked lists in a
-pool of 24 slots.
+pool of 26 slots. The RTL, and the figures under Latency and throughput and Timing below, still
+have four job registers (16 in all) and a pool of 24 slots.
 
 ============ ===================================================================================
 State        Meaning
@@ -111,9 +113,13 @@ Each of the five classes (four tenants and the jobs) has its own read register a
 path to the memory port, and loads the lowest pending register of its class whenever the register
 is free. The jobs' reads carry ``bg``. A job fill held by the background limiter, or one tenant's
 fill waiting for its tenant's turn in the port's round robin, therefore never holds up the fill of
-another class (interface specification, Tenant isolation). Read data of all five paths comes back
-on one input, and the context names the miss register. The fill op chooses the
-victim in S1. If the victim is dirty and the buffer is full, or the buffer still holds a
+another class (interface specification, Tenant isolation). The job class first loads a pending
+register that has a buffer's lookup (id 0 or 1) on its list, and only then the lowest of the rest,
+so a buffer's fill waits for at most the one scanner fill already in the read register. A scanner
+fill carries the tenant of its partition, so it is background traffic of that tenant and is granted
+within that tenant's background bound (Memory port document, Background turn). Read data of all
+five paths comes back on one input, and the context names the miss register. The fill op chooses
+the victim in S1. If the victim is dirty and the buffer is full, or the buffer still holds a
 write-back of the victim's HPN, the fill tries again later. While a register replays, the way it
 installed is pinned, so no other fill can evict it before its waiting ops have seen it. The
 register is freed when its list is empty, no replay is in flight and no read is outstanding.
@@ -143,15 +149,19 @@ Limits, flush and initialization
 --------------------------------
 
 Each port takes a request only while its class can spare a miss register, counting the op
-already in S1, and while the class is below its outstanding limit. An op therefore always finds a
-register and a waiting slot when it misses, and nothing ever has to be turned back.
+already in S1, and while the class is below its outstanding limit. A scanner lookup (id 4 to 7)
+is taken only while at least three registers of the job class are free, counting the op in S1,
+so the last two are always left to the buffers, which have at most one lookup outstanding each.
+The job port's ready therefore depends on the offered id, and a refused scanner lookup may be
+withdrawn for a buffer's in the next cycle. An op always finds a register and a waiting slot when
+it misses, and nothing ever has to be turned back.
 
 =================== ============ ==============================================================
 Requests            Limit        Held until
 =================== ============ ==============================================================
 Host lookups        3 per tenant The answer is taken on ``o_hot``
 Field updates       2 per tenant The answer on ``o_hot_upd_rsp``
-Job lookups         4            The answer on ``o_job_entry``
+Job lookups         6            The answer on ``o_job_entry``
 Job commits         1            The answer on ``o_job_upd_rsp``
 =================== ============ ==============================================================
 
@@ -190,8 +200,8 @@ up its tags and reads its bank in S1, is pushed into the answer queue in S2, and
 the queue in the next cycle, which matches the architecture's budget of 3 cycles for the lookup.
 Job lookups and field updates answer from registers loaded in S2, also 3 cycles after their
 handshake. A lone tenant is held to about 0.7 hits per cycle by its limit of three outstanding
-lookups, each of which lives for four cycles. Misses are limited by the 16 miss registers and
-the DRAM latency.
+lookups, each of which lives for four cycles. Misses are limited by the miss registers of their
+class and the DRAM latency.
 
 Timing
 ------
