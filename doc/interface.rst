@@ -337,13 +337,14 @@ the entry and chunks as they were.
 the demotion's stop window. A request is outstanding from its AR or AW handshake until it has
 finished its access (a read once its data has been read, a write once its data has been
 written). A write whose W data has not all arrived is outstanding, although it never delays the
-grant. The window opens when the hold is granted and closes in a cycle that is seen at the
-memory port:
+grant. The window opens when the hold is granted. For a demotion that writes at least one block
+chunk it closes in the cycle of the last B handshake of its chunk writes at the memory port
+(``i_m_bvalid`` and ``o_m_bready`` high), which is the normal case.
 
-* for a demotion that writes at least one block chunk, the cycle of the last B handshake of its
-  chunk writes (``i_m_bvalid`` and ``o_m_bready`` high);
-* for a demotion whose four blocks are all zero, so that it writes no chunk, the cycle of the
-  last R beat that its load reads from the hot chunk.
+A demotion whose four blocks are all zero writes no chunk. Its window surely covers every request
+whose handshake is no later than the last R beat that its load reads from the hot chunk. A
+request whose handshake falls after that beat and before the commit may stop it or not, so the
+outcome is free there, and either outcome below keeps the data right.
 
 The hold is granted only once no request on the page is ACTIVE, and every request that arrives
 later waits for the hold, so a request on the page is outstanding in the window exactly when its

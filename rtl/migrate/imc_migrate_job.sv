@@ -148,6 +148,12 @@ module imc_migrate_job
     output logic        o_mig_err
 );
 
+  // The last B of a demotion's writes reaches write_done four cycles after its handshake at the
+  // memory port, and a host handshake reaches waited_r two cycles after it. The commit decision
+  // therefore reads waited_r as it stood two cycles earlier, so that exactly the requests whose
+  // handshake is no later than that B stop the demotion.
+  localparam int STOP_LAG = 2;
+
   typedef enum logic [4:0] {
     J_IDLE,
     J_HOLD_REQ,
@@ -193,6 +199,7 @@ module imc_migrate_job
   logic                                           have_resv_r;
   logic                                           committed_r;
   logic                                           waited_r;
+  logic        [  STOP_LAG-1:0]                   waited_late_r;
   logic                                           load_fin_r;
   logic                                           list_empty_r;
   logic                                           packed_r;
@@ -434,7 +441,7 @@ module imc_migrate_job
           if (write_err) begin
             fail_nxt  = FAIL_MEMORY;
             state_nxt = J_FREE_NEW;
-          end else if (demote_r && waited_r) begin
+          end else if (demote_r && waited_late_r[STOP_LAG-1]) begin
             fail_nxt  = FAIL_ABANDON;
             state_nxt = J_FREE_NEW;
           end else begin
@@ -509,8 +516,9 @@ module imc_migrate_job
       have_new_r   <= '0;
       have_resv_r  <= 1'b0;
       committed_r  <= 1'b0;
-      waited_r     <= 1'b0;
-      load_fin_r   <= 1'b0;
+      waited_r      <= 1'b0;
+      waited_late_r <= '0;
+      load_fin_r    <= 1'b0;
       list_empty_r <= 1'b0;
       packed_r     <= 1'b0;
       old_cold_r   <= 1'b0;
@@ -522,6 +530,7 @@ module imc_migrate_job
       if (i_hold_waiting && o_holding) begin
         waited_r <= 1'b1;
       end
+      waited_late_r <= {waited_late_r[STOP_LAG-2:0], waited_r};
       if (state_r == J_IDLE) begin
         list_empty_r <= i_start_demote || i_start_release;
       end else if (unlink && unlink_head && unlink_tail) begin
@@ -532,9 +541,10 @@ module imc_migrate_job
           fail_r       <= FAIL_NONE;
           have_new_r   <= '0;
           have_resv_r  <= 1'b0;
-          committed_r  <= 1'b0;
-          waited_r     <= 1'b0;
-          old_cold_r   <= 1'b0;
+          committed_r   <= 1'b0;
+          waited_r      <= 1'b0;
+          waited_late_r <= '0;
+          old_cold_r    <= 1'b0;
           old_mask_r   <= '0;
         end
         J_ENTRY: begin
