@@ -541,8 +541,10 @@ package tb_tests_cold_pkg;
       longint unsigned block_b;
       axi_txn write;
       burst_watch line_read = new();
+      // A read that finds its page COLD is answered before its promotion commits, so the
+      // previous round's read-back can leave a job running after the ports are idle
       env.issue(candidate_page(env, 0, hpn, kind));
-      env.wait_idle();
+      wait_quiet(env, name);
       job_counts(env, 0, earlier);
       block_b = env.dram.bg_b_done[CLASS_MIGR];
       one_demotion_epochs(env, name, ok);
