@@ -36,7 +36,7 @@ these sources that has one:
 4. the frontier frame, if the frontier is below the data limit.
 
 A 4 KB request goes straight to the shared list and then the frontier. When
-none has a chunk, the response carries ``ok = 0``.
+none has a chunk, the response carries ``ok = 0`` with ``err = 0``.
 
 A chunk taken from a larger class is split. We keep the lower half and push
 the upper half onto the tenant's list one class down, until the lower half
@@ -82,7 +82,9 @@ For example, tenant 1 frees the 64 B chunk at frame offset 0x040 while the
 of the frame is held. The free unlinks 0x000, then 0x080, and pushes a 256 B
 chunk at 0x000. The record loses bits 63 and 32 and gains bit 15.
 
-When a free and an allocation are both offered, the free is taken first.
+When a free and an allocation are both offered, the free is taken first. An allocation that was
+offered while a free was taken is taken before the next free, so a stream of frees delays an
+allocation by one operation at most.
 
 Charging
 ~~~~~~~~
@@ -122,17 +124,20 @@ Commands
 ~~~~~~~~
 
 Init empties every list, sets the frontier to frame 0, clears the charges and
-chunk bytes and sets the free bytes to the size of the data area. It writes
-nothing to DRAM. Reset leaves the allocator in the same state.
+chunk bytes, sets the free bytes to the size of the data area and clears the
+fence (see `Errors`_). It writes nothing to DRAM. Reset leaves the allocator in
+the same state.
 
 Flush waits until every allocator write has its B, writes the five beats of
-the control block and completes when those writes have their B too.
+the control block and completes when those writes have their B too. While the
+allocator is fenced, the magic word is written as 0.
 
 Restore reads the control block back. A wrong magic word, or an error
 response on any of the five reads, ends the restore with ``o_restore_err``.
 After a wrong magic word nothing has been loaded. After an error response the
-state may be partly loaded, and software must init. The chunk bytes and the
-charges are loaded together, after the last beat. A restored list has no
+state may be partly loaded, and software must init. A restore that succeeds
+clears the fence, and one that fails leaves it as it was. The chunk bytes and
+the charges are loaded together, after the last beat. A restored list has no
 cached next nodes, so its first pops read them from the headers.
 
 ``o_init_done``, ``o_flush_done`` and ``o_restore_done`` are one-cycle pulses.
@@ -243,7 +248,8 @@ chunk bytes and the charges stay exact for the chunks as they then lie.
 An allocation does its reads before it changes anything. It reads the frame
 record of the chunk it is about to take and, when the next node is not cached
 and the list holds more than one chunk, the header of the list head. If
-either read fails, the allocation answers ``ok = 0`` and leaves the lists, the
+either read fails, the allocation answers ``ok = 0`` with ``err = 1`` and
+leaves the lists, the
 frontier, the free bytes, the chunk bytes and the charges as they were, and it
 has sent no write. A carve from the frontier reads nothing.
 
@@ -259,12 +265,61 @@ record holds bits 31 and 32. In both cases the free counts in full. The free
 bytes grow and the chunk bytes shrink by the freed chunk, and the charge drops
 only if a whole frame went to the shared list.
 
-An error on a B changes no outcome. The write is not sent again, and the
-allocator carries on as if it had landed, so an allocation that waits for that
-B still answers ``ok = 1``. The on-chip state stays exact either way, but the
-header or record in DRAM is only right if the write did land. A later pop or
-merge could follow a stale link there, so after META_ERR software should
-reinitialize at its next opportunity.
+Read errors are safe to carry on from, because nothing in DRAM has changed
+and the lists on chip are exact. Write errors are not. A write answered with an
+error may or may not have landed, so the header or record behind it can no
+longer be trusted, and a later pop or merge could follow a stale link into a
+chunk that another tenant owns.
+
+Fence
+~~~~~
+
+An error response on any B fences the allocator. We do not send the write
+again. The cause can be permanent (a DECERR, or a failing part of the DRAM), a
+retry would hold every job behind the one operation that the allocator runs,
+and after any bounded number of attempts we would need the fence anyway.
+
+The fence is raised in the cycle after the error B is taken, and ``o_fenced``
+is asserted from then on. The table entry of the failing write is held until
+then, so a read that waited for that write is never issued. The allocator
+issues no read other than those of a restore while fenced, so nothing it does
+can depend on a write that may have been lost:
+
+* An allocation is refused with ``ok = 0`` and ``err = 1``. It sends nothing
+  and changes nothing.
+* An allocation under way that has not sent its first write is refused the
+  same way, with nothing changed. One that has sent a write has done all its
+  reads before the fence, so it completes and is answered ``ok = 1`` with its
+  chunk, even when the failing B is its own, because the lists on chip give
+  that chunk to it alone.
+* A free reads nothing. It pushes the chunk unmerged onto the list of its
+  tenant and class (the shared list for a 4 KB chunk) and leaves the frame
+  record unwritten, as a free whose record read fails does. So a free that
+  would merge keeps its buddies apart, and the frame stays charged where a
+  merge would have given it back.
+* A free under way stops merging at the level it has reached, as when a
+  buddy's header read fails: the chunk is pushed at the size it has reached
+  and the record is written with both bits set.
+* Every free counts in full. The free bytes grow and the chunk bytes shrink by
+  the freed chunk, and the charge drops only for a 4 KB chunk.
+* Reservations are answered as before, because they need no DRAM. A job whose
+  reservation is granted is then refused at its allocation.
+* A flush writes the control block with a magic word of 0, so a restore of that
+  image fails. The control block of an earlier flush no longer matches the
+  lists either, so the only way out of a fence that keeps data is a restore of
+  a flush taken before it with nothing written since, and otherwise init.
+
+Every chunk therefore stays on a list or with its owner, and the figures on
+chip stay exact for the chunks as they then lie. Init clears the fence, and so
+do a restore that succeeds and reset. A further error response while fenced
+pulses ``o_meta_err`` and changes nothing else. The pushes made during the
+fence write headers as usual. They are never followed, because init empties
+the lists and a restore loads them from the control block.
+
+An error on a B of the control block itself also fences the allocator. The
+flush still completes, but the image it left may be partly written with a valid
+magic word, so software must not restore a flush that ended with the fence
+set.
 
 DRAM formats
 ------------
@@ -423,7 +478,9 @@ Ports
      - Allocation request (job, tenant, class)
    * - ``o_alloc_rsp_valid``, ``o_alloc_rsp``
      - out
-     - Response with job, ``ok`` and chunk pointer; no ready
+     - Response with job, ``ok``, ``err`` and chunk pointer; no ready.
+       ``err`` is 1 with ``ok = 0`` when the allocation failed on a read
+       error or was refused by the fence
    * - ``i_free_valid``, ``o_free_ready``, ``i_free``
      - in, out, in
      - Free of a chunk (tenant, class, pointer)
@@ -467,6 +524,10 @@ Ports
    * - ``o_meta_err``
      - out
      - Pulse on an error response to allocator traffic
+   * - ``o_fenced``
+     - out
+     - Level, from the first write error until init, a restore that succeeds
+       or reset
    * - ``o_free_bytes``
      - out
      - Free bytes, as saved in the control block
@@ -608,9 +669,11 @@ down.
 Limitations
 -----------
 
-* A write answered with an error is not repeated, so if it did not land, the
-  DRAM copy of its header or record is stale (see `Errors`_).
-* A stream of frees can hold allocations back, because frees are taken first.
+* A write answered with an error is not repeated. The allocator fences until
+  init or restore (see `Fence`_), so one failing write stops every tenant's
+  allocations.
+* The fence is not yet implemented or tested (see `Fence`_). ``alloc_rsp_t``
+  has no ``err`` field yet, and an error B still lets the allocator carry on.
 * The own-chunk rule covers one chunk only. A job of several chunks always
   reserves whole frames, even when free chunks of its tenant would hold them.
 * A demotion now reserves frames for its cold blocks like any other job and

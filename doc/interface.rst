@@ -388,6 +388,13 @@ answered yet and every parked write with SLVERR. Reads already answered keep the
 STATUS.MIG_ERR and its interrupt, and counts the aborted job once in JOB_ERRORS of the job's
 tenant. Each SLVERR it returns also counts in ERR_MEMORY.
 
+An allocation refused with an error (``err`` = 1, because an allocator read failed or the
+allocator is fenced) is an error response on the job's traffic. The job aborts as above and counts
+JOB_ERRORS and ERR_MEMORY, never PROMO_SKIPPED or ERR_SPACE, so a promotion refused this way is a
+failed job and not a skipped promotion. A demotion refused this way also aborts as above instead
+of giving up, so it counts JOB_ERRORS and not DEMO_ABANDONED. An allocation refused with ``err`` =
+0 is still a lack of space or quota.
+
 DRAM layout
 -----------
 
@@ -467,9 +474,15 @@ Errors, space and quota
   some or all of its lines that it wrote before it parked; lines from the overflowing line on keep
   their old data.
 * An error response on the allocator's own traffic (free-list headers and frame records) sets
-  STATUS.META_ERR and its interrupt. An allocation whose read fails is answered like one that
-  finds no space, so its job fails and counts ERR_SPACE. An error on an allocator write changes
-  no outcome.
+  STATUS.META_ERR and its interrupt. An allocation whose read fails is refused with an error, and
+  its job fails as on any error response (Errors on migration jobs).
+* An error response on an allocator write fences the allocator. STATUS.ALLOC_FENCED and IRQ
+  ALLOC_FENCE are set, and until INIT or a successful RESTORE every allocation is refused with an
+  error and no free merges. A write that may not have landed is never read back, so no chunk is
+  ever handed out from a stale header or record. Frees during the fence put their chunks on their
+  own tenant's lists unmerged, so every chunk stays on a list or with its owner. A FLUSH during the
+  fence invalidates the control block, so the state it would save cannot be restored. The rules are
+  in ``allocator.rst`` (Errors).
 * A failed job gives back exactly what it took. Once its frees are done, and with no other
   allocation or free in between, CHUNK_BYTES and USAGE of its tenant read as before the job, and
   so do the free bytes (the control block field that the next FLUSH writes) and LOW_SPACE. The
@@ -518,11 +531,19 @@ stay within BG_SHARE. No background burst is longer than 16 beats, and BG_SHARE 
 below 16, so every job can make progress at the smallest share. Migration is stopped by pausing
 the jobs, never by a share of zero.
 
+Background traffic is charged to the tenant of its job like any other traffic, so it counts in
+that tenant's share of the beats. Within a tenant, foreground requests go first, but while the
+tenant has background work waiting its background gets one grant cycle in every K of the tenant's
+grant cycles, so a tenant that saturates its own reads cannot starve its own jobs. When the share
+is used up, the tenants whose background does not fit claim the room in turn. The bounds are in
+Tenant isolation.
+
 Tenant isolation
 ~~~~~~~~~~~~~~~~
 
 The block gives every tenant three service bounds, whatever the other tenants and the migration
-jobs do. They are rules of the design and hold at every weight and every BG_SHARE. All figures are
+jobs do, and it bounds the progress of every job. They are rules of the design and hold at every
+weight and every BG_SHARE. All figures are
 in clock cycles and use these terms:
 
 =================== =========================================================================
@@ -538,7 +559,14 @@ k\ :sub:`t`         Turns tenant *t* needs to climb out of the deepest debt,
 R, W                Latency of the DRAM controller for a read (AR to last R beat) and a
                     write (AW to B), and every cycle in which it holds ARREADY, AWREADY or
                     WREADY low
+K                   Background turn of the memory port, one grant cycle of a tenant's
+                    background in every 4 of its grant cycles while it has background work
+H                   Time in which the background limiter's window drains, 17 sub-windows of
+                    256 cycles, so 4,352
 =================== =========================================================================
+
+A grant cycle of tenant *t* is a cycle in which at least one request of *t* is granted at the
+memory port. It is a background grant cycle if one of those grants is background.
 
 **Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot
 of its class or a shared slot is free, a background request also fits the background share, and
@@ -549,11 +577,14 @@ within
   ((k\ :sub:`t` + 1) Q\ :sub:`v` + D - 1 + 4L)
 
 cycles. With all four weights at 1 this is 3,720 cycles. On each channel a tenant's foreground
-requests are granted before its background ones, and metadata before data, so a tenant's
-foreground metadata read is the request it is granted first whenever the tenant has no write
-request waiting at the port. Background requests never hold up a foreground request anywhere
-between a unit and the memory port, because the requesters that issue both classes hand them over
-on separate paths. The derivation is in ``memport.rst`` (Grant bound).
+requests are granted before its background ones, and metadata before data, except while the
+tenant's background turn is due. The turn comes when the tenant has had K - 1 foreground grant
+cycles while it had background work waiting, and it gives the background one grant cycle. So a
+tenant's foreground metadata read is granted first, or second behind one background grant cycle
+of its own tenant, whenever the tenant has no write request waiting at the port. Background
+requests never hold up a foreground request anywhere between a unit and the memory port, because
+the requesters that issue both classes hand them over on separate paths. The derivation is in
+``memport.rst`` (Grant bound and Background turn).
 
 BG_SHARE enters the grant bound only through readiness, because a background request that does not
 fit the share is not ready. N\ :sub:`t` therefore holds at every share. It is stated for weights
@@ -565,10 +596,12 @@ to the memory port, so another tenant's fills, the jobs' fills and the backgroun
 delay them. A tenant has at most three fills outstanding. The time from the miss to the AR
 handshake of its fill is at most
 
-  F\ :sub:`t` = 3(N\ :sub:`t` + 1) + 3
+  F\ :sub:`t` = 4(N\ :sub:`t` + 1) + 3
 
-cycles (11,166 with all weights at 1), provided that *t* has no write request waiting at the port
-in that time and ARREADY is high. Two cases add to it. A fill whose entry is still being written
+cycles (14,887 with all weights at 1), provided that *t* has no write request waiting at the port
+in that time and ARREADY is high. The three fills of *t* take three foreground grant cycles, and
+the background turn of *t* comes at most once among them. Two cases add to it. A fill whose entry
+is still being written
 back waits for that write's B. A fill that finds both metadata read slots of *t* and every shared
 read slot busy waits until one of *t*'s own fills returns, at most R.
 
@@ -584,17 +617,85 @@ request in the block, and let every other tenant either have its field updates h
 miss registers or have at most one request in the block. Its B follows the handshake that
 completes it (its AW or its last W beat, whichever is later) within
 
-  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(N\ :sub:`t` + 2N\ :sub:`o`) + W
+  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1) + 8(2N\ :sub:`o` + 1) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
 was a zero line before, and N\ :sub:`o` is the largest grant bound of the other tenants. With all
-weights at 1 and no zero line this is 57,854 + R + W cycles. The fills cover the lookup and each
+weights at 1 and no zero line this is 106,227 + R + W cycles. The fills cover the lookup and each
 field update whose entry was evicted in between. The hot unit sends the slot data of 16 lines in
 at most four bursts, and each can find up to two other tenants' bursts ahead of it on the hot
-unit's one write path to the memory port. The constant covers the stages that all tenants share
+unit's one write path to the memory port. Each of these bursts can also find one background grant
+cycle of its own tenant ahead of it, which is the factor of two. The constant covers the stages
+that all tenants share
 one line per cycle (the write sequencer and the encoder) and the pipelines. A write that overflows
-its page and parks is not covered, because it completes with its rewrite job, which is background
-traffic.
+its page and parks is not covered here, because it completes with its rewrite job, whose bound
+follows.
+
+**Background grants.** A tenant's background requests are held back neither by its own
+foreground traffic nor for long by other tenants' background. Within a tenant the background turn
+gives them one grant cycle in every K. Across tenants the background limiter hands its room round:
+a tenant whose background request does not fit the room or finds no slot claims the room in
+round robin order, and while the claim is held no other tenant's background burst is admitted.
+While tenant *t* has a background request at the memory port, some background request of *t* is
+granted within
+
+  G\ :sub:`t` = (K + 1) N\ :sub:`t` + 1 + sum over all four tenants v of C\ :sub:`v`,
+  with C\ :sub:`v` = R + H + (K + 1) N\ :sub:`v` + 2
+
+cycles, and each single access of a job of *t* is answered within
+
+  P\ :sub:`t` = 5 G\ :sub:`t` + max(R, W)
+
+cycles, because each of the five background paths of a tenant is granted once before any of them
+is granted twice. BG_SHARE enters only through H, which holds at every share because no
+background burst is longer than 16 beats and BG_SHARE never reads below 16. With all weights at 1
+and R = W = 64, G\ :sub:`t` is 110,673 and P\ :sub:`t` is 553,429 cycles at any share, the
+default of 1,024 included. The derivation is in ``memport.rst`` (Background bound).
+
+**Job duration.** A job runs from the grant of its hold to the release of the hold. It makes its
+accesses one after another in the worst case, and every allocator operation waits for at most
+three operations of the other buffer's job (the one under way, one allocation and one free) and
+takes at most 18 accesses. So each allocator operation costs at most 72 P, with P the largest
+P\ :sub:`v` of the two jobs' tenants. The on-chip steps of a job that uses a buffer (merge,
+encoding, packing and the cold codec) take at most 2,048 cycles. A job of tenant *t* ends within:
+
+========================== ============== ======================================= ============
+Job                        Bound          Accesses counted                        Weights 1,
+                                                                                  R = W = 64
+========================== ============== ======================================= ============
+First write to a ZERO page 78 P + 2,048   Lookup, 1 allocation, 4 bursts written,   43,169,510
+                                          commit
+Overflow relayout          154 P + 2,048  Lookup, 4 bursts read, 1 allocation,      85,230,114
+                                          4 bursts written, commit, 1 free
+Promotion of a COLD page   370 P + 2,048  Lookup, 4 blocks read, 1 allocation,     204,770,778
+                                          4 bursts written, commit, 4 frees
+Demotion                   370 P + 2,048  Lookup, 4 bursts read, 4 allocations,    204,770,778
+                                          4 blocks written, commit, 1 free
+Page release, one page     290 P          Lookup, commit, 4 frees                  160,494,410
+========================== ============== ======================================= ============
+
+The commit counts one access because the entry may have to be filled again. The wait for the hold
+itself is not included. It lasts until the requests ACTIVE on the page have completed, and those
+are host requests under the bounds above.
+
+**Parked requests.** A request that parks (a write that overflows or meets a ZERO page, or any
+request on a COLD page) completes when its job ends. From the cycle in which its park is taken
+into the migration engine's input register, it completes within 19 T, where T is the longest job
+bound of the tenants that have jobs queued (204,770,778 cycles with all weights at 1 and
+R = W = 64, so 3,890,644,782). The steps are these. The park enters the job table after at most
+two entries have freed (one may go to the demotion or release that waits at the input), which
+takes at most 2 T because two buffers run. Entries of one tenant start oldest first and the
+starts go round robin over the tenants, so at most seven entries of its own tenant and three of
+every other tenant per start of its own tenant start ahead of it, 31 in all, and it starts after
+at most 32 jobs have ended, which takes at most 16 T on two buffers. Its own job then takes T.
+This covers a park that waits for a buffer held by another tenant's jobs, because a job of any
+tenant ends within its bound. A request that waits for a hold without parking runs when the job
+releases it, within that job's bound.
+
+These are worst cases in which every tenant saturates the memory port and claims the background
+room in turn. They follow from the derivation and have not been measured. They assume weights
+and BG_SHARE that are not written during the wait, jobs that are not paused, and a migration
+engine that offers the allocator requests of its two buffers in turn.
 
 Space per tenant
 ~~~~~~~~~~~~~~~~
@@ -661,8 +762,9 @@ bit, and its traffic is background traffic of the tenant, like any job's.
 After the job of the last page has released its hold, RELEASE_BUSY clears, RELEASE_DONE is set,
 IRQ RELEASE_DONE is set and RELEASE_NEXT equals RELEASE_LIMIT. The frees of the last page may
 still be on their way to the allocator then, so USAGE and CHUNK_BYTES are final only once
-STATUS.IDLE is set after RELEASE_BUSY has cleared. No bound is stated for how long a rewrite or
-promotion waits while a release runs, beyond the release taking at most one buffer. While the release runs,
+STATUS.IDLE is set after RELEASE_BUSY has cleared. A rewrite or promotion that waits while a
+release runs is bounded as any parked request is (Tenant isolation), and the release takes at most
+one buffer. While the release runs,
 RELEASE_NEXT is the HPN of the page whose job is queued or running. So the pages from
 RELEASE_FIRST up to RELEASE_NEXT have been released, and the pages from RELEASE_NEXT on have not
 been touched.

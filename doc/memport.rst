@@ -22,8 +22,8 @@ Module                       Job
 ``imc_memport_pkg``          Slot classes, limiter and arbiter constants
 ``imc_memport_slot_pool``    Free slots of one channel, first free slot of each class
 ``imc_memport_issue``        Candidate checks and the choice of one request per channel
-``imc_memport_drr``          Deficits, turn and refill, shared by both channels
-``imc_memport_limiter``      Background beats in 256-cycle sub-windows and the room left
+``imc_memport_drr``          Deficits, turn and refill, background turn, shared by both channels
+``imc_memport_limiter``      Background beats in 256-cycle sub-windows, the room left and the claim
 ``imc_memport_rd_route``     Slot lookup by RID, beat numbers, hand-off register to requesters
 ``imc_memport_wr_path``      AW-order queue, W beats from the requesters, B lookup and hand-off
 ============================ ==================================================================
@@ -105,9 +105,11 @@ Per channel, the issue stage picks one request among the candidates of its reque
 
 1. Tenants with a positive deficit come before tenants that borrow (below).
 2. Within that, the turn tenant comes first, then the others in round robin order after it.
-3. Within a tenant, foreground comes before background.
-4. Then metadata before migration and data.
-5. Then the lower requester index.
+3. Within a tenant, foreground comes before background, except while the tenant's background
+   turn is due (see `Background turn`_).
+4. Among a tenant's foreground requests, metadata before migration and data, then the lower
+   requester index. Among its background requests, a path not yet served in the current round
+   before one that has been (see `Background turn`_), then metadata first and the lower index.
 
 A tenant that is not at its turn but still has a positive deficit may use a channel the turn
 tenant leaves idle. When no tenant with a positive deficit can use a channel, a tenant with a
@@ -123,6 +125,56 @@ every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 %
 
 The choice is a tree of pairwise compares over the eight read requesters, which is shorter than
 a chain because every rank is unique.
+
+Background turn
+~~~~~~~~~~~~~~~
+
+Rule 3 alone lets a tenant that saturates its own foreground traffic hold its jobs back for as
+long as it keeps doing so. A parked write has been seen waiting about 20,000 cycles that way, and
+since the two migration buffers are shared, other tenants' parked requests then wait behind those
+jobs too. So each tenant's background gets one grant cycle in every ``BG_EVERY`` (K = 4, in
+``imc_memport_pkg``) of the tenant's grant cycles while it has background work waiting. A grant
+cycle of tenant *t* is a cycle in which at least one request of *t* is granted on either channel.
+It is a background grant cycle if one of those grants is background, and a foreground grant cycle
+otherwise.
+
+The arbiter keeps three figures per tenant, all in flops and updated from the registered grants
+(the same register that carries the deficit charges):
+
+* The streak counts the foreground grant cycles of *t* in which *t* had a background request
+  valid on either channel, and saturates at K - 1. A background grant cycle of *t* clears it, and
+  so does a cycle in which *t* has no background request valid.
+* The flag ``bg_first[t]`` is set while the streak is K - 1, except in the cycle right after a
+  background grant cycle of *t*, which has not reached the streak yet.
+* The served set has one bit per background path (the read paths of ``SRC_XLAT``,
+  ``SRC_ALLOC`` and ``SRC_MIGR`` and the write paths of ``SRC_ALLOC`` and ``SRC_MIGR``). A path
+  granted a background request of *t* counts as served from the next cycle on, because the
+  registered grant is ORed into the set until the set itself holds it.
+  When no unserved path of *t* has a request valid, the set is cleared.
+
+While ``bg_first[t]`` is set, rule 3 is turned round for *t*, so its background requests rank
+before its foreground ones, and in a cycle in which a background request of *t* is ready on
+either channel, no foreground request of *t* is a candidate on either channel. Without the second
+part *t* could keep spending its deficit on foreground writes while its background read waits on
+the other channel. A background request that is not ready (no room, no slot or no queue room)
+never holds back the tenant's foreground. A served path of *t* is not a candidate in a cycle in
+which an unserved path of *t* has a background request ready, so a background path that stays
+ready is granted before any other path of its tenant is granted twice. The ready checks of the
+other channel enter the candidate check as one OR per tenant (and per path for the served set) of
+checks that each channel makes already. This is a new path across the two issue stages, and its
+timing must be checked against the present +51.0 ps.
+
+Between two background grant cycles that the flag forces, *t* has at least K - 1 foreground grant
+cycles. A background request of *t* that stays ready sees at most K foreground grant cycles of
+*t* before the flag is set (K - 1 to fill the streak and one whose count is still on its way).
+Every grant is still charged to its tenant's deficit, and every background beat to the limiter, so
+the turn only changes the order within one tenant. A tenant without background work waiting is
+not affected, and neither are the shares between tenants.
+
+For example, tenant 0 saturates its fills and data reads at weight 1 while its promotion has a
+16-beat migration read ready. Tenant 0's foreground goes first for three or four grant cycles,
+then the migration read is granted before any other request of tenant 0, and then the foreground
+goes first again.
 
 Note that a requester must hold its valid signal high back to back while it has work. A
 requester that drops valid for a cycle between bursts has nothing pending in that cycle, so its
@@ -194,10 +246,83 @@ Each step of this derivation is a lemma of the grant proof (``formal.rst``, Gran
 proves the bound by induction at a small quantum, debt limit and burst for every setting of the
 four weights, and at the sizes above for weights 1, 1, 1, 1 and 1, 15, 15, 15.
 
+The background turn leaves N\ :sub:`t` as it is. While ``bg_first[t]`` holds a foreground request
+of *t* back, a background request of *t* is ready and is a candidate in its place, so *t* still
+has a candidate whenever it has a ready request and may spend. The served set also only holds a
+request back in favour of a ready request of the same tenant.
+The claim of the limiter (below) only makes other tenants' background requests not ready.
+
 The bound is per tenant, not per request. A tenant's reads and writes draw on one deficit, so its
-own write grants can hold its reads back. Within the tenant the rank puts foreground before
-background and metadata before data, so a tenant without writes at the port is granted its
-metadata reads first.
+own write grants can hold its reads back. Outside its background turn the rank puts a tenant's
+foreground before its background and metadata before data, so a tenant without writes at the
+port is granted its metadata reads first, and each of its foreground requests finds at most one
+background grant cycle of its tenant ahead of it in every K - 1 foreground grant cycles.
+
+Background bound
+~~~~~~~~~~~~~~~~
+
+A job's requests are background, so they also wait for the limiter's room, which all tenants
+share. Take a background request of *t* that is valid from cycle 0 on, and let ``R`` be the DRAM
+latency of the interface specification (Tenant isolation). Some background request of *t* is
+granted within
+
+  G\ :sub:`t` = (K + 1) N\ :sub:`t` + 1 + sum over all four tenants v of C\ :sub:`v`,
+  with C\ :sub:`v` = R + H + (K + 1) N\ :sub:`v` + 2 and H = 17 x 256 = 4,352
+
+cycles. The steps are these:
+
+* While the request stays ready, each foreground grant cycle of *t* follows the one before
+  within N\ :sub:`t`, because *t* has a ready request all the time. After at most K of them the
+  flag is set. From the next cycle on *t* has no foreground candidate while its background request
+  is ready, so *t* is not charged until a background request of it is granted, and N\ :sub:`t`
+  bounds that wait. This gives (K + 1) N\ :sub:`t` + 1.
+* If the request stops fitting the room or finds no slot at some point, *t* becomes waiting (see
+  `Background limiter`_, Claims). The claim goes round the waiting tenants, so at most three other
+  claims come before the claim of *t*. A claim of tenant *v* lasts at most C\ :sub:`v`: within R
+  every background burst admitted before the claim has crossed the port and its slot is free,
+  within H more it has dropped out of ``used``, and since nothing but *v*'s background is
+  admitted in between, a burst of up to 16 beats then fits at every share. Its request then stays
+  ready and is granted within (K + 1) N\ :sub:`v` + 1 as above, and the claim register takes one
+  cycle at each end.
+
+BG_SHARE enters only through H. Because every background burst is at most 16 beats and the share
+is at least 16, the drain bound holds at every share, and a larger share shortens the typical wait
+but not the worst case.
+
+A background path of *t* that stays ready is granted within five background grant cycles of *t*,
+its own included, because of the served set. A request that stops being ready for lack of room
+or a slot makes its tenant waiting and claims the room like any other, which G\ :sub:`t` already
+counts. So a single access of a job is answered within
+
+  P\ :sub:`t` = 5 G\ :sub:`t` + max(R, W)
+
+cycles (W is the write latency). With all weights at 1, K = 4 and the default share of 1,024:
+
+======================== =========================== ==========================
+Figure                   Formula                     R = W = 64
+======================== =========================== ==========================
+C\ :sub:`v`              R + 22,954                  23,018
+G\ :sub:`t`              110,417 + 4R                110,673
+P\ :sub:`t`              552,085 + 21R               553,429
+======================== =========================== ==========================
+
+These are worst cases with every tenant saturating both channels and every tenant's background
+claiming the room in turn. They are figures of this derivation and have not been measured.
+
+The grant proof must now show, for every setting of the weights at its small sizes, the existing
+bound N\ :sub:`t` with the background turn, the served set and the claim in place, and as new
+lemmas: the streak never passes K - 1; between two background grant cycles that the flag forces,
+*t* has at least K - 1 foreground grant cycles; while ``bg_first[t]`` is set and a background
+request of *t* is ready, *t* is granted no foreground request; a background request of *t* that
+stays ready is followed by a background grant of *t* within (K + 1) N\ :sub:`t` + 1 cycles; and no
+background path of *t* is granted twice while another path of *t* waits unserved. The claim needs
+the limiter in the proof, which the present harness leaves out (its room is a free input), so a
+second harness must prove at a reduced window that a claimant's burst fits within R + H and that
+no other tenant's background burst is admitted during a claim. The concurrent checker
+(``imc_memport_props``) must carry the same bounds: a second counter per tenant of the cycles in
+which a background request of the tenant is ready and none is granted, asserted below
+(K + 1) N\ :sub:`t` + 1, and a counter of the cycles a claim is held, asserted below
+C\ :sub:`v` with R taken as the longest latency of the testbench's DRAM model.
 
 Background limiter
 ------------------
@@ -206,7 +331,8 @@ A request with ``bg = 1`` (any class) is background. The limiter counts backgrou
 they cross the R or W channel, in sub-windows of 256 cycles, and keeps the counts of the last
 sixteen complete sub-windows. Its figure ``used`` is the sum of those sixteen counts, the count of
 the current sub-window and the beats of background requests issued but not yet transferred. A
-background request is admitted only if ``used`` plus its own beats stays within ``i_bg_share``.
+background request is admitted only if ``used`` plus its own beats stays within ``i_bg_share``
+and no other tenant holds the claim (see `Claims`_).
 
 In practice ``used`` grows by a burst's beats in the cycle after the burst is admitted and
 shrinks only when a sub-window drops out of the window. A beat that crosses moves from "issued" to
@@ -233,6 +359,29 @@ For example, with a share of 128 and a slow DRAM, a migration read of 16 beats a
 and it leaves ``used`` only when the sub-window in which its beats crossed is seventeen sub-windows
 old.
 
+Claims
+~~~~~~
+
+One room serves the background of all tenants, so the tenants whose bursts happen to fit first
+each time the room opens could keep another tenant's burst out for good. We therefore hand the
+room round when it runs short:
+
+* Tenant *t* becomes waiting (``bg_wait[t]``) in a cycle in which it has a background request
+  valid whose beats do not fit the whole room (the larger of the two figures offered to the
+  channels), or which finds neither a free slot of its group nor a free shared slot. It stays
+  waiting until its next background grant cycle.
+* When no claim is held and some tenant is waiting, the claim goes to the first waiting tenant in
+  round robin order after the last claimant.
+* While tenant *c* holds the claim, no background request of another tenant is ready, so the room
+  and the free slots of the job metadata and migration groups only grow until *c* is granted.
+* The claim ends with a background grant cycle of *c*, or when *c* has no background request
+  valid.
+
+The waiting flags, the claim and its pointer are registers, updated from the registered grants,
+so the room offered still comes from flops. A claim never lets the background exceed the share.
+It costs background throughput only while the share is used up, and then only until the claimant
+is granted. The bound that follows is given in `Background bound`_.
+
 Requesters and traffic classes
 ------------------------------
 
@@ -255,7 +404,10 @@ Migration engine        Job data                           Background only
 
 The fill paths per tenant also keep one tenant's fill, waiting for its tenant's turn, from
 standing in front of another tenant's fill. Within the port the rank puts a tenant's foreground
-requests before its background ones, so the two classes never wait on each other there either.
+requests before its background ones, except for one grant cycle in every K while its background
+turn is due (see `Background turn`_). So a foreground request of a tenant waits behind at most one
+background grant cycle of its own tenant, and a job's request behind at most K foreground grant
+cycles of its tenant.
 
 Read and write data
 -------------------
@@ -338,7 +490,8 @@ reset         Reset in mid-traffic, then a read and a write in the first cycle a
 
 In every phase, each R beat must reach its requester in the next cycle, each read granted
 while the AR queue is empty must be offered on AR in the next cycle, and no background request
-may be granted while a foreground request of its tenant is a candidate on the same channel (the
+may be granted while a foreground request of its tenant is a candidate on the same channel, outside
+the tenant's background turn (the
 random phase must meet that case at least once, and on the RTL before the rank change it failed 55
 times).
 
@@ -388,3 +541,7 @@ Not covered yet
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
   borrowed, and prints both. Only the blocked phase checks the outcome of those moves.
+* The background turn, the served set and the claims are specified but not yet in the RTL, the
+  proof or the testbench. The figures above were measured before them. The check that no
+  background request is granted while a foreground request of its tenant is a candidate must
+  then allow the turn.

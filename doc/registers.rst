@@ -25,11 +25,11 @@ Offset  Name           Access Reset        Fields
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
                                            request, job or memory access in flight),
                                            [9] SCAN_BUSY, [10] RELEASE_BUSY, [11] RELEASE_DONE,
-                                           [12] RELEASE_ERR
+                                           [12] RELEASE_ERR, [13] ALLOC_FENCED
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
                                            [3] USAGE_WMARK, [4] FLUSH_DONE, [5] INIT_DONE,
-                                           [6] RESTORE_DONE, [7] RELEASE_DONE
-0x010   IRQ_ENABLE     RW     0            [7:0] enables, same bits as IRQ_STATUS
+                                           [6] RESTORE_DONE, [7] RELEASE_DONE, [8] ALLOC_FENCE
+0x010   IRQ_ENABLE     RW     0            [8:0] enables, same bits as IRQ_STATUS
 0x014   TENANT_EN      RW     0            [3:0] one enable per tenant
 0x020   MAP_BASE       RW     0x00000      [22:0] page number of the mapping table
 0x024   REC_BASE       RW     0x20000      [22:0] page number of the frame records
@@ -61,6 +61,14 @@ The interrupt output is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered, so it follow
 either register by one cycle. It is a level. An event sets its IRQ_STATUS bit even while its
 enable is clear. A write of 1 clears a bit, and an event in the same cycle as the clearing write
 wins, so the bit stays set. META_ERR and MIG_ERR in STATUS are sticky and cleared only by reset.
+
+ALLOC_FENCED in STATUS shows the allocator's fence (see the allocator specification, Fence). An
+error response on any allocator write sets it, together with META_ERR. It stays set until an INIT
+completes or a RESTORE succeeds, and reset clears it. IRQ ALLOC_FENCE is set in the cycle after
+ALLOC_FENCED goes from 0 to 1, and not again while it stays set. While the fence holds, every
+allocation of a migration job is refused with an error, so every rewrite, promotion and demotion
+that needs a chunk fails and counts in JOB_ERRORS, while host requests that need no job are
+served as before.
 
 The two watermark conditions come from the allocator and are shown live in WMARK_STATUS:
 
@@ -171,17 +179,21 @@ command completes.
 INIT
   Starts the initialization of the translation cache and of the allocator together and clears
   READY and RESTORE_ERR. It completes when both units have reported done, in either order. READY
-  and IRQ INIT_DONE are then set.
+  and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear.
 
 RESTORE
   Starts the allocator's restore from the control block and clears READY and RESTORE_ERR. When
   the allocator reports done, IRQ RESTORE_DONE is set, and READY is set if the restore succeeded
-  or RESTORE_ERR if it failed.
+  or RESTORE_ERR if it failed. A RESTORE that succeeds clears ALLOC_FENCED, and one that fails
+  leaves it as it was.
 
 FLUSH
   Pauses the migration jobs (JOBS_PAUSED), waits until the migration engine and the allocator are
   both idle, then has the translation cache write back its dirty entries, and after that has the
-  allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. The idle
+  allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. While
+  ALLOC_FENCED is set, the control block is written with a magic word of 0, so a later RESTORE of
+  it fails with RESTORE_ERR. A FLUSH that ends with ALLOC_FENCED set leaves no image that may be
+  restored, and software runs INIT after it. The idle
   inputs are first sampled four cycles after the pause is raised, so that a job start already
   on its way shows up as busy. The jobs stay paused after the flush.
 
@@ -260,3 +272,6 @@ For the epochs ``tb_regs`` writes and reads back EPOCH_CYCLES and DEMOTE_TOKENS 
 outputs. It checks that CTRL.EPOCH gives one command pulse alone, with INIT and while INIT runs,
 that INIT and RESTORE mark the access bits unknown, that SCAN_BUSY and TOKENS_LEFT show their
 inputs, and that EPOCH_COUNT and EPOCH_SKIPPED count 300 cycles of random and back-to-back pulses.
+
+STATUS.ALLOC_FENCED and IRQ ALLOC_FENCE are specified but not yet in the RTL, the C header or
+``tb_regs``.
