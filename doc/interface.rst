@@ -486,9 +486,10 @@ Errors, space and quota
 * A failed job gives back exactly what it took. Once its frees are done, and with no other
   allocation or free in between, CHUNK_BYTES and USAGE of its tenant read as before the job, and
   so do the free bytes (the control block field that the next FLUSH writes) and LOW_SPACE. The
-  one exception is an error response on a read of the allocator during those frees: the freed
-  chunk is then kept unmerged on its tenant's lists, CHUNK_BYTES and the free bytes are still
-  restored, and USAGE can stay up to 4 KB per freed chunk above its old value.
+  exceptions are an error response on a read of the allocator during those frees and a free
+  made while the allocator is fenced: the freed chunk is then kept unmerged on its tenant's lists,
+  CHUNK_BYTES and the free bytes are still restored, and USAGE can stay up to 4 KB per freed chunk
+  above its old value.
 
 Reset
 ~~~~~
@@ -509,7 +510,8 @@ block last. After FLUSH_DONE the DRAM image is self-consistent. Jobs, the scanne
 timer stay paused until RESUME. A scan that was under way goes on from where it stopped, and
 demotions it queued run after RESUME.
 Host traffic during a flush is served, but a flush is only complete for data whose requests
-ended before the flush started.
+ended before the flush started. A flush while the allocator is fenced writes the control block
+with a magic word of 0, so a RESTORE of it fails with RESTORE_ERR.
 
 Start-up and restore
 ~~~~~~~~~~~~~~~~~~~~
@@ -816,7 +818,9 @@ Errors
   and IRQ RELEASE_DONE are set, and RELEASE_NEXT names the page that failed, so the pages below it
   were released and it and the pages above it were not. An error response on the allocator's own
   writes for a free happens after the commit. The page is then released and counted, and the
-  allocator reports the error as a metadata error (STATUS.META_ERR), as for the free of any job.
+  allocator reports the error as a metadata error (STATUS.META_ERR) and fences itself
+  (STATUS.ALLOC_FENCED), as for the free of any job. The release goes on, and the frees of its
+  later pages are kept unmerged on the tenant's lists.
 
 Flush
   FLUSH pauses a release like any job. The running page's job finishes, no further page job
