@@ -32,7 +32,8 @@ Part                What it does
 ``tb_dram``         Sparse memory with 64-cycle base latency plus random extra delay, responses
                     reordered across IDs and kept in order per ID, optional read interleaving,
                     AR, AW and W backpressure, write B delayed far beyond reads, error injection
-                    by address range, rate or traffic class, random initial content, and an image
+                    by address range, rate or traffic class (the allocator's writes alone among
+                    them), random initial content, and an image
                     dump. Read data is taken at the AR handshake and write data is committed when
                     B is sent, so an access issued before an earlier write completed sees stale
                     data.
@@ -44,7 +45,8 @@ Interfaces          Concurrent assertions on every handshake: VALID held and pay
                     EXOKAY, memory-port bursts 64 B aligned INCR inside 4 KB, AWID below 32,
                     background bursts of at most 16 beats, RREADY and BREADY high, APB phases.
 Port monitors       Beats per tenant from AxUSER, background beats in every 4,096-cycle window
-                    against BG_SHARE, two writes in flight to the same bytes, reads in flight.
+                    against BG_SHARE, two writes in flight to the same bytes, reads in flight,
+                    and each tenant's foreground handshake cycles since its last background one.
 Watchdog            A port with requests outstanding and no handshake for 40,000 cycles ends the
                     test as failed, and so does a test past its cycle limit.
 =================== =============================================================================
@@ -536,6 +538,92 @@ quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frame
 fg_behind_bg checks the fill bound on tenants 1 to 3 only, because tenant 0 has job writes
 waiting at the memory port, which the bound excludes. Its share is checked all the same.
 
+Job progress and the allocator fence
+------------------------------------
+
+These tests live in ``dv/tests/tb_tests_jobs.sv``. The two starvation tests load the block the way
+the background turn of the memory port is meant for: tenant 0 keeps its own reads going while its
+own jobs hold both migration buffers. The job bounds of the interface specification (Tenant
+isolation: background grants, job duration and parked requests) are computed by the testbench in
+one place, from the weights, K = 4 and H = 4,352, with R and W taken as the longest read and write
+latency that the DRAM model gave in the run. At equal weights they come to about 85 million cycles
+for a relayout and 3.9 billion for a parked request, far beyond any simulation, so a test can only
+fail on them if a job never ends. The tests therefore also check the background turn, which the
+specification states per grant cycle. We count tenant 0's foreground AR and AW handshake cycles at
+the memory port since its last background one, while its jobs hold both buffers. A job without a
+request ready spends at most its on-chip steps (2,048 cycles) and one response wait between two
+accesses, so the run may be at most K plus twice that (about 4,250 with the latencies of the run).
+
+The allocator test injects SLVERR on the allocator's own writes only. The DRAM model picks them
+by their AWUSER (metadata class, background) and by address (frame records and the data area,
+never the control block), at a rate of parts per 10,000 writes. Ownership is checked in the
+simulation at points where the block is idle and has just flushed: every HOT and COLD entry of
+every partition is read from the DRAM model, and, where the lists in DRAM can be trusted (before
+the first write error and after INIT), every list is walked from the control block. No two of
+these chunks may overlap, each must lie in a carved frame, and with the lists walked they must
+cover every carved byte.
+
+====================== ============================================================ ==========
+Test                   Stimulus and checks                                          Covers
+====================== ============================================================ ==========
+job_starve_other       4,096 pages per tenant at weight 1, pages 0 to 15 of tenants Isolation
+                       0 and 1 COLD by RESTORE, and a DRAM latency of 8 to 16
+                       cycles. Tenant 0 keeps 64 single-line reads in flight, half
+                       on eight raw pages and half on 4,032 pages that need fills.
+                       It then parks an overflowing line on a 1 KB page and a read
+                       of a COLD page, so its relayout and promotion take both
+                       buffers, and 300 cycles later tenant 1 parks a read of its
+                       own COLD page and an overflowing line on its 1 KB page.
+                       Tenant 1's requests must complete within 19 T, and tenant
+                       0's foreground runs must stay within the limit above while
+                       its jobs hold the buffers. The COLD pages must end HOT.
+job_starve_own         The same load. Tenant 0's second write on its relayout's     Isolation
+                       page waits for the hold and must complete within the
+                       relayout's bound (154 P + 2,048), with the same run check.
+alloc_write_error      DATA_LIMIT 160 frames above DATA_BASE, pages 0 to 15 of      Allocator
+                       every tenant COLD by RESTORE and five 1 KB pages each. A     fence
+                       round of 60 requests per tenant (overflowing lines, first
+                       writes to ZERO pages, zero lines, reads of COLD pages,
+                       reads) runs without errors, and the flushed image must
+                       account for every chunk. A second round fails 3% of the
+                       allocator's writes. STATUS.ALLOC_FENCED and META_ERR, IRQ
+                       ALLOC_FENCE and META_ERR and the interrupt line must then be
+                       set, a FLUSH must write the magic word 0, and no chunk may
+                       be held by two entries. With every allocator write failing,
+                       an overflowing line, a first write to a ZERO page and a
+                       promotion per tenant must fail: the writes end SLVERR,
+                       JOB_ERRORS rises by 3 per tenant and ERR_MEMORY by the
+                       SLVERR responses, MIG_ERR is set, and IRQ ALLOC_FENCE stays
+                       clear after its W1C. ERR_SPACE and PROMO_SKIPPED stay 0 and
+                       every page reads back. A RESTORE of the fenced flush must
+                       fail with RESTORE_ERR and leave the fence, INIT must clear
+                       it, and then first writes and relayouts of every tenant run
+                       with no SLVERR and no job error, and the image checks clean.
+====================== ============================================================ ==========
+
+The three tests ran on seed 1 in the simulator (``make test-top DV_REGRESSION="job_starve_other:1
+job_starve_own:1 alloc_write_error:1"``) on the tree that has neither the background turn nor
+the fence. They have not run in Verilator.
+
+=================== ======= ==================================================================
+Test                Result  Figures
+=================== ======= ==================================================================
+job_starve_other    PASS    Tenant 1's COLD read took 742 cycles and its overflowing write 667
+                            (19 T = 3,885,934,682 with R = 30 and W = 74). Tenant 0's longest
+                            run of foreground grant cycles while its jobs held the buffers was
+                            29 (limit 4,248).
+job_starve_own      PASS    Tenant 0's write on its relayout's page took 52 cycles (relayout
+                            bound 85,126,934), and the relayout itself 458.
+alloc_write_error   FAIL    13 allocator writes failed from cycle 39,973. ALLOC_FENCED and IRQ
+                            ALLOC_FENCE stayed clear, the FLUSH wrote the magic word, two pages
+                            of tenant 1 held one 256 B chunk and two more had entries with
+                            chunk pointer 0, four pages of tenant 1 read back wrong, the jobs
+                            that need a chunk ended OKAY, and the RESTORE of that flush
+                            succeeded. After INIT the block worked and the image checked clean.
+=================== ======= ==================================================================
+
+alloc_write_error is a listed known issue until the fence is built.
+
 Traces beyond the proofs
 ------------------------
 
@@ -789,6 +877,14 @@ Known weaknesses
   ingress pipeline ahead of the miss, where F\ :sub:`t` counts from the miss. update_hol takes R
   and W of B\ :sub:`t` from the tenant's own accesses, while the DRAM model answers tenant 0's
   reads 80,000 cycles late on purpose.
+* job_starve_other and job_starve_own pass on the tree without the background turn (see Job
+  progress and the allocator fence), so they do not show the starvation that the turn removes.
+  The end-to-end bounds cannot be reached in a simulation, and the run check has to allow for the
+  jobs' on-chip steps and response waits, which the ports cannot tell apart from a wait at the
+  memory port. Tenant 0 alone does not load the port enough for its foreground to wait in every
+  cycle. Variants of the load run by hand outside the test (16-line reads and writes, tenants 2
+  and 3 saturating as well at weights 1 and 15, ARREADY at 30% and 50%) held no job back for
+  more than about 2,500 cycles either.
 * alloc_error_exact checks no image after an error on an allocator write, because the header or
   record that the write carried may be stale in DRAM, as the allocator specification allows.
 * The reference model keeps no account of space or charges. A directed test marks each write

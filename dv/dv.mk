@@ -41,9 +41,16 @@ DV_PROPS_TESTS := \
   alloc_churn:1 \
   grant_waits:1
 
+# Job progress under a tenant's own load, and allocator write errors
+DV_JOBS_TESTS := \
+  job_starve_other:1 \
+  job_starve_own:1 \
+  alloc_write_error:1
+
 # Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
   $(DV_PROPS_TESTS) \
+  $(DV_JOBS_TESTS) \
   smoke:1 \
   partition:1 \
   fixed_exclusive:1 \

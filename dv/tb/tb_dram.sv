@@ -72,6 +72,22 @@ package tb_dram_pkg;
     int bg_error_skip;
     int unsigned bg_error_fired;
 
+    // Errors on the allocator's writes (background metadata) inside address ranges, in parts per
+    // 10,000 writes
+    int alloc_write_error_rate;
+    longint unsigned alloc_error_low[$];
+    longint unsigned alloc_error_high[$];
+    int unsigned alloc_write_errors;
+    longint alloc_write_error_first = -1;
+
+    // Foreground AR and AW handshake cycles of each tenant since its last background one, and the
+    // longest such run while the watch is on
+    bit watch_bg_turn;
+    longint last_request_cycle[NUM_TENANTS];
+    longint last_bg_request[NUM_TENANTS];
+    int fg_since_bg[NUM_TENANTS];
+    int fg_since_bg_peak[NUM_TENANTS];
+
     // Requests in flight
     tb_dram_burst reads[$];
     tb_dram_burst r_current;
@@ -156,6 +172,18 @@ package tb_dram_pkg;
         end
         bg_error_skip--;
       end
+      if (is_write && alloc_write_error_rate > 0 && mclass == int'(CLASS_META) && user[2]) begin
+        foreach (alloc_error_low[i]) begin
+          if (addr >= alloc_error_low[i] && addr < alloc_error_high[i]) begin
+            if (int'(rng.next() % 10000) < alloc_write_error_rate) begin
+              alloc_write_errors++;
+              if (alloc_write_error_first < 0) alloc_write_error_first = tb_cycle;
+              return 1'b1;
+            end
+            break;
+          end
+        end
+      end
       if (armed_index >= 0 && mclass == int'(CLASS_META) && user[2] && addr >= armed_low &&
           addr < armed_high) begin
         if (armed_seen == armed_index) begin
@@ -214,7 +242,16 @@ package tb_dram_pkg;
     endfunction
 
     function void note_bg_request(bit [MEM_USER_W-1:0] user);
+      int t = int'(user[1:0]);
       if (user[2] && bg_first_request < 0) bg_first_request = tb_cycle;
+      if (user[2]) begin
+        last_bg_request[t] = tb_cycle;
+        fg_since_bg[t] = 0;
+      end else if (last_request_cycle[t] != tb_cycle && last_bg_request[t] != tb_cycle) begin
+        fg_since_bg[t]++;
+        if (watch_bg_turn && fg_since_bg[t] > fg_since_bg_peak[t]) fg_since_bg_peak[t] = fg_since_bg[t];
+      end
+      last_request_cycle[t] = tb_cycle;
     endfunction
 
     function void clear_errors();
@@ -228,6 +265,7 @@ package tb_dram_pkg;
       class_read_error_rate = '{default: 0};
       class_write_error_rate = '{default: 0};
       bg_error_class = -1;
+      alloc_write_error_rate = 0;
     endfunction
 
     function void abort();
