@@ -593,8 +593,9 @@ alloc_write_error      DATA_LIMIT 160 frames above DATA_BASE, pages 0 to 15 of  
                        an overflowing line, a first write to a ZERO page and a
                        promotion per tenant must fail: the writes end SLVERR,
                        JOB_ERRORS rises by 3 per tenant and ERR_MEMORY by the
-                       SLVERR responses, MIG_ERR is set, and IRQ ALLOC_FENCE stays
-                       clear after its W1C. ERR_SPACE and PROMO_SKIPPED stay 0 and
+                       SLVERR responses, USAGE and CHUNK_BYTES stay as they were,
+                       MIG_ERR is set, and IRQ ALLOC_FENCE stays clear after its
+                       W1C. ERR_SPACE and PROMO_SKIPPED stay 0 and
                        every page reads back. A RESTORE of the fenced flush must
                        fail with RESTORE_ERR and leave the fence, INIT must clear
                        it, and then first writes and relayouts of every tenant run
@@ -618,8 +619,10 @@ alloc_write_error   FAIL    13 allocator writes failed from cycle 39,973. ALLOC_
                             ALLOC_FENCE stayed clear, the FLUSH wrote the magic word, two pages
                             of tenant 1 held one 256 B chunk and two more had entries with
                             chunk pointer 0, four pages of tenant 1 read back wrong, the jobs
-                            that need a chunk ended OKAY, and the RESTORE of that flush
-                            succeeded. After INIT the block worked and the image checked clean.
+                            that need a chunk ended OKAY and changed USAGE and CHUNK_BYTES, and
+                            the RESTORE of that flush succeeded. After INIT the block worked and
+                            the image checked clean. Seed 2, run once outside the list, failed
+                            the same way, with an entry pointing outside the carved frames.
 =================== ======= ==================================================================
 
 alloc_write_error is a listed known issue until the fence is built.

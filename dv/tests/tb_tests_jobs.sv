@@ -456,8 +456,11 @@ package tb_tests_jobs_pkg;
     axi_txn writes[$];
     longint unsigned jobs_before[NUM_TENANTS];
     longint unsigned memory_before[NUM_TENANTS];
+    longint unsigned usage_before[NUM_TENANTS];
+    longint unsigned bytes_before[NUM_TENANTS];
     int unsigned slverr_before[NUM_TENANTS];
     for (int t = 0; t < NUM_TENANTS; t++) begin
+      tb_tests_release_pkg::usage_of(env, t, usage_before[t], bytes_before[t]);
       env.read_counter(t, CNT_JOB_ERRORS, jobs_before[t]);
       env.read_counter(t, CNT_ERR_MEMORY, memory_before[t]);
       slverr_before[t] = env.master[t].slverr_seen;
@@ -483,6 +486,9 @@ package tb_tests_jobs_pkg;
       if (memory - memory_before[t] != env.master[t].slverr_seen - slverr_before[t])
         tb_error($sformatf("%s: tenant %0d ERR_MEMORY rose by %0d for %0d SLVERR responses", name,
                            t, memory - memory_before[t], env.master[t].slverr_seen - slverr_before[t]));
+
+      // Refused before they took anything, so the figures are as they were
+      tb_tests_release_pkg::expect_usage(env, t, usage_before[t], bytes_before[t], name);
     end
   endtask
 
