@@ -560,8 +560,9 @@ never the control block), at a rate of parts per 10,000 writes. Ownership is che
 simulation at points where the block is idle and has just flushed: every HOT and COLD entry of
 every partition is read from the DRAM model, and, where the lists in DRAM can be trusted (before
 the first write error and after INIT), every list is walked from the control block. No two of
-these chunks may overlap, each must lie in a carved frame, and with the lists walked they must
-cover every carved byte.
+these chunks may overlap. With the lists walked, each must lie in a carved frame and together they
+must cover every carved byte. Under the fence, whose FLUSH leaves no control block to trust, each
+chunk of an entry must lie in the data area.
 
 ====================== ============================================================ ==========
 Test                   Stimulus and checks                                          Covers

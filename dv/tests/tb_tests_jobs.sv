@@ -310,11 +310,14 @@ package tb_tests_jobs_pkg;
 
   // Every chunk of a carved frame is referenced by exactly one entry or lies on exactly one free
   // list. Entries are walked in the partitions, lists from the control block the last FLUSH wrote.
+  // A FLUSH under the fence leaves no control block to trust, so without the lists the chunks are
+  // only held to the data area.
   task automatic check_ownership(tb_env env, string name, bit lists, output int problems);
     chunk_map map = new();
     longint unsigned ctrl = longint'(env.ctrl_base) << 12;
     longint unsigned data_base = longint'(env.data_base) << 12;
-    longint unsigned frontier = value_at(env, ctrl + 4, 4);
+    longint unsigned frontier = lists ? value_at(env, ctrl + 4, 4) :
+        longint'(env.data_limit) - longint'(env.data_base);
     longint unsigned covered = 0;
     longint unsigned end_of_last = 0;
     string last_what = "";
@@ -370,8 +373,8 @@ package tb_tests_jobs_pkg;
       end
       if (addr < data_base || addr + map.chunks[addr].size > data_base + (frontier << 12)) begin
         map.problems++;
-        tb_error($sformatf("%s: chunk %09h of %s lies outside the carved frames", name, addr,
-                           map.chunks[addr].what));
+        tb_error($sformatf("%s: chunk %09h of %s lies outside the %s", name, addr,
+                           map.chunks[addr].what, lists ? "carved frames" : "data area"));
       end
       if (addr + map.chunks[addr].size > end_of_last) begin
         end_of_last = addr + map.chunks[addr].size;
