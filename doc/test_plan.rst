@@ -886,9 +886,9 @@ Known weaknesses
   The end-to-end bounds cannot be reached in a simulation, and the run check has to allow for the
   jobs' on-chip steps and response waits, which the ports cannot tell apart from a wait at the
   memory port. Tenant 0 alone does not load the port enough for its foreground to wait in every
-  cycle. Variants of the load run by hand outside the test (16-line reads and writes, tenants 2
-  and 3 saturating as well at weights 1 and 15, ARREADY at 30% and 50%) held no job back for
-  more than about 2,500 cycles either.
+  cycle. Variants of the load run by hand outside the test (reads of cached pages only, 16-line
+  reads and writes, tenants 2 and 3 saturating as well, tenant 0 at weight 1 or 15 against 15,
+  ARREADY at 15% to 60%) held no job back for more than about 2,500 cycles either.
 * alloc_error_exact checks no image after an error on an allocator write, because the header or
   record that the write carried may be stale in DRAM, as the allocator specification allows.
 * The reference model keeps no account of space or charges. A directed test marks each write
