@@ -123,22 +123,34 @@ free. Its own free 2 KB chunks still serve its 2 KB pages.
 Commands
 ~~~~~~~~
 
+Every command first waits until every allocator write has its B. A late
+error response then fences the allocator before the command runs, never after
+it.
+
 Init empties every list, sets the frontier to frame 0, clears the charges and
 chunk bytes, sets the free bytes to the size of the data area and clears the
-fence (see `Errors`_). It writes nothing to DRAM. Reset leaves the allocator in
+fence (see `Fence`_). It writes nothing to DRAM. Reset leaves the allocator in
 the same state.
 
-Flush waits until every allocator write has its B, writes the five beats of
-the control block and completes when those writes have their B too. While the
-allocator is fenced, the magic word is written as 0.
+Flush writes the control block in an order that never leaves a mixed image
+with a valid magic word. It first writes beat 0 with a magic word of 0 and
+waits for its B. It then writes beats 1 to 4, waits until they all have their
+B, and finally writes the magic word alone (a strobe of bytes 0 to 3). The
+magic word is written only if the allocator is not fenced by then, so any
+error response during the flush, or a fence from before it, leaves magic 0.
+If the write of beat 0 itself fails, the flush ends there and writes nothing
+else, because that write may not have landed, and the previous image then
+stays whole. The flush completes when its last write has its B.
 
 Restore reads the control block back. A wrong magic word, or an error
 response on any of the five reads, ends the restore with ``o_restore_err``.
 After a wrong magic word nothing has been loaded. After an error response the
-state may be partly loaded, and software must init. A restore that succeeds
-clears the fence, and one that fails leaves it as it was. The chunk bytes and
-the charges are loaded together, after the last beat. A restored list has no
-cached next nodes, so its first pops read them from the headers.
+state may be partly loaded, and software must init. While the allocator is
+fenced, a restore is refused at once with ``o_restore_err`` and reads
+nothing, because the lists of any earlier flush can give away a chunk that a
+page has taken since. The chunk bytes and the charges are loaded together,
+after the last beat. A restored list has no cached next nodes, so its first
+pops read them from the headers.
 
 ``o_init_done``, ``o_flush_done`` and ``o_restore_done`` are one-cycle pulses.
 ``o_restore_err`` is asserted in the same cycle as ``o_restore_done``. A
@@ -280,19 +292,22 @@ again. The cause can be permanent (a DECERR, or a failing part of the DRAM), a
 retry would hold every job behind the one operation that the allocator runs,
 and after any bounded number of attempts we would need the fence anyway.
 
-The fence is raised in the cycle after the error B is taken, and ``o_fenced``
-is asserted from then on. The table entry of the failing write is held until
-then, so a read that waited for that write is never issued. The allocator
-issues no read other than those of a restore while fenced, so nothing it does
-can depend on a write that may have been lost:
+The fence is raised in the second cycle after the error B is taken, and
+``o_fenced`` is asserted from then on. The table entry of the failing write is
+held one cycle longer than that of a good write, so a read that waited for
+that write finds the fence up and is never issued. The allocator issues no read
+while fenced. A read command that reaches the sequencer then is answered as
+refused, without an error response, so nothing the allocator does can depend
+on a write that may have been lost:
 
 * An allocation is refused with ``ok = 0`` and ``err = 1``. It sends nothing
   and changes nothing.
-* An allocation under way that has not sent its first write is refused the
-  same way, with nothing changed. One that has sent a write has done all its
-  reads before the fence, so it completes and is answered ``ok = 1`` with its
-  chunk, even when the failing B is its own, because the lists on chip give
-  that chunk to it alone.
+* An allocation under way whose reads are not all answered is refused the
+  same way, with nothing changed, because it changes nothing before its last
+  read. One that has had all its reads answered, or carves a frame and reads
+  nothing, completes and is answered ``ok = 1`` with its chunk, even when the
+  failing B is its own, because the lists on chip give that chunk to it
+  alone.
 * A free reads nothing. It pushes the chunk unmerged onto the list of its
   tenant and class (the shared list for a 4 KB chunk) and leaves the frame
   record unwritten, as a free whose record read fails does. So a free that
@@ -306,21 +321,19 @@ can depend on a write that may have been lost:
 * Reservations are answered as before, because they need no DRAM. A job whose
   reservation is granted is then refused at its allocation.
 * A flush writes the control block with a magic word of 0, so a restore of that
-  image fails. The control block of an earlier flush no longer matches the
-  lists either, so the only way out of a fence that keeps data is a restore of
-  a flush taken before it with nothing written since, and otherwise init.
+  image fails.
+* A restore is refused (see `Commands`_). The control block of an earlier
+  flush no longer matches the lists, so the only way out of the fence is init.
 
 Every chunk therefore stays on a list or with its owner, and the figures on
-chip stay exact for the chunks as they then lie. Init clears the fence, and so
-do a restore that succeeds and reset. A further error response while fenced
-pulses ``o_meta_err`` and changes nothing else. The pushes made during the
-fence write headers as usual. They are never followed, because init empties
-the lists and a restore loads them from the control block.
+chip stay exact for the chunks as they then lie. Only init and reset clear the
+fence. A further error response while fenced pulses ``o_meta_err`` and changes
+nothing else. The pushes made during the fence write headers as usual. They
+are never followed, because init empties the lists.
 
-An error on a B of the control block itself also fences the allocator. The
-flush still completes, but the image it left may be partly written with a valid
-magic word, so software must not restore a flush that ended with the fence
-set.
+An error on a B of the control block itself also fences the allocator, and
+the flush leaves magic 0 or, when beat 0 failed, the previous image untouched.
+Software must not restore a flush that ended with the fence set.
 
 DRAM formats
 ------------
@@ -527,8 +540,7 @@ Ports
      - Pulse on an error response to allocator traffic
    * - ``o_fenced``
      - out
-     - Level, from the first write error until init, a restore that succeeds
-       or reset
+     - Level, from the first write error until init or reset
    * - ``o_free_bytes``
      - out
      - Free bytes, as saved in the control block
@@ -560,14 +572,16 @@ reads within eight cycles and lands each write 40 to 400 cycles after it is
 accepted, in any order, with random backpressure on all three request
 channels. The DRAM model flags a read or a write to a beat that still has a
 write in flight, so no split, merge or pop touches a beat with a write
-outstanding. It can answer any one numbered access with an error, and a
-write whose B it fails still lands.
+outstanding. It can answer any one numbered access with an error. A write
+whose B it fails lands, or is dropped when the test asks for a lost write.
 
 The testbench checks:
 
 * every response against the model, including ``ok = 0`` with ``err = 0``
   when there is no space, and ``err = 1`` when a read of the allocation was
-  answered with an error;
+  answered with an error or the allocator is fenced;
+* ``o_fenced`` against the model, which fences after every write error and
+  clears the fence at init only;
 * that no 64 B unit has two owners, and that every chunk lies inside the data
   area and is aligned to its size;
 * after every injected error, that each 64 B unit of each carved frame lies in
@@ -583,7 +597,9 @@ The testbench checks:
   model, and every reservation answer;
 * after each flush, the whole DRAM image against the model: the control
   block with the charges, every list walked through its headers (next, prev,
-  class, owner and count) and the record of every carved frame.
+  class, owner and count) and the record of every carved frame. After a
+  fenced flush only the magic word of 0 and the control block figures are
+  checked, because a header may hold a write that was lost.
 
 .. list-table::
    :header-rows: 1
@@ -619,7 +635,8 @@ The testbench checks:
      - Another job's reservation ends while a check is in flight, one and two
        cycles after the request is taken, and the check sees it
    * - ``test_meta_error``
-     - An error on a B during an allocation, which still succeeds, on a
+     - An error on a B during an allocation, which still succeeds and fences
+       the allocator, on a
        read during an allocation, which fails and changes nothing, on the
        header read of a restored list, on the record read of a free, and on
        a buddy's header read, after which the lists, the records and the
@@ -630,7 +647,20 @@ The testbench checks:
        middle of their lists and pushes in front of another chunk (10). Each
        case checks the answer, the free bytes, chunk bytes and charges, the
        ownership of every 64 B unit and the DRAM image after a flush, then
-       runs 40 random operations and checks them all again
+       runs 40 random operations and checks them all again. After a write
+       error these operations run fenced, and the failed write is lost on
+       every other access number. A fenced merge is expected to stop at the
+       first buddy whose header was not read
+   * - ``test_fence``
+     - With the allocator fenced by an allocation's own write error (which
+       still gets its chunk), allocations of every class are refused with
+       ``err = 1`` and no DRAM access, frees read nothing and push unmerged,
+       a flush writes magic 0, a restore is refused without a read, and a
+       further write error keeps the fence. Init clears it and random traffic
+       follows. Then an error on each of the six writes of a flush in turn,
+       lost or landed: a lost beat 0 ends the flush with the previous image
+       whole, and every other case leaves magic 0, a fence and a refused
+       restore
    * - ``test_coalesce``
      - Four rounds in which every tenant fills one frame with a random mix of
        classes and every chunk is freed in random order. Each frame must
@@ -672,10 +702,8 @@ Limitations
 -----------
 
 * A write answered with an error is not repeated. The allocator fences until
-  init or restore (see `Fence`_), so one failing write stops every tenant's
-  allocations.
-* The fence is not yet implemented or tested (see `Fence`_). ``alloc_rsp_t``
-  has no ``err`` field yet, and an error B still lets the allocator carry on.
+  init (see `Fence`_), so one failing write stops every tenant's allocations
+  and only an init, which drops every page's data, gets them back.
 * The own-chunk rule covers one chunk only. A job of several chunks always
   reserves whole frames, even when free chunks of its tenant would hold them.
 * A demotion now reserves frames for its cold blocks like any other job and

@@ -63,6 +63,7 @@ module imc_alloc
 
     output logic                                o_idle,
     output logic                                o_meta_err,
+    output logic                                o_fenced,
     output logic [  DRAM_ADDR_W:0]              o_free_bytes,
     output logic [NUM_TENANTS-1:0][USAGE_W-1:0] o_usage,              // whole frames charged
     output logic [NUM_TENANTS-1:0][USAGE_W-1:0] o_chunk_bytes,
@@ -85,6 +86,7 @@ module imc_alloc
   logic [   TENANT_W-1:0]              cmd_tenant;
   logic                                cmd_done;
   logic                                cmd_err;
+  logic                                cmd_refused;
   logic [     DATA_W-1:0]              cmd_rdata;
   logic [CHUNK_PTR_W-1:0]              check_chunk;
   logic [CHUNK_PTR_W-1:0]              check_mask;
@@ -155,6 +157,7 @@ module imc_alloc
       .o_cmd_tenant       (cmd_tenant),
       .i_cmd_done         (cmd_done),
       .i_cmd_err          (cmd_err),
+      .i_cmd_refused      (cmd_refused),
       .i_cmd_rdata        (cmd_rdata),
       .o_check_chunk      (check_chunk),
       .o_check_mask       (check_mask),
@@ -205,6 +208,7 @@ module imc_alloc
       .o_flush_done       (o_flush_done),
       .o_idle             (ctrl_idle),
       .o_meta_err         (o_meta_err),
+      .o_fenced           (o_fenced),
       .o_free_bytes       (o_free_bytes),
       .o_free_frame_bytes (free_frame_bytes)
   );
@@ -223,6 +227,7 @@ module imc_alloc
       .i_cmd_tenant     (cmd_tenant),
       .o_cmd_done       (cmd_done),
       .o_cmd_err        (cmd_err),
+      .o_cmd_refused    (cmd_refused),
       .o_cmd_rdata      (cmd_rdata),
       .i_check_chunk    (check_chunk),
       .i_check_mask     (check_mask),
@@ -230,6 +235,7 @@ module imc_alloc
       .o_check_hit      (check_hit),
       .o_table_empty    (table_empty),
       .o_b_err          (b_err),
+      .i_fenced         (o_fenced),
       .o_mem_rd_valid   (o_mem_rd_valid),
       .i_mem_rd_ready   (i_mem_rd_ready),
       .o_mem_rd         (o_mem_rd),

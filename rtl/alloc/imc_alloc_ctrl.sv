@@ -4,7 +4,9 @@
 // head) before it changes anything, so a read error leaves every list as it was. A free reads the
 // frame record first and merges the chunk with each free buddy it finds there, unlinking the
 // buddy from the middle of its list. Each operation ends with one record write, and an allocation
-// answers only once no write into the chunk or record is in flight.
+// answers only once no write into the chunk or record is in flight. An error B fences the unit
+// until init: allocations are refused, frees push unmerged without reading, and a flush leaves the
+// control block without its magic word.
 module imc_alloc_ctrl
   import imc_pkg::*;
 #(
@@ -36,6 +38,7 @@ module imc_alloc_ctrl
     output logic [   TENANT_W-1:0] o_cmd_tenant,
     input  logic                   i_cmd_done,
     input  logic                   i_cmd_err,
+    input  logic                   i_cmd_refused,
     input  logic [     DATA_W-1:0] i_cmd_rdata,
 
     output logic [CHUNK_PTR_W-1:0] o_check_chunk,
@@ -94,6 +97,7 @@ module imc_alloc_ctrl
 
     output logic                 o_idle,
     output logic                 o_meta_err,
+    output logic                 o_fenced,
     output logic [DRAM_ADDR_W:0] o_free_bytes,
     output logic [DRAM_ADDR_W:0] o_free_frame_bytes
 );
@@ -106,11 +110,12 @@ module imc_alloc_ctrl
   localparam int LAST_CTRL_BEAT = 4;
   localparam logic [7:0] SHARED_OWNER = 8'hFF;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_ALLOC,
     OP_FREE,
     OP_FLUSH,
-    OP_RESTORE
+    OP_RESTORE,
+    OP_INIT
   } op_e;
 
   typedef enum logic [4:0] {
@@ -133,10 +138,11 @@ module imc_alloc_ctrl
     S_CHECK_WAIT,
     S_CHECK,
     S_WRITE_WAIT,
-    S_FLUSH_DRAIN,
+    S_DRAIN,
     S_FLUSH_WRITE,
     S_FLUSH_NEXT,
     S_FLUSH_END,
+    S_FLUSH_MAGIC,
     S_RESTORE_READ,
     S_RESTORE_WAIT,
     S_RESTORE_NEXT,
@@ -168,7 +174,11 @@ module imc_alloc_ctrl
   logic                           carve_r;
   logic                           pop_read_r;
   logic                           err_r;
-  logic                           read_err_r;
+  logic                           rsp_err_r;
+  logic                           fenced_r;
+  logic                           magic_sent_r;
+  logic                           flush_failed_r;
+  logic                           read_failed;
   logic         [CHUNK_PTR_W-1:0] next_ptr_r;
   logic         [      NODES-1:0] set_mask_r;
   logic         [      NODES-1:0] clear_mask_r;
@@ -248,6 +258,8 @@ module imc_alloc_ctrl
   assign o_check_record = record_beat_r;
   assign o_list_beat = beat_index_r;
   assign o_idle = running_r && (state_r == S_IDLE) && !command_pending && i_table_empty;
+  assign o_fenced = fenced_r;
+  assign read_failed = i_cmd_err || i_cmd_refused;
 
   // Source of an allocation
   always_comb begin
@@ -317,7 +329,10 @@ module imc_alloc_ctrl
       list_sel_r        <= '0;
       prep_count_r      <= '0;
       err_r             <= 1'b0;
-      read_err_r        <= 1'b0;
+      rsp_err_r         <= 1'b0;
+      fenced_r          <= 1'b0;
+      magic_sent_r      <= 1'b0;
+      flush_failed_r    <= 1'b0;
       o_cmd_valid       <= 1'b0;
       o_alloc_rsp_valid <= 1'b0;
       o_init_done       <= 1'b0;
@@ -352,6 +367,17 @@ module imc_alloc_ctrl
       o_charge_load     <= 1'b0;
       o_meta_err        <= i_b_err || (i_cmd_done && i_cmd_err);
 
+      // Fence on any error B, cleared only by init
+      if (state_r == S_DRAIN && op_r == OP_INIT && i_table_empty) begin
+        fenced_r <= 1'b0;
+      end
+      if (i_b_err) begin
+        fenced_r <= 1'b1;
+      end
+      if (i_b_err && op_r == OP_FLUSH) begin
+        flush_failed_r <= 1'b1;
+      end
+
       if (i_init_start) begin
         init_pending_r <= 1'b1;
       end
@@ -368,31 +394,29 @@ module imc_alloc_ctrl
 
       case (state_r)
         S_IDLE: begin
-          err_r      <= 1'b0;
-          read_err_r <= 1'b0;
+          err_r          <= 1'b0;
+          rsp_err_r      <= 1'b0;
+          magic_sent_r   <= 1'b0;
+          flush_failed_r <= 1'b0;
           if (!running_r) begin
             // Out of reset the allocator starts as after an init
             free_bytes_r <= {1'b0, frames_total_r, 12'd0};
           end else if (init_pending_r) begin
-            // Init writes nothing to DRAM
             init_pending_r <= 1'b0;
-            o_list_clear   <= 1'b1;
-            o_usage_clear  <= 1'b1;
-            frontier_r     <= '0;
-            free_bytes_r   <= {1'b0, frames_total_r, 12'd0};
-            o_init_done    <= 1'b1;
+            op_r           <= OP_INIT;
+            state_r        <= S_DRAIN;
           end else if (restore_pending_r) begin
             restore_pending_r <= 1'b0;
             op_r              <= OP_RESTORE;
             tenant_r          <= '0;
             beat_index_r      <= '0;
-            state_r           <= S_RESTORE_READ;
+            state_r           <= S_DRAIN;
           end else if (flush_pending_r) begin
             flush_pending_r <= 1'b0;
             op_r            <= OP_FLUSH;
             tenant_r        <= '0;
             beat_index_r    <= '0;
-            state_r         <= S_FLUSH_DRAIN;
+            state_r         <= S_DRAIN;
           end else if (i_free_valid) begin
             op_r       <= OP_FREE;
             tenant_r   <= i_free.tenant;
@@ -417,7 +441,11 @@ module imc_alloc_ctrl
           list_sel_r     <= plan_list;
           set_mask_r     <= '0;
           clear_mask_r   <= '0;
-          if (class_r > CHUNK_4KB) begin
+          if (fenced_r) begin
+            err_r     <= 1'b1;
+            rsp_err_r <= 1'b1;
+            state_r   <= S_CHECK;
+          end else if (class_r > CHUNK_4KB) begin
             err_r   <= 1'b1;
             state_r <= S_CHECK;
           end else if (plan_pop) begin
@@ -462,11 +490,11 @@ module imc_alloc_ctrl
 
         S_POP_READ: begin
           if (i_cmd_done) begin
-            if (i_cmd_err) begin
+            if (read_failed) begin
               // Nothing has changed yet, so the list stays as it was
-              err_r      <= 1'b1;
-              read_err_r <= 1'b1;
-              state_r    <= S_CHECK;
+              err_r     <= 1'b1;
+              rsp_err_r <= 1'b1;
+              state_r   <= S_CHECK;
             end else begin
               next_ptr_r <= i_cmd_rdata[CHUNK_PTR_W-1:0];
               state_r    <= S_POP_PREV;
@@ -516,13 +544,14 @@ module imc_alloc_ctrl
           split_class_r <= class_r;
           set_mask_r    <= '0;
           clear_mask_r  <= '0;
-          state_r       <= S_RECORD_PREP;
+          record_ok_r   <= 1'b0;
+          state_r       <= fenced_r ? S_MERGE : S_RECORD_PREP;
         end
 
         // Merge with the buddy while the record shows it free
         S_MERGE: begin
           list_sel_r <= list_of(tenant_r, split_class_r);
-          if (record_ok_r && !merge_stop_r && split_class_r < CLASS_W'(TOP_CLASS) &&
+          if (record_ok_r && !merge_stop_r && !fenced_r && split_class_r < CLASS_W'(TOP_CLASS) &&
               record_r[node_index(
                   push_ptr_r[5:0]^(6'd1<<split_class_r), split_class_r
               )]) begin
@@ -542,7 +571,7 @@ module imc_alloc_ctrl
 
         S_UNLINK_READ: begin
           if (i_cmd_done) begin
-            if (i_cmd_err) begin
+            if (read_failed) begin
               // The buddy stays on its list, so the chunk is pushed at its present size
               merge_stop_r <= 1'b1;
               state_r      <= S_MERGE;
@@ -666,15 +695,15 @@ module imc_alloc_ctrl
 
         S_RECORD_READ: begin
           if (i_cmd_done) begin
-            record_ok_r <= !i_cmd_err;
-            if (i_cmd_err && op_r == OP_FREE) begin
+            record_ok_r <= !read_failed;
+            if (read_failed && op_r == OP_FREE) begin
               // Without the record no buddy is known, so the chunk goes back unmerged
               state_r <= S_MERGE;
-            end else if (i_cmd_err) begin
+            end else if (read_failed) begin
               // Nothing has changed yet, so the allocation fails cleanly
-              err_r      <= 1'b1;
-              read_err_r <= 1'b1;
-              state_r    <= S_CHECK;
+              err_r     <= 1'b1;
+              rsp_err_r <= 1'b1;
+              state_r   <= S_CHECK;
             end else begin
               record_r <= i_cmd_rdata[RECORD_W*record_slot_r+:RECORD_W];
               state_r  <= (op_r == OP_FREE) ? S_MERGE : S_POP_FETCH;
@@ -718,7 +747,7 @@ module imc_alloc_ctrl
             o_alloc_rsp_valid <= 1'b1;
             o_alloc_rsp.job   <= job_r;
             o_alloc_rsp.ok    <= !err_r;
-            o_alloc_rsp.err   <= read_err_r;
+            o_alloc_rsp.err   <= rsp_err_r;
             o_alloc_rsp.ptr   <= err_r ? '0 : ptr_r;
             if (!err_r) begin
               o_usage_update <= 1'b1;
@@ -740,12 +769,42 @@ module imc_alloc_ctrl
           end
         end
 
-        // Flush
-        S_FLUSH_DRAIN: begin
+        // Commands start once every write has its B, so a late error fences before them
+        S_DRAIN: begin
           if (i_table_empty) begin
-            state_r <= S_FLUSH_WRITE;
+            case (op_r)
+              OP_INIT: begin
+                o_list_clear  <= 1'b1;
+                o_usage_clear <= 1'b1;
+                frontier_r    <= '0;
+                free_bytes_r  <= {1'b0, frames_total_r, 12'd0};
+                o_init_done   <= 1'b1;
+                state_r       <= S_IDLE;
+              end
+              OP_RESTORE: begin
+                // The lists on chip hold chunks freed since that flush, so a fence refuses it
+                if (fenced_r) begin
+                  o_restore_done <= 1'b1;
+                  o_restore_err  <= 1'b1;
+                  state_r        <= S_IDLE;
+                end else begin
+                  state_r <= S_RESTORE_READ;
+                end
+              end
+              default: begin
+                // A lost beat 0 leaves the old image whole, so the other beats are not written
+                if (flush_failed_r) begin
+                  o_flush_done <= 1'b1;
+                  state_r      <= S_IDLE;
+                end else begin
+                  state_r <= S_FLUSH_WRITE;
+                end
+              end
+            endcase
           end
         end
+
+        // Flush, with the magic word written last and alone, once every other beat has its B
 
         S_FLUSH_WRITE: begin
           o_cmd_valid  <= 1'b1;
@@ -761,7 +820,7 @@ module imc_alloc_ctrl
               64'(i_usage[0]),
               64'(free_bytes_r),
               32'(frontier_r),
-              MAGIC
+              32'd0
             });
           end else if (beat_index_r == 3'(LAST_CTRL_BEAT)) begin
             o_cmd_data <= i_list_save_data | DATA_W'({
@@ -774,16 +833,39 @@ module imc_alloc_ctrl
           state_r  <= S_WRITE_WAIT;
         end
 
+        // Beat 0 clears the magic word and its B is awaited before the other beats
         S_FLUSH_NEXT: begin
           beat_index_r <= beat_index_r + 1'b1;
-          state_r      <= (beat_index_r == 3'(LAST_CTRL_BEAT)) ? S_FLUSH_END : S_FLUSH_WRITE;
+          if (beat_index_r == 3'd0) begin
+            state_r <= S_DRAIN;
+          end else if (beat_index_r == 3'(LAST_CTRL_BEAT)) begin
+            state_r <= S_FLUSH_END;
+          end else begin
+            state_r <= S_FLUSH_WRITE;
+          end
         end
 
         S_FLUSH_END: begin
           if (i_table_empty) begin
-            o_flush_done <= 1'b1;
-            state_r      <= S_IDLE;
+            if (magic_sent_r || fenced_r) begin
+              o_flush_done <= 1'b1;
+              state_r      <= S_IDLE;
+            end else begin
+              state_r <= S_FLUSH_MAGIC;
+            end
           end
+        end
+
+        S_FLUSH_MAGIC: begin
+          magic_sent_r <= 1'b1;
+          o_cmd_valid  <= 1'b1;
+          o_cmd_write  <= 1'b1;
+          o_cmd_beat   <= {i_ctrl_base, 6'd0};
+          o_cmd_data   <= DATA_W'(MAGIC);
+          o_cmd_strb   <= STRB_W'(4'hF);
+          o_cmd_tenant <= '0;
+          resume_r     <= S_FLUSH_END;
+          state_r      <= S_WRITE_WAIT;
         end
 
         // Restore
@@ -797,7 +879,7 @@ module imc_alloc_ctrl
 
         S_RESTORE_WAIT: begin
           if (i_cmd_done) begin
-            if (i_cmd_err || (beat_index_r == 3'd0 && i_cmd_rdata[31:0] != MAGIC)) begin
+            if (read_failed || (beat_index_r == 3'd0 && i_cmd_rdata[31:0] != MAGIC)) begin
               o_restore_done <= 1'b1;
               o_restore_err  <= 1'b1;
               state_r        <= S_IDLE;
@@ -867,6 +949,14 @@ module imc_alloc_ctrl
   a_unlink_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == S_UNLINK_UPDATE |-> i_list_count != '0);
+  a_fenced_refuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == S_PLAN && fenced_r |=> state_r == S_CHECK && err_r && rsp_err_r);
+  a_fence_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fenced_r && !(state_r == S_DRAIN && op_r == OP_INIT) |=> fenced_r);
+  a_fenced_no_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fenced_r |-> state_r != S_RESTORE_READ);
   a_free_in_area :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid && o_free_ready |->

@@ -2,6 +2,9 @@
 // A command waits while the table holds a write to the same beat, so accesses to the same bytes
 // never overlap, and a write is done here once its address and data are accepted. The FSM holds
 // the command steady until done, so its data is not copied. The table also feeds the hand-out check.
+// While the allocator is fenced a read is refused here instead of being sent, and the entry of a
+// write answered with an error is held one cycle longer so that the fence is up before any read
+// that waited for it could leave.
 module imc_alloc_mem
   import imc_pkg::*;
 #(
@@ -21,6 +24,7 @@ module imc_alloc_mem
     input  logic [   TENANT_W-1:0] i_cmd_tenant,
     output logic                   o_cmd_done,
     output logic                   o_cmd_err,
+    output logic                   o_cmd_refused,
     output logic [     DATA_W-1:0] o_cmd_rdata,
 
     // Hand-out check
@@ -31,6 +35,7 @@ module imc_alloc_mem
 
     output logic o_table_empty,
     output logic o_b_err,
+    input  logic i_fenced,
 
     // Memory port
     output logic       o_mem_rd_valid,
@@ -77,6 +82,9 @@ module imc_alloc_mem
   logic                                          check_hit_r;
   logic       [TABLE_DEPTH-1:0]                  entry_set;
   logic       [TABLE_DEPTH-1:0]                  entry_clear;
+  logic                                          held_valid_r;
+  logic       [TABLE_IDX_W-1:0]                  held_idx_r;
+  logic                                          b_err;
 
   logic                                          addr_fire;
   logic                                          data_fire;
@@ -119,7 +127,9 @@ module imc_alloc_mem
         end
       end
       M_HAZARD: begin
-        if (hazard_current_r && !conflict_r && !(write_r && full_r)) begin
+        if (!write_r && i_fenced) begin
+          state_nxt = M_IDLE;
+        end else if (hazard_current_r && !conflict_r && !(write_r && full_r)) begin
           state_nxt = write_r ? M_WRITE : M_READ;
         end
       end
@@ -150,10 +160,12 @@ module imc_alloc_mem
       hazard_current_r <= 1'b0;
       o_cmd_done       <= 1'b0;
       o_cmd_err        <= 1'b0;
+      o_cmd_refused    <= 1'b0;
     end else begin
-      state_r    <= state_nxt;
-      o_cmd_done <= 1'b0;
-      o_cmd_err  <= 1'b0;
+      state_r          <= state_nxt;
+      o_cmd_done       <= 1'b0;
+      o_cmd_err        <= 1'b0;
+      o_cmd_refused    <= 1'b0;
 
       // The compares lag the latched command by one cycle
       hazard_current_r <= (state_r == M_HAZARD);
@@ -161,6 +173,10 @@ module imc_alloc_mem
       if (state_r == M_HAZARD) begin
         addr_sent_r <= 1'b0;
         data_sent_r <= 1'b0;
+        if (!write_r && i_fenced) begin
+          o_cmd_done    <= 1'b1;
+          o_cmd_refused <= 1'b1;
+        end
       end else if (state_r == M_WRITE) begin
         if (addr_fire) begin
           addr_sent_r <= 1'b1;
@@ -190,25 +206,36 @@ module imc_alloc_mem
   end
 
   // Table of outstanding writes
+  assign b_err = i_mem_b_valid && (i_mem_b.resp != RESP_OKAY);
+
   always_comb begin
     entry_set   = '0;
     entry_clear = '0;
     if (addr_fire) begin
       entry_set[write_idx_r] = 1'b1;
     end
-    if (i_mem_b_valid) begin
+    if (i_mem_b_valid && !b_err) begin
       entry_clear[TABLE_IDX_W'(i_mem_b.ctx)] = 1'b1;
+    end
+    if (held_valid_r) begin
+      entry_clear[held_idx_r] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_valid_r <= '0;
+      held_valid_r  <= 1'b0;
       o_b_err       <= 1'b0;
     end else begin
       entry_valid_r <= (entry_valid_r & ~entry_clear) | entry_set;
-      o_b_err       <= i_mem_b_valid && (i_mem_b.resp != RESP_OKAY);
+      held_valid_r  <= b_err;
+      o_b_err       <= b_err;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_idx_r <= TABLE_IDX_W'(i_mem_b.ctx);
   end
 
   always_ff @(posedge i_clk) begin
@@ -253,7 +280,11 @@ module imc_alloc_mem
   // Assertions
   a_b_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_b_valid |-> entry_valid_r[TABLE_IDX_W'(i_mem_b.ctx)]);
+    i_mem_b_valid |-> entry_valid_r[TABLE_IDX_W'(i_mem_b.ctx)] &&
+      !(held_valid_r && held_idx_r == TABLE_IDX_W'(i_mem_b.ctx)));
+  a_no_read_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == M_HAZARD && state_nxt == M_READ |-> !i_fenced);
   a_rdata_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rdata_valid |-> state_r == M_READ_DATA);

@@ -59,6 +59,8 @@ module alloc_dram_model
   bit                          failed_read;
   bit                          failed_write;
   logic      [CHUNK_PTR_W-1:0] failed_beat;
+  // A write answered with an error is dropped instead of landing
+  bit                          lose_failed_write;
 
   initial begin
     errors         = 0;
@@ -72,6 +74,7 @@ module alloc_dram_model
     failed_read    = 0;
     failed_write   = 0;
     failed_beat    = '0;
+    lose_failed_write = 0;
   end
 
   // Contents, never-written beats read as fixed random bytes
@@ -232,7 +235,9 @@ module alloc_dram_model
               data[8*byte_index+:8] = writes[index].data[8*byte_index+:8];
             end
           end
-          mem[writes[index].beat] = data;
+          if (!(lose_failed_write && (fail_next_b || writes[index].fail))) begin
+            mem[writes[index].beat] = data;
+          end
           o_b_valid <= 1'b1;
           o_b.ctx   <= writes[index].ctx;
           o_b.resp  <= (fail_next_b || writes[index].fail) ? RESP_SLVERR : RESP_OKAY;

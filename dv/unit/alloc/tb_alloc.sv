@@ -53,6 +53,7 @@ module tb_alloc;
   logic flush_done;
   logic idle;
   logic meta_err;
+  logic fenced;
   logic [DRAM_ADDR_W:0] free_bytes;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage;
   logic [NUM_TENANTS-1:0] cnt_quota_refusal;
@@ -76,6 +77,10 @@ module tb_alloc;
   int merged_buddy[logic [CHUNK_PTR_W-1:0]];
   // Free chunks whose record bit was never written, because their free could not read the record
   bit unmarked[logic [CHUNK_PTR_W-1:0]];
+  // Fence after an error B, until init
+  bit model_fenced;
+  // Beats the allocator read since the last clear, to tell how far a fenced merge went
+  bit beats_read[logic [CHUNK_PTR_W-1:0]];
 
   typedef struct {
     logic [CHUNK_PTR_W-1:0] ptr;
@@ -155,6 +160,7 @@ module tb_alloc;
       .o_flush_done       (flush_done),
       .o_idle             (idle),
       .o_meta_err         (meta_err),
+      .o_fenced           (fenced),
       .o_free_bytes       (free_bytes),
       .o_usage            (usage),
       .o_chunk_bytes      (chunk_bytes),
@@ -216,6 +222,7 @@ module tb_alloc;
     owned.delete();
     merged_buddy.delete();
     unmarked.delete();
+    model_fenced = 1'b0;
     for (int job = 0; job < NUM_JOBS; job++) begin
       model_resv_live[job]  = 1'b0;
       model_resv_bytes[job] = 0;
@@ -291,6 +298,10 @@ module tb_alloc;
     int source_class;
     source = -1;
     source_class = cclass;
+    if (model_fenced) begin
+      ptr = '0;
+      return 1'b0;
+    end
     if (cclass < 6 && model_list[list_of(tenant, cclass)].size() != 0) begin
       source = list_of(tenant, cclass);
     end else begin
@@ -345,6 +356,7 @@ module tb_alloc;
     int position;
     ptr = chunk.ptr;
     cclass = chunk.cclass;
+    if (model_fenced) merge = 1'b0;
     while (merge && cclass < 6) begin
       buddy = ptr ^ (CHUNK_PTR_W'(1) << cclass);
       if (buddy == stop_at || unmarked.exists(buddy)) break;
@@ -444,6 +456,9 @@ module tb_alloc;
     if (rst_n && meta_err) begin
       meta_errs_seen++;
     end
+    if (rst_n && mem_rd_valid && mem_rd_ready) begin
+      beats_read[CHUNK_PTR_W'(mem_rd.addr>>6)] = 1'b1;
+    end
     if (rst_n && resv_rsp_valid) begin
       resv_rsp_seen    <= 1'b1;
       resv_rsp_ok_seen <= resv_rsp_ok;
@@ -497,7 +512,9 @@ module tb_alloc;
                              output bit ok, output logic [CHUNK_PTR_W-1:0] ptr);
     logic [CHUNK_PTR_W-1:0] expected_ptr;
     bit expected_ok;
+    bit expected_err;
     chunk_t chunk;
+    expected_err = model_fenced;
     if (rsp.job != alloc_req.job) begin
       fail($sformatf("response job %0d, request job %0d", rsp.job, alloc_req.job));
     end
@@ -515,8 +532,8 @@ module tb_alloc;
            expected_ptr
            ));
     end
-    if (rsp.err) begin
-      fail($sformatf("alloc t%0d c%0d: err set with no read error", tenant, cclass));
+    if (rsp.err != expected_err) begin
+      fail($sformatf("alloc t%0d c%0d: err %0d, fenced %0d", tenant, cclass, rsp.err, model_fenced));
     end
     if (rsp.ok) begin
       allocs_ok++;
@@ -611,7 +628,32 @@ module tb_alloc;
     if (longint'(free_bytes) != model_free_bytes) begin
       fail($sformatf("%s: free bytes %0d, model %0d", where, free_bytes, model_free_bytes));
     end
+    if (fenced != model_fenced) begin
+      fail($sformatf("%s: fence %0d, model %0d", where, fenced, model_fenced));
+    end
   endtask
+
+  // First buddy on the merge path of a free whose header the allocator did not read, or 0
+  function automatic logic [CHUNK_PTR_W-1:0] first_unread_buddy(input chunk_t chunk);
+    logic [CHUNK_PTR_W-1:0] ptr;
+    logic [CHUNK_PTR_W-1:0] buddy;
+    int list;
+    bit found;
+    ptr = chunk.ptr;
+    for (int cclass = chunk.cclass; cclass < 6; cclass++) begin
+      buddy = ptr ^ (CHUNK_PTR_W'(1) << cclass);
+      if (unmarked.exists(buddy)) return '0;
+      list  = list_of(chunk.tenant, cclass);
+      found = 1'b0;
+      foreach (model_list[list][index]) begin
+        if (model_list[list][index] == buddy) found = 1'b1;
+      end
+      if (!found) return '0;
+      if (!beats_read.exists(buddy)) return buddy;
+      ptr = ptr & ~(CHUNK_PTR_W'(1) << cclass);
+    end
+    return '0;
+  endfunction
 
   function automatic int random_class();
     int draw;
@@ -647,7 +689,9 @@ module tb_alloc;
     logic [CHUNK_PTR_W-1:0] ptr;
     logic [CHUNK_PTR_W-1:0] prev;
     beat = u_dram.peek({CTRL_BASE, 6'd0});
-    if (beat[31:0] != 32'h4143_4D49) fail($sformatf("%s: magic %h", where, beat[31:0]));
+    if (beat[31:0] != (model_fenced ? 32'd0 : 32'h4143_4D49)) begin
+      fail($sformatf("%s: magic %h with fence %0d", where, beat[31:0], model_fenced));
+    end
     if (beat[63:32] != 32'(model_frontier))
       fail($sformatf("%s: frontier %0d, model %0d", where, beat[63:32], model_frontier));
     if (beat[127:64] != 64'(model_free_bytes))
@@ -680,6 +724,8 @@ module tb_alloc;
              ));
         continue;
       end
+      // Under the fence a header may hold a write that never landed, so only counts are checked
+      if (model_fenced) continue;
       if (model_list[list].size() == 0) begin
         if (entry[31:0] != 0)
           fail($sformatf("%s: empty list %0d has head %h", where, list, entry[31:0]));
@@ -718,7 +764,7 @@ module tb_alloc;
         fail($sformatf(
              "%s: list %0d does not end after %0d chunks", where, list, model_list[list].size()));
     end
-    for (int frame = 0; frame < model_frontier; frame++) begin
+    for (int frame = 0; frame < (model_fenced ? 0 : model_frontier); frame++) begin
       logic [126:0] bits;
       bits   = expected_bits.exists(frame) ? expected_bits[frame] : '0;
       beat   = u_dram.peek({REC_BASE, 6'd0} + CHUNK_PTR_W'(frame / 4));
@@ -1023,16 +1069,18 @@ module tb_alloc;
     logic [CHUNK_PTR_W-1:0] ptr;
     alloc_rsp_t rsp;
     int errors_before;
-    // A write error changes no outcome
+    // A write error of an allocation still hands out its chunk, then fences
     do_init();
     do_alloc(0, 1, ok, ptr);
     wait_idle();
     errors_before = meta_errs_seen;
     u_dram.fail_next_b = 1'b1;
     do_alloc(0, 1, ok, ptr);
-    if (!ok) fail("alloc answered ok = 0 for a write error");
+    if (!ok) fail("alloc answered ok = 0 for its own write error");
+    model_fenced = 1'b1;
     check_counters("write error");
     if (meta_errs_seen == errors_before) fail("write error not reported");
+    do_init();
 
     // A read error fails the allocation and leaves everything as it was
     do_alloc(3, 0, ok, ptr);
@@ -1222,6 +1270,8 @@ module tb_alloc;
         u_dram.failed_write = 1'b0;
         u_dram.access_count = 0;
         u_dram.fail_access_at = access;
+        u_dram.lose_failed_write = access[0];
+        beats_read.delete();
         if (op == ERROR_ALLOC || op == ERROR_SPLIT) begin
           tenant = (op == ERROR_ALLOC) ? 1 : 2;
           raw_alloc(tenant, 0, rsp);
@@ -1231,7 +1281,9 @@ module tb_alloc;
             if (rsp.ok) fail($sformatf("%s: answered ok", where));
             if (!rsp.err) fail($sformatf("%s: answered err = 0", where));
           end else begin
+            // Every read came before the first write, so a write error still hands out the chunk
             check_alloc(tenant, 0, rsp, ok, ptr);
+            if (u_dram.failed_write && !ok) fail($sformatf("%s: allocation refused", where));
           end
         end else begin
           tenant = (op == ERROR_FREE) ? 1 : 3;
@@ -1245,6 +1297,9 @@ module tb_alloc;
             model_free(chunk, 1'b0);
           end else if (u_dram.failed_read) begin
             model_free(chunk, 1'b1, u_dram.failed_beat);
+          end else if (u_dram.failed_write) begin
+            // The fence stops the merge at the first buddy not yet read
+            model_free(chunk, 1'b1, first_unread_buddy(chunk));
           end else begin
             model_free(chunk);
           end
@@ -1253,6 +1308,7 @@ module tb_alloc;
           frees_done++;
         end
         u_dram.fail_access_at = 0;
+        if (u_dram.failed_write) model_fenced = 1'b1;
         check_counters(where);
         if ((u_dram.failed_read || u_dram.failed_write) && meta_errs_seen == errors_before) begin
           fail($sformatf("%s: no metadata error reported", where));
@@ -1278,6 +1334,124 @@ module tb_alloc;
         end
       end
     end
+  endtask
+
+  // The fence: refused allocations, unmerged frees, a flush without magic, a refused restore,
+  // and init as the way out. Then an error on each control block write of a flush.
+  task automatic test_fence();
+    bit ok;
+    bit failed;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    logic [DATA_W-1:0] beat;
+    int reads_before;
+    int writes_before;
+    int errors_before;
+    int index;
+    string where;
+    do_init();
+    repeat (8) do_alloc(1, 0, ok, ptr);
+    repeat (4) do_alloc(2, 3, ok, ptr);
+    do_alloc(0, 6, ok, ptr);
+    wait_idle();
+    if (fenced) fail("fenced before any write error");
+
+    // The failing write is the allocation's own, so it still gets its chunk
+    errors_before = meta_errs_seen;
+    u_dram.lose_failed_write = 1'b1;
+    u_dram.fail_next_b = 1'b1;
+    do_alloc(3, 1, ok, ptr);
+    if (!ok) fail("fence: allocation refused for its own write error");
+    wait_idle();
+    model_fenced = 1'b1;
+    check_counters("fence raised");
+    if (meta_errs_seen == errors_before) fail("fence: write error not reported");
+
+    // Refused allocations touch nothing
+    reads_before  = u_dram.reads_seen;
+    writes_before = u_dram.writes_seen;
+    for (int cclass = 0; cclass <= 6; cclass++) do_alloc(cclass % NUM_TENANTS, cclass, ok, ptr);
+    wait_idle();
+    if (u_dram.reads_seen != reads_before || u_dram.writes_seen != writes_before) begin
+      fail("fence: a refused allocation accessed DRAM");
+    end
+    check_counters("fenced allocations");
+
+    // Frees read nothing and push unmerged, the 4 KB one onto the shared list
+    reads_before = u_dram.reads_seen;
+    for (index = owned.size() - 1; index >= 0; index--) begin
+      if (owned[index].tenant != 3) do_free(index);
+    end
+    wait_idle();
+    if (u_dram.reads_seen != reads_before) fail("fence: a free read DRAM");
+    check_counters("fenced frees");
+    check_ownership("fenced frees");
+
+    // No image to restore
+    do_flush();
+    check_image("fenced flush");
+    reads_before = u_dram.reads_seen;
+    do_restore(failed);
+    if (!failed) fail("fence: restore accepted");
+    if (u_dram.reads_seen != reads_before) fail("fence: refused restore read DRAM");
+    check_counters("refused restore");
+
+    // A further error keeps the fence and is reported
+    errors_before = meta_errs_seen;
+    u_dram.fail_next_b = 1'b1;
+    do_free(owned.size() - 1);
+    check_counters("error while fenced");
+    check_ownership("error while fenced");
+    if (meta_errs_seen == errors_before) fail("fence: error while fenced not reported");
+
+    // Init lifts the fence
+    do_init();
+    u_dram.lose_failed_write = 1'b0;
+    if (fenced) fail("fence: still fenced after init");
+    random_ops(100, 40);
+    check_counters("after fence");
+    check_ownership("after fence");
+    do_flush();
+    check_image("after fence");
+
+    // An error on any control block write leaves no image that restores. A lost beat 0 stops
+    // the flush and leaves the previous image whole, and any later error leaves magic 0.
+    for (int trial = 0; trial < 7; trial++) begin
+      int access;
+      bit lose;
+      logic [DATA_W-1:0] image[5];
+      access = (trial < 6) ? trial + 1 : 1;
+      lose   = (trial < 6);
+      do_init();
+      random_ops(30, 40);
+      wait_idle();
+      for (int index = 0; index < 5; index++) image[index] = u_dram.peek({CTRL_BASE, 6'd0} + CHUNK_PTR_W'(index));
+      u_dram.lose_failed_write = lose;
+      u_dram.failed_write = 1'b0;
+      u_dram.access_count = 0;
+      u_dram.fail_access_at = access;
+      do_flush();
+      u_dram.fail_access_at = 0;
+      u_dram.lose_failed_write = 1'b0;
+      where = $sformatf("control block error on write %0d, lost %0d", access, lose);
+      if (!u_dram.failed_write) fail($sformatf("%s: not injected", where));
+      if (u_dram.access_count != ((access == 1) ? 1 : (access < 6) ? 5 : 6)) begin
+        fail($sformatf("%s: flush made %0d writes", where, u_dram.access_count));
+      end
+      beat = u_dram.peek({CTRL_BASE, 6'd0});
+      if (access == 1 && lose) begin
+        for (int index = 0; index < 5; index++) begin
+          if (u_dram.peek({CTRL_BASE, 6'd0} + CHUNK_PTR_W'(index)) != image[index])
+            fail($sformatf("%s: beat %0d of the previous image changed", where, index));
+        end
+      end else if (beat[31:0] != 0) begin
+        fail($sformatf("%s: magic %h", where, beat[31:0]));
+      end
+      model_fenced = 1'b1;
+      check_counters(where);
+      do_restore(failed);
+      if (!failed) fail($sformatf("%s: restore accepted", where));
+    end
+    do_init();
   endtask
 
   // Reset with an allocation in flight, then an allocation in the first cycle after reset
@@ -1706,6 +1880,8 @@ module tb_alloc;
     test_meta_error();
     $display("tb_alloc: cycle %0d, test_error_injection", cycle);
     test_error_injection();
+    $display("tb_alloc: cycle %0d, test_fence", cycle);
+    test_fence();
     $display("tb_alloc: cycle %0d, test_coalesce", cycle);
     test_coalesce(4);
     $display("tb_alloc: cycle %0d, test_fragmentation", cycle);
