@@ -63,12 +63,12 @@ enable is clear. A write of 1 clears a bit, and an event in the same cycle as th
 wins, so the bit stays set. META_ERR and MIG_ERR in STATUS are sticky and cleared only by reset.
 
 ALLOC_FENCED in STATUS shows the allocator's fence (see the allocator specification, Fence). An
-error response on any allocator write sets it, together with META_ERR. It stays set until an INIT
-completes or a RESTORE succeeds, and reset clears it. IRQ ALLOC_FENCE is set in the cycle after
-ALLOC_FENCED goes from 0 to 1, and not again while it stays set. While the fence holds, every
-allocation of a migration job is refused with an error, so every rewrite, promotion and demotion
-that needs a chunk fails and counts in JOB_ERRORS, while host requests that need no job are
-served as before.
+error response on any allocator write sets it, together with META_ERR. Only INIT and reset clear
+it. It is clear from the INIT_DONE of an INIT on, and a RESTORE leaves it as it was. IRQ
+ALLOC_FENCE is set in the cycle after ALLOC_FENCED goes from 0 to 1, and not again while it stays
+set. While the fence holds, every allocation of a migration job is refused with an error, so
+every rewrite, promotion and demotion that needs a chunk fails and counts in JOB_ERRORS, while
+host requests that need no job are served as before.
 
 The two watermark conditions come from the allocator and are shown live in WMARK_STATUS:
 
@@ -176,26 +176,36 @@ wins over RESTORE, and RESTORE over FLUSH. A command written while another one r
 and so is RESUME. The BUSY bit of a command is set from the cycle after the CTRL write until the
 command completes.
 
+INIT, RESTORE and FLUSH all begin by quiescing the block. They pause the migration jobs
+(JOBS_PAUSED), then wait until the migration engine is idle (no job running in either buffer, no
+free on its way to the allocator and no scanner lookup in flight) and the allocator is idle with
+every one of its writes answered. The idle inputs are first sampled four cycles after the pause is
+raised, so that a job start already on its way shows up as busy. Host requests are served during
+the wait. Only then does the command itself start, so no job allocates into a table that INIT
+has cleared, no free reads a record from before it, and a late error response fences the
+allocator before the command rather than after it. The wait is as long as the running jobs take
+(see the interface specification, Tenant isolation, for their bounds).
+
 INIT
-  Starts the initialization of the translation cache and of the allocator together and clears
-  READY and RESTORE_ERR. It completes when both units have reported done, in either order. READY
-  and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear.
+  Clears READY and RESTORE_ERR at once and quiesces. It then starts the initialization of the
+  translation cache and of the allocator together, and completes when both units have reported
+  done, in either order. READY and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear. The
+  pause of INIT is released as it completes, so JOBS_PAUSED then reads as it did before the INIT.
 
 RESTORE
-  Starts the allocator's restore from the control block and clears READY and RESTORE_ERR. When
-  the allocator reports done, IRQ RESTORE_DONE is set, and READY is set if the restore succeeded
-  or RESTORE_ERR if it failed. A RESTORE that succeeds clears ALLOC_FENCED, and one that fails
-  leaves it as it was.
+  Clears READY and RESTORE_ERR at once and quiesces. It then starts the allocator's restore from
+  the control block. When the allocator reports done, IRQ RESTORE_DONE is set, and READY is set
+  if the restore succeeded or RESTORE_ERR if it failed. While ALLOC_FENCED is set the allocator
+  refuses the restore without reading DRAM, so it completes with RESTORE_ERR and leaves the fence
+  set. The pause is released as for INIT.
 
 FLUSH
-  Pauses the migration jobs (JOBS_PAUSED), waits until the migration engine and the allocator are
-  both idle, then has the translation cache write back its dirty entries, and after that has the
+  Quiesces, then has the translation cache write back its dirty entries, and after that has the
   allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. While
-  ALLOC_FENCED is set, the control block is written with a magic word of 0, so a later RESTORE of
-  it fails with RESTORE_ERR. A FLUSH that ends with ALLOC_FENCED set leaves no image that may be
-  restored, and software runs INIT after it. The idle
-  inputs are first sampled four cycles after the pause is raised, so that a job start already
-  on its way shows up as busy. The jobs stay paused after the flush.
+  ALLOC_FENCED is set, or if an allocator write fails during the flush, the control block is left
+  without a valid magic word, so a later RESTORE of it fails with RESTORE_ERR. A FLUSH that ends
+  with ALLOC_FENCED set leaves no image that may be restored, and software runs INIT after it.
+  The jobs stay paused after the flush.
 
 RESUME
   Releases the job pause. It has no effect while a FLUSH runs.
@@ -219,8 +229,8 @@ RELEASE
   up to RELEASE_LIMIT (see the interface specification, Page release, for the checks, the jobs
   and the ordering). It is sequenced apart from the other commands. A RELEASE is taken while
   FLUSH runs or the jobs are paused, and its jobs then wait for RESUME. A RELEASE written while
-  RELEASE_BUSY is set is ignored, and one written in the same CTRL write as INIT or RESTORE is
-  refused. INIT and RESTORE written while RELEASE_BUSY is set are ignored, because they would
+  RELEASE_BUSY is set is ignored, and one written in the same CTRL write as INIT or RESTORE, or
+  while INIT_BUSY or RESTORE_BUSY is set, is refused. INIT and RESTORE written while RELEASE_BUSY is set are ignored, because they would
   rebuild the mapping table and the allocator under the release.
 
 RELEASE_BUSY is set from the cycle after a taken RELEASE until the job of its last page, or of the
@@ -253,7 +263,12 @@ increments on both event inputs of all 88 counters, two events in one cycle on e
 on ERR_MEMORY as its low word wraps, and reads one counter while it carries from the low into the
 high word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
-while another runs are ignored. It checks every interrupt source, W1C, the enables and the
+while another runs are ignored. INIT and RESTORE are also held with the migration engine and then
+the allocator busy, and it checks that neither starts its units until the jobs are paused and
+both are idle, that the busy bits and JOBS_PAUSED show the wait, that a RELEASE is refused during
+it, and that the pause is released afterwards unless a FLUSH had set it. It checks that
+ALLOC_FENCED follows its input, that IRQ ALLOC_FENCE is set exactly one cycle after it rises and
+not again while it stays set, and that IRQ_ENABLE is nine bits wide. It checks every interrupt source, W1C, the enables and the
 sticky bits, and a reset in the middle of INIT with an access in the first cycle after it. It
 writes and reads back FREE_WMARK and every USAGE_WMARK, checks that their outputs follow, that a
 carry between the low-word and high-word reads of USAGE and CHUNK_BYTES is not seen, that
@@ -266,12 +281,10 @@ gives one command pulse and is refused in the same write as INIT or RESTORE, tha
 RESTORE are ignored while RELEASE_BUSY is set, and that the three status bits and IRQ
 RELEASE_DONE follow their inputs. The walk and its checks are tested in ``tb_migrate``.
 ``check_header.py`` (run by ``make test-regs``) compares every offset, bit, reset value and
-counter index in the C header with the RTL register package and ``counter_e``.
+counter index in the C header with the RTL register package and ``counter_e``, and checks that
+the interrupt bits fill IRQ_ENABLE exactly and that no two STATUS bits overlap.
 
 For the epochs ``tb_regs`` writes and reads back EPOCH_CYCLES and DEMOTE_TOKENS and checks their
 outputs. It checks that CTRL.EPOCH gives one command pulse alone, with INIT and while INIT runs,
 that INIT and RESTORE mark the access bits unknown, that SCAN_BUSY and TOKENS_LEFT show their
 inputs, and that EPOCH_COUNT and EPOCH_SKIPPED count 300 cycles of random and back-to-back pulses.
-
-STATUS.ALLOC_FENCED and IRQ ALLOC_FENCE are specified but not yet in the RTL, the C header or
-``tb_regs``.

@@ -148,6 +148,7 @@ module imc_top
   logic                                  alloc_idle;
   logic                                  xlat_meta_err;
   logic                                  alloc_meta_err;
+  logic                                  alloc_fenced;
   logic                                  mig_err;
   logic [DRAM_ADDR_W:0]                  free_bytes;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0]   usage;
@@ -610,6 +611,7 @@ module imc_top
     .o_flush_done       (alloc_flush_done),
     .o_idle             (alloc_idle),
     .o_meta_err         (alloc_meta_err),
+    .o_fenced           (alloc_fenced),
     .o_free_bytes       (free_bytes),
     .o_usage            (usage),
     .o_chunk_bytes      (chunk_bytes),
@@ -778,6 +780,7 @@ module imc_top
     .i_release_next       (release_next),
     .i_release_irq        (release_irq),
     .i_meta_err           (xlat_meta_err | alloc_meta_err),
+    .i_alloc_fenced       (alloc_fenced),
     .i_mig_err            (mig_err),
     .i_free_bytes         (free_bytes),
     .i_usage              (usage),

@@ -76,6 +76,7 @@ module imc_regs
 
     // Events
     input logic                                i_meta_err,
+    input logic                                i_alloc_fenced,
     input logic                                i_mig_err,
     input logic [  DRAM_ADDR_W:0]              i_free_bytes,
     input logic [NUM_TENANTS-1:0][USAGE_W-1:0] i_usage,
@@ -126,6 +127,7 @@ module imc_regs
   logic [HPN_W-1:0] release_first_r;
   logic [HPN_W-1:0] release_limit_r;
   logic low_space_r;
+  logic fenced_r;
   logic [NUM_TENANTS-1:0] usage_over_r;
   logic [USAGE_W-33:0] wide_high_r;
   logic [USAGE_W-33:0] wide_high_setup_r;
@@ -266,6 +268,7 @@ module imc_regs
     status[STATUS_RELEASE_BUSY] = i_release_busy;
     status[STATUS_RELEASE_DONE] = i_release_done;
     status[STATUS_RELEASE_ERR] = i_release_err;
+    status[STATUS_ALLOC_FENCED] = i_alloc_fenced;
   end
 
   always_comb begin
@@ -488,6 +491,7 @@ module imc_regs
     irq_set[IRQ_INIT_DONE] = init_done;
     irq_set[IRQ_RESTORE_DONE] = restore_done;
     irq_set[IRQ_RELEASE_DONE] = i_release_irq;
+    irq_set[IRQ_ALLOC_FENCE] = i_alloc_fenced && !fenced_r;
     irq_clear = (write_access && i_paddr == REG_IRQ_STATUS) ? wdata[NUM_IRQS-1:0] : '0;
   end
 
@@ -497,10 +501,12 @@ module imc_regs
       meta_err_r <= 1'b0;
       mig_err_r <= 1'b0;
       low_space_r <= 1'b0;
+      fenced_r <= 1'b0;
       usage_over_r <= '0;
       o_irq <= 1'b0;
     end else begin
       low_space_r <= i_low_space;
+      fenced_r <= i_alloc_fenced;
       usage_over_r <= i_usage_over;
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       meta_err_r <= meta_err_r || i_meta_err;
@@ -532,7 +538,8 @@ module imc_regs
   // The release is checked in the cycle of the CTRL write. INIT and RESTORE start in the next
   // cycle and would clear READY under it, so a release written with either is refused.
   assign o_release_cmd = ctrl_write && i_pwdata[CTRL_RELEASE];
-  assign o_release_refuse = i_pwdata[CTRL_INIT] || i_pwdata[CTRL_RESTORE];
+  assign o_release_refuse = i_pwdata[CTRL_INIT] || i_pwdata[CTRL_RESTORE] || init_busy ||
+      restore_busy;
   assign o_release_tenant = release_tenant_r;
   assign o_release_first = release_first_r;
   assign o_release_limit = release_limit_r;

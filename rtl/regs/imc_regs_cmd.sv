@@ -1,7 +1,8 @@
 // Command sequencer for INIT, RESTORE and FLUSH. One command runs at a time and a
-// command written while another runs is dropped. FLUSH pauses the jobs first, waits for
-// the migration engine and the allocator to go idle, then flushes the translation cache
-// and the allocator state in that order. The jobs stay paused until RESUME.
+// command written while another runs is dropped. Every command first pauses the jobs and waits
+// for the migration engine and the allocator to go idle, so no job, free or allocator write is
+// in flight when the translation cache or the allocator is rebuilt or saved. INIT and RESTORE
+// then release their own pause, while FLUSH leaves the jobs paused until RESUME.
 module imc_regs_cmd
   import imc_pkg::*;
 (
@@ -45,7 +46,9 @@ module imc_regs_cmd
 
   typedef enum logic [2:0] {
     CMD_IDLE,
+    CMD_INIT_QUIESCE,
     CMD_INIT,
+    CMD_RESTORE_QUIESCE,
     CMD_RESTORE,
     CMD_FLUSH_QUIESCE,
     CMD_FLUSH_XLAT,
@@ -56,6 +59,14 @@ module imc_regs_cmd
   logic xlat_done_r;
   logic alloc_done_r;
   logic [SETTLE_W-1:0] settle_r;
+  logic quiesce;
+  logic quiet;
+  logic pause_r;
+  logic hold_r;
+
+  assign quiesce = (state_r == CMD_INIT_QUIESCE) || (state_r == CMD_RESTORE_QUIESCE) ||
+      (state_r == CMD_FLUSH_QUIESCE);
+  assign quiet = (settle_r == SETTLE_W'(SETTLE_CYCLES)) && i_migrate_idle && i_alloc_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -63,7 +74,8 @@ module imc_regs_cmd
       xlat_done_r <= 1'b0;
       alloc_done_r <= 1'b0;
       settle_r <= '0;
-      o_job_pause <= 1'b0;
+      pause_r <= 1'b0;
+      hold_r <= 1'b0;
       o_ready <= 1'b0;
       o_restore_err <= 1'b0;
       o_xlat_init_start <= 1'b0;
@@ -84,27 +96,38 @@ module imc_regs_cmd
       o_restore_done <= 1'b0;
       o_flush_done <= 1'b0;
 
+      if (quiesce && settle_r != SETTLE_W'(SETTLE_CYCLES)) begin
+        settle_r <= settle_r + 1'b1;
+      end
+
       case (state_r)
         CMD_IDLE: begin
+          settle_r <= '0;
           if (i_init) begin
-            state_r <= CMD_INIT;
+            state_r <= CMD_INIT_QUIESCE;
+            hold_r <= 1'b1;
             o_ready <= 1'b0;
             o_restore_err <= 1'b0;
+          end else if (i_restore) begin
+            state_r <= CMD_RESTORE_QUIESCE;
+            hold_r <= 1'b1;
+            o_ready <= 1'b0;
+            o_restore_err <= 1'b0;
+          end else if (i_flush) begin
+            state_r <= CMD_FLUSH_QUIESCE;
+            pause_r <= 1'b1;
+          end else if (i_resume) begin
+            pause_r <= 1'b0;
+          end
+        end
+
+        CMD_INIT_QUIESCE: begin
+          if (quiet) begin
+            state_r <= CMD_INIT;
             xlat_done_r <= 1'b0;
             alloc_done_r <= 1'b0;
             o_xlat_init_start <= 1'b1;
             o_alloc_init_start <= 1'b1;
-          end else if (i_restore) begin
-            state_r <= CMD_RESTORE;
-            o_ready <= 1'b0;
-            o_restore_err <= 1'b0;
-            o_alloc_restore_start <= 1'b1;
-          end else if (i_flush) begin
-            state_r <= CMD_FLUSH_QUIESCE;
-            o_job_pause <= 1'b1;
-            settle_r <= '0;
-          end else if (i_resume) begin
-            o_job_pause <= 1'b0;
           end
         end
 
@@ -112,6 +135,7 @@ module imc_regs_cmd
         CMD_INIT: begin
           if ((xlat_done_r || i_xlat_init_done) && (alloc_done_r || i_alloc_init_done)) begin
             state_r <= CMD_IDLE;
+            hold_r <= 1'b0;
             o_ready <= 1'b1;
             o_init_done <= 1'b1;
           end
@@ -119,9 +143,17 @@ module imc_regs_cmd
           alloc_done_r <= alloc_done_r || i_alloc_init_done;
         end
 
+        CMD_RESTORE_QUIESCE: begin
+          if (quiet) begin
+            state_r <= CMD_RESTORE;
+            o_alloc_restore_start <= 1'b1;
+          end
+        end
+
         CMD_RESTORE: begin
           if (i_alloc_restore_done) begin
             state_r <= CMD_IDLE;
+            hold_r <= 1'b0;
             o_ready <= !i_alloc_restore_err;
             o_restore_err <= i_alloc_restore_err;
             o_restore_done <= 1'b1;
@@ -130,9 +162,7 @@ module imc_regs_cmd
 
         // Flush steps
         CMD_FLUSH_QUIESCE: begin
-          if (settle_r != SETTLE_W'(SETTLE_CYCLES)) begin
-            settle_r <= settle_r + 1'b1;
-          end else if (i_migrate_idle && i_alloc_idle) begin
+          if (quiet) begin
             state_r <= CMD_FLUSH_XLAT;
             o_xlat_flush_start <= 1'b1;
           end
@@ -157,19 +187,26 @@ module imc_regs_cmd
     end
   end
 
-  assign o_init_busy = (state_r == CMD_INIT);
-  assign o_restore_busy = (state_r == CMD_RESTORE);
+  assign o_job_pause = pause_r || hold_r;
+  assign o_init_busy = (state_r == CMD_INIT_QUIESCE) || (state_r == CMD_INIT);
+  assign o_restore_busy = (state_r == CMD_RESTORE_QUIESCE) || (state_r == CMD_RESTORE);
   assign o_flush_busy = (state_r == CMD_FLUSH_QUIESCE) || (state_r == CMD_FLUSH_XLAT) ||
       (state_r == CMD_FLUSH_ALLOC);
 
   // Assertions
-  a_pause_during_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_busy |-> o_job_pause);
+  a_pause_during_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_busy || o_restore_busy || o_flush_busy |-> o_job_pause);
   a_flush_after_quiesce :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_xlat_flush_start
   ) |-> $past(
       i_migrate_idle && i_alloc_idle
+  ));
+  a_init_after_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_init_start || o_alloc_restore_start |-> $past(
+      i_migrate_idle && i_alloc_idle && o_job_pause
   ));
   a_ready_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -177,6 +214,11 @@ module imc_regs_cmd
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_init_busy, o_restore_busy, o_flush_busy}
+  ));
+  a_hold_only_in_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_r |-> o_init_busy || o_restore_busy || $past(
+      o_init_busy || o_restore_busy
   ));
 
 endmodule

@@ -76,6 +76,7 @@ package imc_regs_pkg;
   localparam int STATUS_RELEASE_BUSY = 10;
   localparam int STATUS_RELEASE_DONE = 11;
   localparam int STATUS_RELEASE_ERR = 12;
+  localparam int STATUS_ALLOC_FENCED = 13;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int IRQ_META_ERR = 0;
@@ -86,7 +87,8 @@ package imc_regs_pkg;
   localparam int IRQ_INIT_DONE = 5;
   localparam int IRQ_RESTORE_DONE = 6;
   localparam int IRQ_RELEASE_DONE = 7;
-  localparam int NUM_IRQS = 8;
+  localparam int IRQ_ALLOC_FENCE = 8;
+  localparam int NUM_IRQS = 9;
 
   // WMARK_STATUS bits, the live conditions behind IRQ LOW_SPACE and USAGE_WMARK
   localparam int WMARK_LOW_SPACE = 0;

@@ -50,6 +50,7 @@
 #define IMC_STATUS_RELEASE_BUSY 10
 #define IMC_STATUS_RELEASE_DONE 11
 #define IMC_STATUS_RELEASE_ERR  12
+#define IMC_STATUS_ALLOC_FENCED 13
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define IMC_IRQ_META_ERR        0
@@ -60,6 +61,7 @@
 #define IMC_IRQ_INIT_DONE       5
 #define IMC_IRQ_RESTORE_DONE    6
 #define IMC_IRQ_RELEASE_DONE    7
+#define IMC_IRQ_ALLOC_FENCE     8
 
 /* WMARK_STATUS bits; USAGE_OVER is one bit per tenant from this bit up */
 #define IMC_WMARK_LOW_SPACE     0

@@ -31,7 +31,11 @@ def read_package(path):
             if match and match.group(1) not in RTL_ONLY:
                 values[match.group(1)] = sv_number(match.group(2))
             elif match:
-                values[match.group(1)] = None
+                # Widths may be expressions, and only plain numbers are kept
+                try:
+                    values[match.group(1)] = sv_number(match.group(2))
+                except ValueError:
+                    values[match.group(1)] = None
     return values
 
 
@@ -91,6 +95,13 @@ def main():
         elif name not in RTL_ONLY:
             problems.append(f"{sys.argv[2]}: {name} is neither in the header list nor RTL only")
     expected.update(counters)
+    # IRQ_ENABLE holds exactly one enable per interrupt bit
+    irq_bits = sorted(value for name, value in package.items() if name.startswith("IRQ_"))
+    if irq_bits != list(range(package.get("NUM_IRQS", -1))):
+        problems.append(f"IRQ bits {irq_bits} do not fill NUM_IRQS = {package.get('NUM_IRQS')}")
+    status_bits = sorted(value for name, value in package.items() if name.startswith("STATUS_"))
+    if len(set(status_bits)) != len(status_bits) or status_bits[-1] > 31:
+        problems.append(f"STATUS bits {status_bits} overlap or pass bit 31")
     matched = 0
     for name, value in expected.items():
         if name not in header:

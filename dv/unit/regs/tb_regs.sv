@@ -57,6 +57,7 @@ module tb_regs;
   logic block_idle;
   logic meta_err;
   logic mig_err;
+  logic alloc_fenced;
   logic [DRAM_ADDR_W:0] free_bytes;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] usage;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] chunk_bytes;
@@ -139,6 +140,7 @@ module tb_regs;
       .i_release_irq        (release_irq),
       .i_meta_err           (meta_err),
       .i_mig_err            (mig_err),
+      .i_alloc_fenced       (alloc_fenced),
       .i_free_bytes         (free_bytes),
       .i_usage              (usage),
       .i_chunk_bytes        (chunk_bytes),
@@ -288,6 +290,10 @@ module tb_regs;
       xlat_init_starts++;
       xlat_init_wait = init_xlat_delay;
     end
+    if (rst_n && (alloc_init_start || alloc_restore_start) &&
+        !(job_pause && migrate_idle && alloc_idle)) begin
+      fail("INIT or RESTORE started before the jobs were paused and both units idle");
+    end
     if (rst_n && alloc_init_start) begin
       alloc_init_starts++;
       alloc_init_wait = init_alloc_delay;
@@ -313,7 +319,9 @@ module tb_regs;
                                               bit ready, bit paused, bit meta, bit mig,
                                               bit restore_error);
     return {
-      22'd0,
+      18'd0,
+      alloc_fenced,
+      3'd0,
       scan_busy,
       block_idle,
       restore_error,
@@ -422,7 +430,7 @@ module tb_regs;
     wr(16'h034, 32'hFFFF_FFFF);
     expect_read(16'h034, 32'h1FFF, "BG_SHARE all ones");
     wr(16'h010, 32'hFFFF_FFFF);
-    expect_read(16'h010, 32'hFF, "IRQ_ENABLE");
+    expect_read(16'h010, 32'h1FF, "IRQ_ENABLE");
     wr(16'h010, 32'h0);
     wr(16'h014, 32'hFFFF_FFFF);
     expect_read(16'h014, 32'hF, "TENANT_EN");
@@ -641,7 +649,7 @@ module tb_regs;
     init_xlat_delay  = 12;
     init_alloc_delay = 3;
     run_command(32'h1);
-    expect_read(16'h008, status_word(1, 0, 0, 0, 0, 0, 0, 0), "STATUS during INIT");
+    expect_read(16'h008, status_word(1, 0, 0, 0, 1, 0, 0, 0), "STATUS during INIT");
     run_command(32'h2);
     run_command(32'h4);
     wait_status_clear(0, 20);
@@ -693,7 +701,7 @@ module tb_regs;
     // RESTORE that fails, then one that succeeds
     restore_fails = 1'b1;
     run_command(32'h4);
-    expect_read(16'h008, status_word(0, 0, 1, 0, 0, 0, 0, 0), "STATUS during RESTORE");
+    expect_read(16'h008, status_word(0, 0, 1, 0, 1, 0, 0, 0), "STATUS during RESTORE");
     wait_status_clear(2, 20);
     expect_read(16'h008, status_word(0, 0, 0, 0, 0, 0, 0, 1), "STATUS after failed RESTORE");
     expect_read(16'h00C, 32'h40, "IRQ RESTORE_DONE");
@@ -1025,6 +1033,101 @@ module tb_regs;
     $display("release: checked");
   endtask
 
+  // ALLOC_FENCED and its interrupt, then INIT and RESTORE held until the jobs are paused and the
+  // migration engine and the allocator are idle
+  task automatic test_fence_and_quiesce();
+    logic [31:0] status;
+    logic [31:0] value;
+    logic err;
+    int starts;
+    int refusals;
+
+    wr(16'h010, 32'h100);
+    wr(16'h00C, 32'h1FF);
+
+    // The interrupt bit is set once, in the cycle after the status bit rises
+    @(posedge clk);
+    alloc_fenced <= 1'b1;
+    @(posedge clk);
+    if (dut.irq_status_r[8]) fail("IRQ ALLOC_FENCE set with the status bit, not a cycle later");
+    @(posedge clk);
+    if (!dut.irq_status_r[8]) fail("IRQ ALLOC_FENCE not set in the cycle after ALLOC_FENCED");
+    apb_read(16'h008, status, err);
+    if (!status[13]) fail("STATUS ALLOC_FENCED clear while fenced");
+    expect_read(16'h00C, 32'h100, "IRQ ALLOC_FENCE");
+    wait_cycles(2);
+    if (!irq) fail("ALLOC_FENCE interrupt missing");
+    wr(16'h00C, 32'h100);
+    wait_cycles(10);
+    expect_read(16'h00C, 32'h0, "IRQ ALLOC_FENCE not set again while the fence holds");
+    if (irq) fail("ALLOC_FENCE interrupt not cleared by W1C");
+    alloc_fenced <= 1'b0;
+    wait_cycles(2);
+    apb_read(16'h008, status, err);
+    if (status[13]) fail("STATUS ALLOC_FENCED set with the fence down");
+    alloc_fenced <= 1'b1;
+    wait_cycles(3);
+    expect_read(16'h00C, 32'h100, "IRQ ALLOC_FENCE on a second fence");
+    alloc_fenced <= 1'b0;
+    wr(16'h00C, 32'h1FF);
+    wr(16'h010, 32'h0);
+
+    // INIT waits for the migration engine, then for the allocator
+    init_xlat_delay  = 5;
+    init_alloc_delay = 9;
+    starts = xlat_init_starts;
+    migrate_idle <= 1'b0;
+    alloc_idle   <= 1'b0;
+    run_command(32'h1);
+    expect_read(16'h008, status_word(1, 0, 0, 0, 1, 1, 1, 0), "STATUS while INIT waits");
+    if (!job_pause) fail("INIT did not pause the jobs");
+    wait_cycles(30);
+    migrate_idle <= 1'b1;
+    wait_cycles(30);
+    if (xlat_init_starts != starts) fail("INIT started with the allocator busy");
+    refusals = release_refusals;
+    run_command(32'h20);
+    wait_cycles(1);
+    if (release_refusals != refusals + 1) fail("RELEASE taken while INIT waits");
+    alloc_idle <= 1'b1;
+    wait_status_clear(0, 30);
+    if (xlat_init_starts != starts + 1) fail("INIT did not start once the units were idle");
+    expect_read(16'h008, status_word(0, 0, 0, 1, 0, 1, 1, 0), "STATUS after a held INIT");
+    if (job_pause) fail("INIT left the jobs paused");
+
+    // RESTORE the same way, and it fails
+    starts = restore_starts;
+    restore_fails = 1'b1;
+    alloc_idle <= 1'b0;
+    run_command(32'h4);
+    expect_read(16'h008, status_word(0, 0, 1, 0, 1, 1, 1, 0), "STATUS while RESTORE waits");
+    wait_cycles(30);
+    if (restore_starts != starts) fail("RESTORE started with the allocator busy");
+    refusals = release_refusals;
+    run_command(32'h20);
+    wait_cycles(1);
+    if (release_refusals != refusals + 1) fail("RELEASE taken while RESTORE waits");
+    alloc_idle <= 1'b1;
+    wait_status_clear(2, 30);
+    if (restore_starts != starts + 1) fail("RESTORE did not start once the units were idle");
+    expect_read(16'h008, status_word(0, 0, 0, 0, 0, 1, 1, 1), "STATUS after a failed RESTORE");
+    restore_fails = 1'b0;
+
+    // A pause from FLUSH outlasts INIT
+    run_command(32'h2);
+    wait_status_clear(1, 30);
+    run_command(32'h1);
+    wait_status_clear(0, 30);
+    expect_read(16'h008, status_word(0, 0, 0, 1, 1, 1, 1, 0), "STATUS after INIT behind FLUSH");
+    run_command(32'h10);
+    apb_read(16'h008, value, err);
+    if (value[4]) fail("RESUME after INIT did not release the jobs");
+    wr(16'h00C, 32'h1FF);
+    release_cmds = 0;
+    release_refusals = 0;
+    $display("fence and command quiesce: checked");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1038,6 +1141,7 @@ module tb_regs;
     block_idle = 1'($urandom);
     meta_err = 1'b0;
     mig_err = 1'b0;
+    alloc_fenced = 1'b0;
     free_bytes = '0;
     usage = '0;
     chunk_bytes = '0;
@@ -1055,6 +1159,7 @@ module tb_regs;
     test_counter_two_events();
     test_commands();
     test_interrupts();
+    test_fence_and_quiesce();
     test_watermarks();
     test_epochs();
     test_reset_mid_command();
