@@ -477,26 +477,29 @@ Errors, space and quota
   STATUS.META_ERR and its interrupt. An allocation whose read fails is refused with an error, and
   its job fails as on any error response (Errors on migration jobs).
 * An error response on an allocator write fences the allocator. STATUS.ALLOC_FENCED and IRQ
-  ALLOC_FENCE are set, and until INIT or a successful RESTORE every allocation is refused with an
-  error and no free merges. A write that may not have landed is never read back, so no chunk is
-  ever handed out from a stale header or record. Frees during the fence put their chunks on their
-  own tenant's lists unmerged, so every chunk stays on a list or with its owner. A FLUSH during the
-  fence invalidates the control block, so the state it would save cannot be restored. The rules are
-  in ``allocator.rst`` (Errors).
+  ALLOC_FENCE are set, and until INIT or reset every allocation is refused with an error and no
+  free merges. A write that may not have landed is never read back, so no chunk is ever handed
+  out from a stale header or record. Frees during the fence put their chunks on their own
+  tenant's lists unmerged, so every chunk stays on a list or with its owner. A FLUSH during the
+  fence leaves no control block that restores, and a RESTORE during the fence is refused with
+  RESTORE_ERR, because any saved lists would hand out chunks that pages have taken since. The
+  rules are in ``allocator.rst`` (Errors and Fence).
 * A failed job gives back exactly what it took. Once its frees are done, and with no other
   allocation or free in between, CHUNK_BYTES and USAGE of its tenant read as before the job, and
   so do the free bytes (the control block field that the next FLUSH writes) and LOW_SPACE. The
   exceptions are an error response on a read of the allocator during those frees and a free
   made while the allocator is fenced: the freed chunk is then kept unmerged on its tenant's lists,
   CHUNK_BYTES and the free bytes are still restored, and USAGE can stay up to 4 KB per freed chunk
-  above its old value.
+  above its old value. LOW_SPACE can then stay set, because a chunk kept unmerged does not give
+  its frame back to the shared list.
 
 Reset
 ~~~~~
 
 Reset discards every on-chip state, including dirty mapping entries and cached list heads.
 During reset no port asserts a READY, and the block issues nothing on the memory port. After
-reset every tenant is disabled until software runs INIT or RESTORE and sets TENANT_EN. The DRAM
+reset every tenant is disabled until software runs INIT or RESTORE and sets TENANT_EN. Reset
+also clears the allocator fence (STATUS.ALLOC_FENCED), and RESTORE is then accepted. The DRAM
 controller must be reset with the block, as AXI requires of both ends of a link. Data survives a
 reset only after a completed flush with the ports idle.
 
@@ -510,8 +513,11 @@ block last. After FLUSH_DONE the DRAM image is self-consistent. Jobs, the scanne
 timer stay paused until RESUME. A scan that was under way goes on from where it stopped, and
 demotions it queued run after RESUME.
 Host traffic during a flush is served, but a flush is only complete for data whose requests
-ended before the flush started. A flush while the allocator is fenced writes the control block
-with a magic word of 0, so a RESTORE of it fails with RESTORE_ERR.
+ended before the flush started. The allocator writes the magic word of the control block last,
+alone, and only once every other beat of the block has been answered OKAY. A flush while the
+allocator is fenced, or one in which an allocator write fails, therefore leaves no valid magic
+word in a partly written block, so a RESTORE of it fails with RESTORE_ERR (when the first write
+of the block fails, the previous block is left untouched instead).
 
 Start-up and restore
 ~~~~~~~~~~~~~~~~~~~~
@@ -523,6 +529,12 @@ last flush wrote to the control block: list heads and counts, the frontier, the 
 the usage of every tenant. A control block without its magic word sets STATUS.RESTORE_ERR and
 leaves READY clear. So after a flush and a reset, RESTORE brings back every page and every
 tenant's usage, and new chunks never land on live data.
+
+INIT and RESTORE first pause the jobs and wait, as FLUSH does, until no job, free, scanner
+lookup or allocator write is in flight, and only then rebuild anything (the busy bits and what
+software sees are in ``registers.rst``, Commands). While the allocator is fenced, RESTORE is
+refused: it reads nothing, sets STATUS.RESTORE_ERR, leaves READY clear and leaves the fence set.
+INIT is the only command that clears the fence, and it drops every page's data.
 
 Background traffic
 ~~~~~~~~~~~~~~~~~~
