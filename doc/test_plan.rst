@@ -522,7 +522,9 @@ alloc_error_exact      Three jobs of tenant 0, each started from INIT: a first  
                        alone. A job that fails must leave free bytes (from the
                        control block after FLUSH), USAGE and CHUNK_BYTES as they
                        were and count JOB_ERRORS, not ERR_SPACE. A failed write
-                       must change no figure of the clean run. A failed read in
+                       must set ALLOC_FENCED and change no figure of the clean
+                       run, except that USAGE may stay up to 4 KB higher when
+                       the job's free ran under the fence. A failed read in
                        a free may leave USAGE up to 4 KB higher. After each failed read the flushed
                        image must account for every chunk, with the unmerged
                        chunks that the allocator specification allows.

@@ -407,8 +407,8 @@ package tb_tests_isolation_pkg;
   endtask
 
   // A job's allocator accesses fail one at a time. A job that fails gives back what it took, a
-  // failed write changes no outcome, and every image flushed after a failed read accounts for
-  // every chunk.
+  // failed write fences the allocator but changes no outcome of the job it hits, and every image
+  // flushed after a failed read accounts for every chunk.
   typedef enum int {
     ALLOC_CARVE,
     ALLOC_SPLIT,
@@ -502,8 +502,16 @@ package tb_tests_isolation_pkg;
         if (env.dram.armed_hit < 0) begin
           tb_error($sformatf("alloc_error_exact: %s access %0d was not made", name.name(), index));
         end else if (write_error) begin
-          if (failed || after.free_bytes != clean.free_bytes || after.usage != clean.usage ||
-              after.chunk_bytes != clean.chunk_bytes || after.space_errors != prior.space_errors)
+          // The write fences the allocator, so a free after it is kept unmerged and its frame
+          // can stay charged
+          bit [31:0] status;
+          env.read_reg(REG_STATUS, status);
+          if (!status[13])
+            tb_error($sformatf("alloc_error_exact: %s write %0d left ALLOC_FENCED clear",
+                               name.name(), index));
+          if (failed || after.free_bytes != clean.free_bytes || after.usage < clean.usage ||
+              after.usage > clean.usage + 4096 || after.chunk_bytes != clean.chunk_bytes ||
+              after.space_errors != prior.space_errors)
             tb_error($sformatf("alloc_error_exact: %s write %0d changed the outcome", name.name(),
                                index));
         end else if (failed) begin
