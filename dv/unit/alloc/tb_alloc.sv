@@ -81,6 +81,7 @@ module tb_alloc;
   bit model_fenced;
   // Beats the allocator read since the last clear, to tell how far a fenced merge went
   bit beats_read[logic [CHUNK_PTR_W-1:0]];
+  int record_writes;
 
   typedef struct {
     logic [CHUNK_PTR_W-1:0] ptr;
@@ -458,6 +459,10 @@ module tb_alloc;
     end
     if (rst_n && mem_rd_valid && mem_rd_ready) begin
       beats_read[CHUNK_PTR_W'(mem_rd.addr>>6)] = 1'b1;
+    end
+    if (rst_n && mem_wr_valid && mem_wr_ready && mem_wr.addr[DRAM_ADDR_W-1:12] >= REC_BASE &&
+        mem_wr.addr[DRAM_ADDR_W-1:12] < CTRL_BASE) begin
+      record_writes++;
     end
     if (rst_n && resv_rsp_valid) begin
       resv_rsp_seen    <= 1'b1;
@@ -1376,13 +1381,15 @@ module tb_alloc;
     end
     check_counters("fenced allocations");
 
-    // Frees read nothing and push unmerged, the 4 KB one onto the shared list
-    reads_before = u_dram.reads_seen;
+    // Frees read nothing, write no record and push unmerged, the 4 KB one onto the shared list
+    reads_before  = u_dram.reads_seen;
+    writes_before = record_writes;
     for (index = owned.size() - 1; index >= 0; index--) begin
       if (owned[index].tenant != 3) do_free(index);
     end
     wait_idle();
     if (u_dram.reads_seen != reads_before) fail("fence: a free read DRAM");
+    if (record_writes != writes_before) fail("fence: a free wrote a frame record");
     check_counters("fenced frees");
     check_ownership("fenced frees");
 
@@ -1844,6 +1851,7 @@ module tb_alloc;
     usage_wmark      = '0;
     forced_job       = -1;
     merges_seen      = 0;
+    record_writes    = 0;
     frames_returned  = 0;
     resv_checked     = 0;
     data_limit       = DATA_BASE + 24;
