@@ -629,7 +629,9 @@ alloc_write_error   FAIL    13 allocator writes failed from cycle 39,973. ALLOC_
                             the same way, with an entry pointing outside the carved frames.
 =================== ======= ==================================================================
 
-alloc_write_error is a listed known issue until the fence is built.
+With the fence built, alloc_write_error passed on seed 1 in the simulator (``make test-top
+DV_REGRESSION="alloc_write_error:1"``) and is no longer a known issue. It has not run in
+Verilator.
 
 Traces beyond the proofs
 ------------------------
