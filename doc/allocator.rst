@@ -140,7 +140,9 @@ magic word is written only if the allocator is not fenced by then, so any
 error response during the flush, or a fence from before it, leaves magic 0.
 If the write of beat 0 itself fails, the flush ends there and writes nothing
 else, because that write may not have landed, and the previous image then
-stays whole. The flush completes when its last write has its B.
+stays whole. An error on any other allocator write, before or during the
+flush, only fences the allocator, and the flush goes on without the magic
+word. The flush completes when its last write has its B.
 
 Restore reads the control block back. A wrong magic word, or an error
 response on any of the five reads, ends the restore with ``o_restore_err``.

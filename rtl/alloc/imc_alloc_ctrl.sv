@@ -174,7 +174,7 @@ module imc_alloc_ctrl
   logic                           carve_r;
   logic                           pop_read_r;
   logic                           err_r;
-  logic                           rsp_err_r;
+  logic                           read_err_r;
   logic                           fenced_r;
   logic                           magic_sent_r;
   logic                           flush_failed_r;
@@ -329,7 +329,7 @@ module imc_alloc_ctrl
       list_sel_r        <= '0;
       prep_count_r      <= '0;
       err_r             <= 1'b0;
-      rsp_err_r         <= 1'b0;
+      read_err_r        <= 1'b0;
       fenced_r          <= 1'b0;
       magic_sent_r      <= 1'b0;
       flush_failed_r    <= 1'b0;
@@ -395,7 +395,7 @@ module imc_alloc_ctrl
       case (state_r)
         S_IDLE: begin
           err_r          <= 1'b0;
-          rsp_err_r      <= 1'b0;
+          read_err_r     <= 1'b0;
           magic_sent_r   <= 1'b0;
           flush_failed_r <= 1'b0;
           if (!running_r) begin
@@ -442,9 +442,9 @@ module imc_alloc_ctrl
           set_mask_r     <= '0;
           clear_mask_r   <= '0;
           if (fenced_r) begin
-            err_r     <= 1'b1;
-            rsp_err_r <= 1'b1;
-            state_r   <= S_CHECK;
+            err_r      <= 1'b1;
+            read_err_r <= 1'b1;
+            state_r    <= S_CHECK;
           end else if (class_r > CHUNK_4KB) begin
             err_r   <= 1'b1;
             state_r <= S_CHECK;
@@ -492,9 +492,9 @@ module imc_alloc_ctrl
           if (i_cmd_done) begin
             if (read_failed) begin
               // Nothing has changed yet, so the list stays as it was
-              err_r     <= 1'b1;
-              rsp_err_r <= 1'b1;
-              state_r   <= S_CHECK;
+              err_r      <= 1'b1;
+              read_err_r <= 1'b1;
+              state_r    <= S_CHECK;
             end else begin
               next_ptr_r <= i_cmd_rdata[CHUNK_PTR_W-1:0];
               state_r    <= S_POP_PREV;
@@ -701,9 +701,9 @@ module imc_alloc_ctrl
               state_r <= S_MERGE;
             end else if (read_failed) begin
               // Nothing has changed yet, so the allocation fails cleanly
-              err_r     <= 1'b1;
-              rsp_err_r <= 1'b1;
-              state_r   <= S_CHECK;
+              err_r      <= 1'b1;
+              read_err_r <= 1'b1;
+              state_r    <= S_CHECK;
             end else begin
               record_r <= i_cmd_rdata[RECORD_W*record_slot_r+:RECORD_W];
               state_r  <= (op_r == OP_FREE) ? S_MERGE : S_POP_FETCH;
@@ -747,7 +747,7 @@ module imc_alloc_ctrl
             o_alloc_rsp_valid <= 1'b1;
             o_alloc_rsp.job   <= job_r;
             o_alloc_rsp.ok    <= !err_r;
-            o_alloc_rsp.err   <= rsp_err_r;
+            o_alloc_rsp.err   <= read_err_r;
             o_alloc_rsp.ptr   <= err_r ? '0 : ptr_r;
             if (!err_r) begin
               o_usage_update <= 1'b1;
@@ -813,6 +813,8 @@ module imc_alloc_ctrl
           o_cmd_strb   <= '1;
           o_cmd_tenant <= '0;
           if (beat_index_r == 3'd0) begin
+            // Only an error on the B of beat 0 itself ends the flush early
+            flush_failed_r <= 1'b0;
             o_cmd_data <= DATA_W'({
               64'(i_usage[3]),
               64'(i_usage[2]),
@@ -951,7 +953,7 @@ module imc_alloc_ctrl
     state_r == S_UNLINK_UPDATE |-> i_list_count != '0);
   a_fenced_refuse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == S_PLAN && fenced_r |=> state_r == S_CHECK && err_r && rsp_err_r);
+    state_r == S_PLAN && fenced_r |=> state_r == S_CHECK && err_r && read_err_r);
   a_fence_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fenced_r && !(state_r == S_DRAIN && op_r == OP_INIT) |=> fenced_r);
