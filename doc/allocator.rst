@@ -662,7 +662,7 @@ The testbench checks:
        follows. Then an error on each of the six writes of a flush in turn,
        lost or landed: a lost beat 0 ends the flush with the previous image
        whole, and every other case leaves magic 0, a fence and a refused
-       restore
+       restore. A reset at the end must clear the fence
    * - ``test_coalesce``
      - Four rounds in which every tenant fills one frame with a random mix of
        classes and every chunk is freed in random order. Each frame must

@@ -1458,6 +1458,12 @@ module tb_alloc;
       do_restore(failed);
       if (!failed) fail($sformatf("%s: restore accepted", where));
     end
+
+    // Reset clears the fence as well
+    do_reset(3);
+    model_init();
+    repeat (2) @(negedge clk);
+    if (fenced) fail("fence: still fenced after reset");
     do_init();
   endtask
 
