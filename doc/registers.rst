@@ -25,11 +25,11 @@ Offset  Name           Access Reset        Fields
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
                                            request, job or memory access in flight),
                                            [9] SCAN_BUSY, [10] RELEASE_BUSY, [11] RELEASE_DONE,
-                                           [12] RELEASE_ERR
+                                           [12] RELEASE_ERR, [13] ALLOC_FENCED
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
                                            [3] USAGE_WMARK, [4] FLUSH_DONE, [5] INIT_DONE,
-                                           [6] RESTORE_DONE, [7] RELEASE_DONE
-0x010   IRQ_ENABLE     RW     0            [7:0] enables, same bits as IRQ_STATUS
+                                           [6] RESTORE_DONE, [7] RELEASE_DONE, [8] ALLOC_FENCE
+0x010   IRQ_ENABLE     RW     0            [8:0] enables, same bits as IRQ_STATUS
 0x014   TENANT_EN      RW     0            [3:0] one enable per tenant
 0x020   MAP_BASE       RW     0x00000      [22:0] page number of the mapping table
 0x024   REC_BASE       RW     0x20000      [22:0] page number of the frame records
@@ -61,6 +61,14 @@ The interrupt output is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered, so it follow
 either register by one cycle. It is a level. An event sets its IRQ_STATUS bit even while its
 enable is clear. A write of 1 clears a bit, and an event in the same cycle as the clearing write
 wins, so the bit stays set. META_ERR and MIG_ERR in STATUS are sticky and cleared only by reset.
+
+ALLOC_FENCED in STATUS shows the allocator's fence (see the allocator specification, Fence). An
+error response on any allocator write sets it, together with META_ERR. Only INIT and reset clear
+it. It is clear from the INIT_DONE of an INIT on, and a RESTORE leaves it as it was. IRQ
+ALLOC_FENCE is set in the cycle after ALLOC_FENCED goes from 0 to 1, and not again while it stays
+set. While the fence holds, every allocation of a migration job is refused with an error, so
+every rewrite, promotion and demotion that needs a chunk fails and counts in JOB_ERRORS, while
+host requests that need no job are served as before.
 
 The two watermark conditions come from the allocator and are shown live in WMARK_STATUS:
 
@@ -168,22 +176,36 @@ wins over RESTORE, and RESTORE over FLUSH. A command written while another one r
 and so is RESUME. The BUSY bit of a command is set from the cycle after the CTRL write until the
 command completes.
 
+INIT, RESTORE and FLUSH all begin by quiescing the block. They pause the migration jobs
+(JOBS_PAUSED), then wait until the migration engine is idle (no job running in either buffer, no
+free on its way to the allocator and no scanner lookup in flight) and the allocator is idle with
+every one of its writes answered. The idle inputs are first sampled four cycles after the pause is
+raised, so that a job start already on its way shows up as busy. Host requests are served during
+the wait. Only then does the command itself start, so no job allocates into a table that INIT
+has cleared, no free reads a record from before it, and a late error response fences the
+allocator before the command rather than after it. The wait is as long as the running jobs take
+(see the interface specification, Tenant isolation, for their bounds).
+
 INIT
-  Starts the initialization of the translation cache and of the allocator together and clears
-  READY and RESTORE_ERR. It completes when both units have reported done, in either order. READY
-  and IRQ INIT_DONE are then set.
+  Clears READY and RESTORE_ERR at once and quiesces. It then starts the initialization of the
+  translation cache and of the allocator together, and completes when both units have reported
+  done, in either order. READY and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear. The
+  pause of INIT is released as it completes, so JOBS_PAUSED then reads as it did before the INIT.
 
 RESTORE
-  Starts the allocator's restore from the control block and clears READY and RESTORE_ERR. When
-  the allocator reports done, IRQ RESTORE_DONE is set, and READY is set if the restore succeeded
-  or RESTORE_ERR if it failed.
+  Clears READY and RESTORE_ERR at once and quiesces. It then starts the allocator's restore from
+  the control block. When the allocator reports done, IRQ RESTORE_DONE is set, and READY is set
+  if the restore succeeded or RESTORE_ERR if it failed. While ALLOC_FENCED is set the allocator
+  refuses the restore without reading DRAM, so it completes with RESTORE_ERR and leaves the fence
+  set. The pause is released as for INIT.
 
 FLUSH
-  Pauses the migration jobs (JOBS_PAUSED), waits until the migration engine and the allocator are
-  both idle, then has the translation cache write back its dirty entries, and after that has the
-  allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. The idle
-  inputs are first sampled four cycles after the pause is raised, so that a job start already
-  on its way shows up as busy. The jobs stay paused after the flush.
+  Quiesces, then has the translation cache write back its dirty entries, and after that has the
+  allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. While
+  ALLOC_FENCED is set, or if an allocator write fails during the flush, the control block is left
+  without a valid magic word, so a later RESTORE of it fails with RESTORE_ERR. A FLUSH that ends
+  with ALLOC_FENCED set leaves no image that may be restored, and software runs INIT after it.
+  The jobs stay paused after the flush.
 
 RESUME
   Releases the job pause. It has no effect while a FLUSH runs.
@@ -207,8 +229,8 @@ RELEASE
   up to RELEASE_LIMIT (see the interface specification, Page release, for the checks, the jobs
   and the ordering). It is sequenced apart from the other commands. A RELEASE is taken while
   FLUSH runs or the jobs are paused, and its jobs then wait for RESUME. A RELEASE written while
-  RELEASE_BUSY is set is ignored, and one written in the same CTRL write as INIT or RESTORE is
-  refused. INIT and RESTORE written while RELEASE_BUSY is set are ignored, because they would
+  RELEASE_BUSY is set is ignored, and one written in the same CTRL write as INIT or RESTORE, or
+  while INIT_BUSY or RESTORE_BUSY is set, is refused. INIT and RESTORE written while RELEASE_BUSY is set are ignored, because they would
   rebuild the mapping table and the allocator under the release.
 
 RELEASE_BUSY is set from the cycle after a taken RELEASE until the job of its last page, or of the
@@ -241,7 +263,12 @@ increments on both event inputs of all 88 counters, two events in one cycle on e
 on ERR_MEMORY as its low word wraps, and reads one counter while it carries from the low into the
 high word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
-while another runs are ignored. It checks every interrupt source, W1C, the enables and the
+while another runs are ignored. INIT and RESTORE are also held with the migration engine and then
+the allocator busy, and it checks that neither starts its units until the jobs are paused and
+both are idle, that the busy bits and JOBS_PAUSED show the wait, that a RELEASE is refused during
+it, and that the pause is released afterwards unless a FLUSH had set it. It checks that
+ALLOC_FENCED follows its input, that IRQ ALLOC_FENCE is set exactly one cycle after it rises and
+not again while it stays set, and that IRQ_ENABLE is nine bits wide. It checks every interrupt source, W1C, the enables and the
 sticky bits, and a reset in the middle of INIT with an access in the first cycle after it. It
 writes and reads back FREE_WMARK and every USAGE_WMARK, checks that their outputs follow, that a
 carry between the low-word and high-word reads of USAGE and CHUNK_BYTES is not seen, that
@@ -254,7 +281,8 @@ gives one command pulse and is refused in the same write as INIT or RESTORE, tha
 RESTORE are ignored while RELEASE_BUSY is set, and that the three status bits and IRQ
 RELEASE_DONE follow their inputs. The walk and its checks are tested in ``tb_migrate``.
 ``check_header.py`` (run by ``make test-regs``) compares every offset, bit, reset value and
-counter index in the C header with the RTL register package and ``counter_e``.
+counter index in the C header with the RTL register package and ``counter_e``, and checks that
+the interrupt bits fill IRQ_ENABLE exactly and that no two STATUS bits overlap.
 
 For the epochs ``tb_regs`` writes and reads back EPOCH_CYCLES and DEMOTE_TOKENS and checks their
 outputs. It checks that CTRL.EPOCH gives one command pulse alone, with INIT and while INIT runs,
