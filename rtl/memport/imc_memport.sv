@@ -2,8 +2,9 @@
 // requesters share 64 read and 32 write slots, split into reserved classes and a shared
 // pool, and the slot index is the AXI ID. One deficit round robin over tenants gates every
 // request on both channels, and a background limiter holds back bursts flagged bg beyond
-// their share. Each requester path carries one class, so a held background burst never
-// stands in front of a foreground one.
+// their share and hands its room round the background paths that cannot get in. Each
+// requester path carries one class, so a held background burst never stands in front of a
+// foreground one.
 module imc_memport
   import imc_pkg::*;
 (
@@ -105,6 +106,28 @@ module imc_memport
   logic [TENANT_W-1:0] turn;
   logic [BG_USED_W-1:0] bg_rd_room;
   logic [BG_USED_W-1:0] bg_wr_room;
+  logic [BG_USED_W-1:0] bg_room_all;
+  logic claim_valid;
+  logic [NUM_MEM_RD_SRC-1:0] rd_claim;
+  logic [NUM_MEM_SRC-1:0] wr_claim;
+
+  logic [NUM_TENANTS-1:0] bg_first;
+  logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] rd_served;
+  logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0] wr_served;
+  logic [NUM_TENANTS-1:0] fg_hold;
+  logic [NUM_TENANTS-1:0] served_hold;
+  logic [NUM_TENANTS-1:0] rd_bg_valid;
+  logic [NUM_TENANTS-1:0] wr_bg_valid;
+  logic [NUM_TENANTS-1:0] rd_unserved_valid;
+  logic [NUM_TENANTS-1:0] wr_unserved_valid;
+  logic [NUM_TENANTS-1:0] rd_held_ready;
+  logic [NUM_TENANTS-1:0] wr_held_ready;
+  logic [NUM_TENANTS-1:0] rd_held_unserved;
+  logic [NUM_TENANTS-1:0] wr_held_unserved;
+  logic [NUM_MEM_RD_SRC-1:0] rd_path_bg;
+  logic [NUM_MEM_RD_SRC-1:0] rd_path_wait;
+  logic [NUM_MEM_SRC-1:0] wr_path_bg;
+  logic [NUM_MEM_SRC-1:0] wr_path_wait;
 
   logic ar_ready;
   logic aw_ready;
@@ -168,22 +191,37 @@ module imc_memport
       .WRITE  (1'b0),
       .NUM_SRC(NUM_MEM_RD_SRC)
   ) u_rd_issue (
-    .i_valid      (i_rd_valid),
-    .i_req        (i_rd),
-    .i_room       (ar_ready),
-    .i_group_free (rd_group_free),
-    .i_group_slot (rd_group_slot),
-    .i_bg_room    (bg_rd_room),
-    .i_allow      (allow),
-    .i_borrow     (borrow),
-    .i_turn       (turn),
-    .o_grant      (o_rd_ready),
-    .o_grant_valid(rd_grant_valid),
-    .o_grant_src  (rd_grant_src),
-    .o_grant_slot (rd_grant_slot),
-    .o_grant_req  (rd_grant_req),
-    .o_pending    (rd_pending),
-    .o_issuable   (rd_issuable)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (i_rd_valid),
+    .i_req           (i_rd),
+    .i_room          (ar_ready),
+    .i_group_free    (rd_group_free),
+    .i_group_slot    (rd_group_slot),
+    .i_bg_room       (bg_rd_room),
+    .i_bg_room_all   (bg_room_all),
+    .i_claim_valid   (claim_valid),
+    .i_claim_mine    (rd_claim),
+    .i_allow         (allow),
+    .i_borrow        (borrow),
+    .i_turn          (turn),
+    .i_bg_first      (bg_first),
+    .i_served        (rd_served),
+    .i_fg_hold       (fg_hold),
+    .i_served_hold   (served_hold),
+    .o_grant         (o_rd_ready),
+    .o_grant_valid   (rd_grant_valid),
+    .o_grant_src     (rd_grant_src),
+    .o_grant_slot    (rd_grant_slot),
+    .o_grant_req     (rd_grant_req),
+    .o_pending       (rd_pending),
+    .o_issuable      (rd_issuable),
+    .o_bg_valid      (rd_bg_valid),
+    .o_unserved_valid(rd_unserved_valid),
+    .o_held_ready    (rd_held_ready),
+    .o_held_unserved (rd_held_unserved),
+    .o_path_bg       (rd_path_bg),
+    .o_path_wait     (rd_path_wait)
   );
 
   assign wr_room = aw_ready && wr_room_order;
@@ -192,23 +230,44 @@ module imc_memport
       .WRITE  (1'b1),
       .NUM_SRC(NUM_MEM_SRC)
   ) u_wr_issue (
-    .i_valid      (i_wr_valid),
-    .i_req        (i_wr),
-    .i_room       (wr_room),
-    .i_group_free (wr_group_free),
-    .i_group_slot (wr_group_slot),
-    .i_bg_room    (bg_wr_room),
-    .i_allow      (allow),
-    .i_borrow     (borrow),
-    .i_turn       (turn),
-    .o_grant      (o_wr_ready),
-    .o_grant_valid(wr_grant_valid),
-    .o_grant_src  (wr_grant_src),
-    .o_grant_slot (wr_grant_slot),
-    .o_grant_req  (wr_grant_req),
-    .o_pending    (wr_pending),
-    .o_issuable   (wr_issuable)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_valid         (i_wr_valid),
+    .i_req           (i_wr),
+    .i_room          (wr_room),
+    .i_group_free    (wr_group_free),
+    .i_group_slot    (wr_group_slot),
+    .i_bg_room       (bg_wr_room),
+    .i_bg_room_all   (bg_room_all),
+    .i_claim_valid   (claim_valid),
+    .i_claim_mine    (wr_claim),
+    .i_allow         (allow),
+    .i_borrow        (borrow),
+    .i_turn          (turn),
+    .i_bg_first      (bg_first),
+    .i_served        (wr_served),
+    .i_fg_hold       (fg_hold),
+    .i_served_hold   (served_hold),
+    .o_grant         (o_wr_ready),
+    .o_grant_valid   (wr_grant_valid),
+    .o_grant_src     (wr_grant_src),
+    .o_grant_slot    (wr_grant_slot),
+    .o_grant_req     (wr_grant_req),
+    .o_pending       (wr_pending),
+    .o_issuable      (wr_issuable),
+    .o_bg_valid      (wr_bg_valid),
+    .o_unserved_valid(wr_unserved_valid),
+    .o_held_ready    (wr_held_ready),
+    .o_held_unserved (wr_held_unserved),
+    .o_path_bg       (wr_path_bg),
+    .o_path_wait     (wr_path_wait)
   );
+
+  // Background turn across the channels
+  // Both come from the held copies in flops, so neither channel's choice waits for the other
+  // channel's request inputs.
+  assign fg_hold = bg_first & (rd_held_ready | wr_held_ready);
+  assign served_hold = rd_held_unserved | wr_held_unserved;
 
   // Tenant arbitration
   imc_memport_drr u_drr (
@@ -223,9 +282,18 @@ module imc_memport
     .i_wr_charge(wr_grant_valid),
     .i_wr_tenant(wr_grant_req.tenant),
     .i_wr_beats (BEATS_W'(wr_grant_req.len) + 1'b1),
+    .i_rd_src   (rd_grant_src),
+    .i_rd_bg    (rd_grant_req.bg),
+    .i_wr_src   (wr_grant_src),
+    .i_wr_bg    (wr_grant_req.bg),
+    .i_bg_valid (rd_bg_valid | wr_bg_valid),
+    .i_unserved_valid(rd_unserved_valid | wr_unserved_valid),
     .o_allow    (allow),
     .o_borrow   (borrow),
-    .o_turn     (turn)
+    .o_turn     (turn),
+    .o_bg_first (bg_first),
+    .o_rd_served(rd_served),
+    .o_wr_served(wr_served)
   );
 
   // Background limiter
@@ -235,12 +303,20 @@ module imc_memport
     .i_bg_share      (i_bg_share),
     .i_rd_admit      (rd_grant_valid && rd_grant_req.bg),
     .i_rd_admit_beats(BEATS_W'(rd_grant_req.len) + 1'b1),
+    .i_rd_admit_src  (rd_grant_src),
     .i_wr_admit      (wr_grant_valid && wr_grant_req.bg),
     .i_wr_admit_beats(BEATS_W'(wr_grant_req.len) + 1'b1),
+    .i_wr_admit_src  (wr_grant_src),
     .i_rd_beat       (rd_beat && rd_beat_bg),
     .i_wr_beat       (wr_beat && wr_beat_bg),
+    .i_path_bg       ({wr_path_bg, rd_path_bg}),
+    .i_path_wait     ({wr_path_wait, rd_path_wait}),
     .o_rd_room       (bg_rd_room),
-    .o_wr_room       (bg_wr_room)
+    .o_wr_room       (bg_wr_room),
+    .o_room_all      (bg_room_all),
+    .o_claim_valid   (claim_valid),
+    .o_rd_claim      (rd_claim),
+    .o_wr_claim      (wr_claim)
   );
 
   // AR queue

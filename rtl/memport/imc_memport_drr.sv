@@ -3,13 +3,15 @@
 // its deficit is above zero. A channel that no tenant with deficit left can use goes to
 // a tenant that borrows against its next turns, down to DEBT_MAX. Charges are applied
 // one cycle after the grant, so a tenant can overdraw by a few bursts, and every debt
-// is carried into the tenant's next turn.
+// is carried into the tenant's next turn. The same registered grants count each tenant's
+// foreground grant cycles while it has background waiting, give its background one grant
+// cycle in BG_EVERY, and keep the set of its background paths served in the current round.
 module imc_memport_drr
   import imc_pkg::*;
   import imc_memport_pkg::*;
 #(
-  parameter int QUANTUM_UNIT_LOG2 = QUANTUM_SHIFT,
-  parameter int DEBT_LIMIT = DEBT_MAX
+    parameter int QUANTUM_UNIT_LOG2 = QUANTUM_SHIFT,
+    parameter int DEBT_LIMIT = DEBT_MAX
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -25,9 +27,20 @@ module imc_memport_drr
   input  logic [TENANT_W-1:0] i_wr_tenant,
   input  logic [BEATS_W-1:0]  i_wr_beats,
 
+  input  logic [MEM_RD_SRC_W-1:0] i_rd_src,
+  input  logic                    i_rd_bg,
+  input  logic [MEM_SRC_W-1:0]    i_wr_src,
+  input  logic                    i_wr_bg,
+  input  logic [NUM_TENANTS-1:0]  i_bg_valid,
+  input  logic [NUM_TENANTS-1:0]  i_unserved_valid,
+
   output logic [NUM_TENANTS-1:0] o_allow,
   output logic [NUM_TENANTS-1:0] o_borrow,
-  output logic [TENANT_W-1:0]    o_turn
+  output logic [TENANT_W-1:0]    o_turn,
+
+  output logic [NUM_TENANTS-1:0]                     o_bg_first,
+  output logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] o_rd_served,
+  output logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0]    o_wr_served
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
@@ -47,15 +60,28 @@ module imc_memport_drr
   logic [NUM_TENANTS-1:0] can_borrow;
   logic starved;
   logic advance;
+  logic [MEM_RD_SRC_W-1:0] rd_src_r;
+  logic rd_bg_r;
+  logic [MEM_SRC_W-1:0] wr_src_r;
+  logic wr_bg_r;
+  logic [NUM_TENANTS-1:0] bg_valid_r;
+  logic [NUM_TENANTS-1:0][STREAK_W-1:0] streak_r;
+  logic [NUM_TENANTS-1:0][STREAK_W-1:0] streak_nxt;
+  logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] rd_served_r;
+  logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0] wr_served_r;
+  logic [NUM_TENANTS-1:0] fg_cycle;
+  logic [NUM_TENANTS-1:0] bg_cycle;
 
   // Charge register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_charge_r <= 1'b0;
       wr_charge_r <= 1'b0;
+      bg_valid_r <= '0;
     end else begin
       rd_charge_r <= i_rd_charge;
       wr_charge_r <= i_wr_charge;
+      bg_valid_r <= i_bg_valid;
     end
   end
 
@@ -64,6 +90,10 @@ module imc_memport_drr
     rd_beats_r  <= i_rd_beats;
     wr_tenant_r <= i_wr_tenant;
     wr_beats_r  <= i_wr_beats;
+    rd_src_r    <= i_rd_src;
+    rd_bg_r     <= i_rd_bg;
+    wr_src_r    <= i_wr_src;
+    wr_bg_r     <= i_wr_bg;
   end
 
   // Deficit update
@@ -129,6 +159,61 @@ module imc_memport_drr
       refill_r <= advance;
       if (advance) begin
         turn_r <= turn_nxt;
+      end
+    end
+  end
+
+  // Grant cycles of each tenant, from the charge register
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      logic rd_mine;
+      logic wr_mine;
+      rd_mine = rd_charge_r && rd_tenant_r == TENANT_W'(tenant);
+      wr_mine = wr_charge_r && wr_tenant_r == TENANT_W'(tenant);
+      bg_cycle[tenant] = (rd_mine && rd_bg_r) || (wr_mine && wr_bg_r);
+      fg_cycle[tenant] = (rd_mine || wr_mine) && !bg_cycle[tenant];
+    end
+  end
+
+  // Background turn
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      streak_nxt[tenant] = streak_r[tenant];
+      if (bg_cycle[tenant] || !bg_valid_r[tenant]) begin
+        streak_nxt[tenant] = '0;
+      end else if (fg_cycle[tenant] && streak_r[tenant] != STREAK_W'(BG_EVERY - 1)) begin
+        streak_nxt[tenant] = streak_r[tenant] + 1'b1;
+      end
+      o_bg_first[tenant] = streak_r[tenant] == STREAK_W'(BG_EVERY - 1) && !bg_cycle[tenant];
+    end
+  end
+
+  // Served background paths
+  // A grant counts as served from the next cycle on, through the charge register, until the
+  // set holds it. The set is cleared once no unserved path of the tenant has a request.
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      o_rd_served[tenant] = rd_served_r[tenant];
+      o_wr_served[tenant] = wr_served_r[tenant];
+      if (rd_charge_r && rd_bg_r && rd_tenant_r == TENANT_W'(tenant)) begin
+        o_rd_served[tenant][rd_src_r] = 1'b1;
+      end
+      if (wr_charge_r && wr_bg_r && wr_tenant_r == TENANT_W'(tenant)) begin
+        o_wr_served[tenant][wr_src_r] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      streak_r <= '0;
+      rd_served_r <= '0;
+      wr_served_r <= '0;
+    end else begin
+      streak_r <= streak_nxt;
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        rd_served_r[tenant] <= i_unserved_valid[tenant] ? o_rd_served[tenant] : '0;
+        wr_served_r[tenant] <= i_unserved_valid[tenant] ? o_wr_served[tenant] : '0;
       end
     end
   end

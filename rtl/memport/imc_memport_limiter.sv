@@ -2,25 +2,38 @@
 // in 256-cycle sub-windows. The used figure is the last sixteen sub-windows plus the
 // current one plus the beats admitted but not yet transferred. Admissions are added to
 // it one cycle late, so the room offered in a cycle also deducts the admissions of the
-// cycle before, and one read and one write can be admitted in every cycle.
+// cycle before, and one read and one write can be admitted in every cycle. A background
+// path that cannot get in joins a rotation, and the path holding the claim is the only one
+// admitted until it is granted.
 module imc_memport_limiter
   import imc_pkg::*;
   import imc_memport_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic [BG_SHARE_W-1:0] i_bg_share,
+  input logic [BG_SHARE_W-1:0] i_bg_share,
 
-    input logic               i_rd_admit,
-    input logic [BEATS_W-1:0] i_rd_admit_beats,
-    input logic               i_wr_admit,
-    input logic [BEATS_W-1:0] i_wr_admit_beats,
-    input logic               i_rd_beat,
-    input logic               i_wr_beat,
+  input logic                    i_rd_admit,
+  input logic [BEATS_W-1:0]      i_rd_admit_beats,
+  input logic [MEM_RD_SRC_W-1:0] i_rd_admit_src,
+  input logic                    i_wr_admit,
+  input logic [BEATS_W-1:0]      i_wr_admit_beats,
+  input logic [MEM_SRC_W-1:0]    i_wr_admit_src,
+  input logic                    i_rd_beat,
+  input logic                    i_wr_beat,
 
-    output logic [BG_USED_W-1:0] o_rd_room,
-    output logic [BG_USED_W-1:0] o_wr_room
+  // Paths with a background request, and those that cannot get in
+  input logic [NUM_PATHS-1:0] i_path_bg,
+  input logic [NUM_PATHS-1:0] i_path_wait,
+
+  output logic [BG_USED_W-1:0] o_rd_room,
+  output logic [BG_USED_W-1:0] o_wr_room,
+  output logic [BG_USED_W-1:0] o_room_all,
+
+  output logic                      o_claim_valid,
+  output logic [NUM_MEM_RD_SRC-1:0] o_rd_claim,
+  output logic [NUM_MEM_SRC-1:0]    o_wr_claim
 );
 
   localparam int ROOM_W = BG_USED_W + 1;
@@ -46,6 +59,16 @@ module imc_memport_limiter
   logic signed [ROOM_W-1:0] room_kept;
   logic [BG_USED_W-1:0] room_all;
   logic [BG_USED_W-1:0] room_part;
+  logic [MEM_RD_SRC_W-1:0] rd_admit_src_r;
+  logic [MEM_SRC_W-1:0] wr_admit_src_r;
+  logic [NUM_PATHS-1:0] admitted_path;
+  logic [NUM_PATHS-1:0] wait_r;
+  logic [NUM_PATHS-1:0] eligible;
+  logic claim_valid_r;
+  logic [PATH_W-1:0] claim_path_r;
+  logic [PATH_W-1:0] last_r;
+  logic [PATH_W-1:0] next_path;
+  logic claim_end;
 
   // Admission register
   // The grant that admits a burst ends late in its cycle, so its beats reach the used
@@ -63,6 +86,8 @@ module imc_memport_limiter
   always_ff @(posedge i_clk) begin
     rd_admit_beats_r <= i_rd_admit_beats;
     wr_admit_beats_r <= i_wr_admit_beats;
+    rd_admit_src_r <= i_rd_admit_src;
+    wr_admit_src_r <= i_wr_admit_src;
   end
 
   assign admitted = (rd_admit_r ? BG_USED_W'(rd_admit_beats_r) : '0) +
@@ -116,6 +141,74 @@ module imc_memport_limiter
   assign room_part = (room_kept < 0) ? '0 : BG_USED_W'(room_kept);
   assign o_rd_room = phase_r ? room_part : room_all;
   assign o_wr_room = phase_r ? room_all : room_part;
+  assign o_room_all = room_all;
+
+  // Claims
+  // A path waits from a cycle in which its background request does not fit the whole room,
+  // finds no slot or is held back by another path's claim, until it is admitted. The claim
+  // goes round the waiting paths, one at a time, and ends when the claimed path is admitted.
+  always_comb begin
+    admitted_path = '0;
+    if (rd_admit_r) begin
+      admitted_path[PATH_W'(rd_admit_src_r)] = 1'b1;
+    end
+    if (wr_admit_r) begin
+      admitted_path[PATH_W'(NUM_MEM_RD_SRC)+PATH_W'(wr_admit_src_r)] = 1'b1;
+    end
+  end
+
+  assign eligible = wait_r & ~admitted_path;
+  assign claim_end = admitted_path[claim_path_r] || !i_path_bg[claim_path_r];
+
+  always_comb begin
+    next_path = last_r;
+    for (int step = NUM_PATHS; step >= 1; step--) begin
+      int path;
+      path = int'(last_r) + step;
+      if (path >= NUM_PATHS) begin
+        path = path - NUM_PATHS;
+      end
+      if (eligible[path]) begin
+        next_path = PATH_W'(path);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+      claim_valid_r <= 1'b0;
+      claim_path_r <= '0;
+      last_r <= '0;
+    end else begin
+      wait_r <= i_path_wait | eligible;
+      if (claim_valid_r) begin
+        if (claim_end) begin
+          claim_valid_r <= 1'b0;
+        end
+      end else if (eligible != '0) begin
+        claim_valid_r <= 1'b1;
+        claim_path_r <= next_path;
+        last_r <= next_path;
+      end
+    end
+  end
+
+  assign o_claim_valid = claim_valid_r;
+
+  always_comb begin
+    o_rd_claim = '0;
+    o_wr_claim = '0;
+    for (int path = 0; path < NUM_PATHS; path++) begin
+      if (claim_path_r == PATH_W'(path)) begin
+        if (path < NUM_MEM_RD_SRC) begin
+          o_rd_claim[path] = 1'b1;
+        end else begin
+          o_wr_claim[path-NUM_MEM_RD_SRC] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Assertions
   a_outstanding :
@@ -127,6 +220,12 @@ module imc_memport_limiter
   a_wr_admit_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_admit |-> BG_USED_W'(i_wr_admit_beats) <= o_wr_room);
+  a_claim_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_path_r < PATH_W'(NUM_PATHS));
+  a_claim_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_valid_r && $past(
+      claim_valid_r
+  ) |-> (admitted_path & ~(NUM_PATHS'(1) << claim_path_r)) == '0);
   a_both_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_admit && i_wr_admit |->

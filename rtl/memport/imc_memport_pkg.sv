@@ -35,6 +35,14 @@ package imc_memport_pkg;
   localparam int DEFICIT_W = 13;
   localparam int DEBT_MAX = 512;
 
+  // Background turn, one grant cycle in BG_EVERY of a tenant's while it has background waiting
+  localparam int BG_EVERY = 4;
+  localparam int STREAK_W = $clog2(BG_EVERY);
+
+  // Claim paths: the read requesters, then the write requesters
+  localparam int NUM_PATHS = NUM_MEM_RD_SRC + NUM_MEM_SRC;
+  localparam int PATH_W = $clog2(NUM_PATHS);
+
   function automatic int group_first(input bit write, input int group);
     int per_tenant;
     int job_meta;
