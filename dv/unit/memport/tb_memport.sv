@@ -122,6 +122,7 @@ module tb_memport;
   int cfg_rd_pct[NUM_SRC];       // chance per cycle of a new read
   int cfg_wr_pct[NUM_SRC];       // chance per cycle of a new write
   int cfg_tenant[NUM_SRC];       // fixed tenant, or -1 for random
+  int cfg_wr_tenant[NUM_SRC];    // tenant of writes when not -2, as cfg_tenant
   mem_class_e cfg_class[NUM_SRC];
   int cfg_bg_pct[NUM_SRC];
   int cfg_len_max[NUM_SRC];
@@ -190,13 +191,14 @@ module tb_memport;
   int wr_done[NUM_SRC];
   int err_seen;
 
-  function automatic mem_req_t make_req(int src, logic [MEM_CTX_W-1:0] ctx);
+  function automatic mem_req_t make_req(int src, logic [MEM_CTX_W-1:0] ctx, bit write = 1'b0);
     mem_req_t req;
     int len_max;
+    int tenant;
     req.bg = chance(cfg_bg_pct[src]) != 0;
     req.mclass = cfg_class[src];
-    req.tenant = (cfg_tenant[src] < 0) ? TENANT_W'($urandom_range(NUM_TENANTS - 1, 0)) :
-        TENANT_W'(cfg_tenant[src]);
+    tenant = (write && cfg_wr_tenant[src] != -2) ? cfg_wr_tenant[src] : cfg_tenant[src];
+    req.tenant = (tenant < 0) ? TENANT_W'($urandom_range(NUM_TENANTS - 1, 0)) : TENANT_W'(tenant);
     len_max = cfg_len_max[src];
     if (req.bg && len_max > BG_BURST_MAX) len_max = BG_BURST_MAX;
     if (!req.bg && chance(cfg_long_pct) != 0) len_max = MEM_BURST_MAX;
@@ -261,7 +263,7 @@ module tb_memport;
         end
         if ((!wr_valid[src] || wr_ready[src]) && traffic_on && src < NUM_MEM_SRC &&
             chance(cfg_wr_pct[src]) != 0) begin
-          wr_req[src] <= make_req(src, next_ctx[src]);
+          wr_req[src] <= make_req(src, next_ctx[src], 1'b1);
           wr_valid[src] <= 1'b1;
           next_ctx[src] = next_ctx[src] + 1'b1;
         end else if (wr_ready[src]) begin
@@ -567,10 +569,18 @@ module tb_memport;
     if (rst_n && dut.rd_grant_valid && !dut.allow[dut.rd_grant_req.tenant]) borrow_grants++;
   end
 
-  // Within a tenant, a background request is never granted over a foreground candidate
+  // Within a tenant, a background request is granted over a foreground candidate only in the
+  // tenant's background turn
   int bg_beside_fg = 0;
+  int bg_turn_grants = 0;
   always @(posedge clk) begin
-    if (rst_n && dut.rd_grant_valid && dut.rd_grant_req.bg) begin
+    if (rst_n && dut.rd_grant_valid && dut.rd_grant_req.bg && dut.bg_first[dut.rd_grant_req.tenant])
+      bg_turn_grants++;
+    if (rst_n && dut.wr_grant_valid && dut.wr_grant_req.bg &&
+        dut.bg_first[dut.wr_grant_req.tenant])
+      bg_turn_grants++;
+    if (rst_n && dut.rd_grant_valid && dut.rd_grant_req.bg &&
+        !dut.bg_first[dut.rd_grant_req.tenant]) begin
       for (int src = 0; src < NUM_SRC; src++) begin
         if (rd_valid[src] && !rd_req[src].bg && rd_req[src].tenant == dut.rd_grant_req.tenant)
           bg_beside_fg++;
@@ -581,7 +591,8 @@ module tb_memport;
         end
       end
     end
-    if (rst_n && dut.wr_grant_valid && dut.wr_grant_req.bg) begin
+    if (rst_n && dut.wr_grant_valid && dut.wr_grant_req.bg &&
+        !dut.bg_first[dut.wr_grant_req.tenant]) begin
       for (int src = 0; src < NUM_MEM_SRC; src++) begin
         if (dut.u_wr_issue.candidate[src] && !wr_req[src].bg &&
             wr_req[src].tenant == dut.wr_grant_req.tenant) begin
@@ -591,6 +602,136 @@ module tb_memport;
       end
     end
   end
+
+  // Background bounds of the interface specification (Tenant isolation). R is taken as the
+  // slave's longest latency plus a margin for its random B and ready delays.
+  localparam int BG_EVERY = imc_memport_pkg::BG_EVERY;
+  localparam int DRAIN = 17 * BG_SUBWINDOW;
+
+  function automatic longint quantum_of(logic [WEIGHT_W-1:0] value);
+    return longint'((value == '0) ? 1 : int'(value)) * 64;
+  endfunction
+
+  function automatic longint grant_bound(int tenant);
+    longint floor;
+    longint turns;
+    longint bound;
+    floor = imc_memport_pkg::DEBT_MAX - 1 + 4 * MEM_BURST_MAX;
+    turns = floor / quantum_of(weight[tenant]) + 1;
+    bound = 1 + 2 * (4 * turns + 1);
+    for (int other = 0; other < NUM_TENANTS; other++) begin
+      if (other != tenant) bound += (turns + 1) * quantum_of(weight[other]) + floor;
+    end
+    return bound;
+  endfunction
+
+  function automatic longint claim_bound();
+    longint longest;
+    longest = 0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      longint value;
+      value = longint'(cfg_lat_max + cfg_bg_lat_max + 200) + DRAIN +
+          (BG_EVERY + 1) * grant_bound(tenant) + 2;
+      if (value > longest) longest = value;
+    end
+    return longest;
+  endfunction
+
+  function automatic longint bg_bound(int tenant);
+    return (BG_EVERY + 1) * grant_bound(tenant) + 1 + 5 * claim_bound();
+  endfunction
+
+  // Each background request's wait from valid to grant, and a tenant's foreground grant cycles
+  // while one of its background requests is ready
+  longint bg_since[2][NUM_SRC];
+  longint bg_wait_max[NUM_TENANTS];
+  longint bg_wait_sum[NUM_TENANTS];
+  longint bg_grants[NUM_TENANTS];
+  int fg_run[NUM_TENANTS];
+  int fg_run_max;
+
+  task automatic clear_bg_waits();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      bg_wait_max[tenant] = 0;
+      bg_wait_sum[tenant] = 0;
+      bg_grants[tenant] = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        bg_since[0][src] = -1;
+        bg_since[1][src] = -1;
+      end
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) fg_run[tenant] = 0;
+    end else begin
+      logic [NUM_TENANTS-1:0] bg_ready;
+      logic [NUM_TENANTS-1:0] bg_valid;
+      logic [NUM_TENANTS-1:0] fg_granted;
+      logic [NUM_TENANTS-1:0] bg_granted;
+      bg_ready = '0;
+      bg_valid = '0;
+      fg_granted = '0;
+      bg_granted = '0;
+      for (int src = 0; src < NUM_SRC; src++) begin
+        for (int write = 0; write < 2; write++) begin
+          logic valid;
+          logic ready;
+          logic granted;
+          mem_req_t req;
+          if (write == 1 && src >= NUM_MEM_SRC) continue;
+          valid = write ? wr_valid[src] : rd_valid[src];
+          req = write ? wr_req[src] : rd_req[src];
+          granted = valid && (write ? wr_ready[src] : rd_ready[src]);
+          ready = write ? dut.u_wr_issue.ready_ok[src] : dut.u_rd_issue.ready_ok[src];
+          if (valid && req.bg) begin
+            bg_valid[req.tenant] = 1'b1;
+            if (ready) bg_ready[req.tenant] = 1'b1;
+            if (bg_since[write][src] < 0) bg_since[write][src] = cycle;
+          end
+          if (granted) begin
+            if (req.bg) begin
+              longint waited;
+              longint bound;
+              bg_granted[req.tenant] = 1'b1;
+              waited = cycle - bg_since[write][src];
+              bound = bg_bound(int'(req.tenant));
+              bg_grants[req.tenant]++;
+              bg_wait_sum[req.tenant] += waited;
+              if (waited > bg_wait_max[req.tenant]) bg_wait_max[req.tenant] = waited;
+              if (waited > bound)
+                fail($sformatf("background %s of tenant %0d on source %0d waited %0d cycles, bound %0d",
+                               write ? "write" : "read", req.tenant, src, waited, bound));
+            end else begin
+              fg_granted[req.tenant] = 1'b1;
+            end
+            bg_since[write][src] = -1;
+          end
+        end
+      end
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        if (bg_granted[tenant] || !bg_valid[tenant]) begin
+          fg_run[tenant] = 0;
+        end else if (fg_granted[tenant] && bg_ready[tenant]) begin
+          fg_run[tenant]++;
+          if (fg_run[tenant] > fg_run_max) fg_run_max = fg_run[tenant];
+          if (fg_run[tenant] > BG_EVERY)
+            fail($sformatf("tenant %0d had %0d foreground grant cycles while its background was ready",
+                           tenant, fg_run[tenant]));
+        end
+      end
+    end
+  end
+
+  task automatic report_bg_waits(string phase);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      $display("%s: tenant %0d background grants %0d, wait mean %0.1f, max %0d, bound %0d", phase,
+               tenant, bg_grants[tenant],
+               (bg_grants[tenant] == 0) ? 0.0 : real'(bg_wait_sum[tenant]) / real'(bg_grants[tenant]),
+               bg_wait_max[tenant], bg_bound(tenant));
+    end
+  endtask
 
   // A tenant that has borrowed down to the debt limit borrows no more until its next refill
   int debt_limit_cycles = 0;
@@ -650,6 +791,7 @@ module tb_memport;
       cfg_rd_pct[src] = 0;
       cfg_wr_pct[src] = 0;
       cfg_tenant[src] = -1;
+      cfg_wr_tenant[src] = -2;
       cfg_bg_pct[src] = 0;
       cfg_len_max[src] = 4;
       cfg_len_min[src] = 1;
@@ -998,6 +1140,122 @@ module tb_memport;
     if (rate < 0.99) fail($sformatf("bg stream: %0.3f W beats per cycle, below 0.99", rate));
   endtask
 
+  // Tenant 0 saturates its foreground reads and writes while its own 16-beat migration bursts
+  // wait, with the other tenants saturating theirs. Without the background turn the bursts
+  // would wait as long as the foreground lasts.
+  task automatic phase_turn(int cycles, logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weights);
+    quiet_all();
+    cfg_rd_pct[SRC_HOT] = 100;
+    cfg_wr_pct[SRC_HOT] = 100;
+    cfg_tenant[SRC_HOT] = 0;
+    cfg_len_max[SRC_HOT] = 8;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      cfg_rd_pct[SRC_FILL+tenant] = 100;
+      cfg_len_max[SRC_FILL+tenant] = 8;
+    end
+    cfg_rd_pct[SRC_MIGR] = 5;
+    cfg_wr_pct[SRC_MIGR] = 5;
+    cfg_bg_pct[SRC_MIGR] = 100;
+    cfg_tenant[SRC_MIGR] = 0;
+    cfg_len_min[SRC_MIGR] = 16;
+    cfg_len_max[SRC_MIGR] = 16;
+    cfg_lat_min = 20;
+    cfg_lat_max = 40;
+    weight = weights;
+    bg_share = 13'd1024;
+    clear_bg_waits();
+    traffic_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    drain("turn");
+    report_bg_waits("turn");
+    if (bg_grants[0] == 0) fail("turn: tenant 0's background was never granted");
+    if (bg_wait_max[0] > (BG_EVERY + 1) * grant_bound(0) + 1)
+      fail($sformatf("turn: a burst waited %0d cycles while ready, bound (K + 1) N + 1 = %0d",
+                     bg_wait_max[0], (BG_EVERY + 1) * grant_bound(0) + 1));
+  endtask
+
+  int migr_grants;
+  always @(posedge clk) begin
+    if (rst_n && rd_valid[SRC_MIGR] && rd_ready[SRC_MIGR] && rd_req[SRC_MIGR].bg) migr_grants++;
+  end
+
+  // Tenant 0's one-beat lookups stream on the translation cache's read path against the
+  // smallest share, while its 16-beat migration read needs the whole room. The claim of the
+  // migration path must keep the lookups out until the room has drained.
+  task automatic phase_stream(int cycles);
+    quiet_all();
+    cfg_rd_pct[SRC_XLAT] = 100;
+    cfg_bg_pct[SRC_XLAT] = 100;
+    cfg_tenant[SRC_XLAT] = 0;
+    cfg_len_max[SRC_XLAT] = 1;
+    cfg_rd_pct[SRC_MIGR] = 100;
+    cfg_bg_pct[SRC_MIGR] = 100;
+    cfg_tenant[SRC_MIGR] = 0;
+    cfg_len_min[SRC_MIGR] = 16;
+    cfg_len_max[SRC_MIGR] = 16;
+    cfg_rd_pct[SRC_HOT] = 100;
+    cfg_tenant[SRC_HOT] = 0;
+    cfg_len_max[SRC_HOT] = 4;
+    for (int tenant = 1; tenant < NUM_TENANTS; tenant++) begin
+      cfg_rd_pct[SRC_FILL+tenant] = 100;
+      cfg_len_max[SRC_FILL+tenant] = 4;
+    end
+    cfg_lat_min = 20;
+    cfg_lat_max = 40;
+    weight = {4'd1, 4'd1, 4'd1, 4'd1};
+    bg_share = 13'd16;
+    clear_bg_waits();
+    migr_grants = 0;
+    traffic_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    drain("stream");
+    report_bg_waits("stream");
+    $display("stream: %0d migration bursts granted beside the lookup stream", migr_grants);
+    if (migr_grants < cycles / (2 * DRAIN))
+      fail($sformatf("stream: only %0d migration bursts in %0d cycles", migr_grants, cycles));
+  endtask
+
+  // Every tenant has background waiting against the smallest share, on its own path, under
+  // saturating foreground traffic
+  task automatic phase_all_bg(int cycles, logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weights);
+    quiet_all();
+    cfg_rd_pct[SRC_XLAT] = 100;
+    cfg_tenant[SRC_XLAT] = 3;
+    cfg_rd_pct[SRC_ALLOC] = 100;
+    cfg_wr_pct[SRC_ALLOC] = 100;
+    cfg_tenant[SRC_ALLOC] = 1;
+    cfg_rd_pct[SRC_MIGR] = 100;
+    cfg_wr_pct[SRC_MIGR] = 100;
+    cfg_tenant[SRC_MIGR] = 2;
+    cfg_wr_tenant[SRC_MIGR] = 0;
+    for (int src = SRC_XLAT; src <= SRC_MIGR; src++) begin
+      if (src == SRC_HOT) continue;
+      cfg_bg_pct[src] = 100;
+      cfg_len_max[src] = 16;
+    end
+    cfg_rd_pct[SRC_HOT] = 100;
+    cfg_wr_pct[SRC_HOT] = 50;
+    cfg_len_max[SRC_HOT] = 8;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      cfg_rd_pct[SRC_FILL+tenant] = 100;
+      cfg_len_max[SRC_FILL+tenant] = 4;
+    end
+    cfg_lat_min = 20;
+    cfg_lat_max = 80;
+    weight = weights;
+    bg_share = 13'd16;
+    clear_bg_waits();
+    bg_window_max = 0;
+    traffic_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    drain("all bg");
+    report_bg_waits("all bg");
+    $display("all bg: busiest window %0d of share 16", bg_window_max);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      if (bg_grants[tenant] == 0) fail($sformatf("all bg: tenant %0d got no background", tenant));
+    end
+  endtask
+
   task automatic phase_reset_mid(int cycles);
     quiet_all();
     weight = {4'd1, 4'd2, 4'd3, 4'd4};
@@ -1091,12 +1349,32 @@ module tb_memport;
       phase_bg_stream(2_000);
       do_reset(4);
     end
+    if (only == "all" || only == "turn") begin
+      phase_turn(20_000, {4'd1, 4'd1, 4'd1, 4'd1});
+      do_reset(4);
+      phase_turn(20_000, {4'd15, 4'd15, 4'd15, 4'd1});
+      do_reset(4);
+    end
+    if (only == "all" || only == "stream") begin
+      phase_stream(40_000);
+      do_reset(4);
+    end
+    if (only == "all" || only == "all_bg") begin
+      phase_all_bg(40_000, {4'd1, 4'd1, 4'd1, 4'd1});
+      do_reset(4);
+      phase_all_bg(40_000, {4'd2, 4'd7, 4'd0, 4'd3});
+      do_reset(4);
+    end
     if (only == "all" || only == "reset") begin
       phase_reset_mid(3_000);
     end
 
     $display("arbiter: %0d turn changes past a blocked tenant, %0d borrowed read grants",
              starved_advances, borrow_grants);
+    $display("background turn: %0d grants in the turn, at most %0d foreground grant cycles while ready",
+             bg_turn_grants, fg_run_max);
+    if ((only == "all" || only == "turn") && bg_turn_grants == 0)
+      fail("no background request was granted in its tenant's turn");
     $display("debt limit: %0d tenant cycles at or past it, %0d exactly at it", debt_limit_cycles,
              debt_exact_cycles);
     // The blocked phase is the one that drives a tenant into the debt limit
