@@ -19,7 +19,9 @@ module imc_formal_memport (
     input wire [6:0]  rd_group_free,
     input wire [6:0]  wr_group_free,
     input wire [13:0] bg_rd_room,
-    input wire [13:0] bg_wr_room
+    input wire [13:0] bg_wr_room,
+    input wire        claim_valid,
+    input wire [3:0]  claim_path
 );
 
   localparam RD_SRC = 8;
@@ -122,6 +124,13 @@ module imc_formal_memport (
   wire wr_charge;
   wire [1:0] wr_charge_tenant;
   wire [8:0] wr_charge_beats;
+  wire [3:0] bg_first;
+  wire [3:0] fg_hold;
+  wire [3:0] served_hold;
+  wire [3:0][1:0] streak;
+  wire [7:0] rd_served;
+  wire [3:0] wr_served;
+  wire held_mismatch;
 
   imc_formal_memport_shell dut (
       .i_clk             (clk),
@@ -144,6 +153,8 @@ module imc_formal_memport (
       .i_wr_group_free   (wr_group_free),
       .i_bg_rd_room      (bg_rd_room),
       .i_bg_wr_room      (bg_wr_room),
+      .i_claim_valid     (claim_valid),
+      .i_claim_path      (claim_path),
       .i_weight          (weights),
       .o_deficit         (deficit),
       .o_turn            (turn),
@@ -154,7 +165,14 @@ module imc_formal_memport (
       .o_rd_charge_beats (rd_charge_beats),
       .o_wr_charge       (wr_charge),
       .o_wr_charge_tenant(wr_charge_tenant),
-      .o_wr_charge_beats (wr_charge_beats)
+      .o_wr_charge_beats (wr_charge_beats),
+      .o_bg_first        (bg_first),
+      .o_fg_hold         (fg_hold),
+      .o_served_hold     (served_hold),
+      .o_streak          (streak),
+      .o_rd_served       (rd_served),
+      .o_wr_served       (wr_served),
+      .o_held_mismatch   (held_mismatch)
   );
 
   // Requests of a known class and at most BURST beats, none in reset
@@ -167,6 +185,39 @@ module imc_formal_memport (
       assume(wr_class[s] != 2'd3 && wr_len[s] < BURST);
     end
     if (init) assume(rd_valid == 0 && wr_valid == 0);
+    assume(claim_path < 4'd12);
+  end
+
+  // A request that is not granted stays, unchanged, as the memory port requires of its
+  // requesters
+  reg [7:0] rd_kept;
+  reg [3:0] wr_kept;
+  reg [7:0][10:0] rd_kept_req;
+  reg [3:0][10:0] wr_kept_req;
+  always @(posedge clk) begin
+    rd_kept <= rd_valid & ~rd_ready;
+    wr_kept <= wr_valid & ~wr_ready;
+    for (s = 0; s < RD_SRC; s = s + 1) begin
+      rd_kept_req[s] <= {rd_tenant[s], rd_class[s], rd_bg[s], rd_len[s], 2'd0};
+    end
+    for (s = 0; s < WR_SRC; s = s + 1) begin
+      wr_kept_req[s] <= {wr_tenant[s], wr_class[s], wr_bg[s], wr_len[s], 2'd0};
+    end
+  end
+
+  always @* begin
+    if (!init) begin
+      for (s = 0; s < RD_SRC; s = s + 1) begin
+        if (rd_kept[s]) begin
+          assume(rd_valid[s] && rd_kept_req[s] == {rd_tenant[s], rd_class[s], rd_bg[s], rd_len[s], 2'd0});
+        end
+      end
+      for (s = 0; s < WR_SRC; s = s + 1) begin
+        if (wr_kept[s]) begin
+          assume(wr_valid[s] && wr_kept_req[s] == {wr_tenant[s], wr_class[s], wr_bg[s], wr_len[s], 2'd0});
+        end
+      end
+    end
   end
 
   // A request is ready when a slot of its group or a shared slot is free, its queue has room
@@ -186,7 +237,8 @@ module imc_formal_memport (
       if (rd_valid[s] && rd_tenant[s] == watched && ar_room &&
           (rd_group_free[group(rd_tenant[s], rd_class[s], rd_bg[s])] ||
            rd_group_free[SHARED_GROUP]) &&
-          (!rd_bg[s] || {10'd0, rd_len[s]} + 14'd1 <= bg_rd_room)) begin
+          (!rd_bg[s] || ({10'd0, rd_len[s]} + 14'd1 <= bg_rd_room &&
+                         (!claim_valid || claim_path == s)))) begin
         ready = 1'b1;
       end
       if (rd_valid[s] && rd_ready[s]) granted_to[rd_tenant[s]] = 1'b1;
@@ -195,7 +247,8 @@ module imc_formal_memport (
       if (wr_valid[s] && wr_tenant[s] == watched && aw_room &&
           (wr_group_free[group(wr_tenant[s], wr_class[s], wr_bg[s])] ||
            wr_group_free[SHARED_GROUP]) &&
-          (!wr_bg[s] || {10'd0, wr_len[s]} + 14'd1 <= bg_wr_room)) begin
+          (!wr_bg[s] || ({10'd0, wr_len[s]} + 14'd1 <= bg_wr_room &&
+                         (!claim_valid || claim_path == s + 8)))) begin
         ready = 1'b1;
       end
       if (wr_valid[s] && wr_ready[s]) granted_to[wr_tenant[s]] = 1'b1;
@@ -262,6 +315,30 @@ module imc_formal_memport (
       assert(arrivals <= 4 * watched_refills + progress);
       assert(watched_refills <= watched_turns);
       assert(watched_refills != watched_turns || progress == 0);
+    end
+  end
+
+  // Lemmas of the background turn: a held copy is ready only with its request, the streak
+  // stays below K, no foreground grant while the turn holds it back, and no served path
+  // granted while an unserved path of its tenant is ready
+  always @* begin
+    if (!init) begin
+      assert(!held_mismatch);
+      for (s = 0; s < RD_SRC; s = s + 1) begin
+        if (rd_valid[s] && rd_ready[s]) begin
+          assert(rd_bg[s] || !fg_hold[rd_tenant[s]]);
+          assert(!rd_bg[s] || !rd_served[s] || !served_hold[rd_tenant[s]]);
+        end
+      end
+      for (s = 0; s < WR_SRC; s = s + 1) begin
+        if (wr_valid[s] && wr_ready[s]) begin
+          assert(wr_bg[s] || !fg_hold[wr_tenant[s]]);
+          assert(!wr_bg[s] || !wr_served[s] || !served_hold[wr_tenant[s]]);
+        end
+      end
+      for (s = 0; s < 4; s = s + 1) begin
+        assert(streak[s] <= 2'd3);
+      end
     end
   end
 `endif
