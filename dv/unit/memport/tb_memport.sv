@@ -771,6 +771,24 @@ module tb_memport;
     rd_grant_to_empty <= rst_n && (rd_valid & rd_ready) != '0 && !arvalid;
   end
 
+  // o_idle is low while a slot is busy, from the grant to the last R beat or the B
+  int slots_busy = 0;
+  int idle_checked = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slots_busy <= 0;
+    end else begin
+      int change;
+      change = $countones(rd_valid & rd_ready) + $countones(wr_valid & wr_ready) -
+          int'(rvalid && rready && rlast) - int'(bvalid && bready);
+      if (slots_busy != 0) begin
+        idle_checked++;
+        if (idle) fail($sformatf("o_idle high with %0d slots busy", slots_busy));
+      end
+      slots_busy <= slots_busy + change;
+    end
+  end
+
   // Nothing is accepted during reset
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1380,6 +1398,7 @@ module tb_memport;
     // The blocked phase is the one that drives a tenant into the debt limit
     if ((only == "all" || only == "blocked") && debt_exact_cycles == 0)
       fail("no tenant reached the debt limit exactly, so its check did not run");
+    $display("idle: checked low in %0d cycles with a slot busy", idle_checked);
     $display("latency: %0d R beats and %0d grants to an empty AR queue checked at one cycle",
              r_to_requester_checked, grant_to_ar_checked);
     if (r_to_requester_checked == 0 || grant_to_ar_checked == 0)
