@@ -641,13 +641,13 @@ module tb_memport;
     return (BG_EVERY + 1) * grant_bound(tenant) + 1 + 5 * claim_bound();
   endfunction
 
-  // Each background request's wait from valid to grant, and a tenant's foreground grant cycles
-  // while one of its background requests is ready
+  // Each background request's wait from valid to grant, and the foreground grant cycles of its
+  // tenant while it stays ready
   longint bg_since[2][NUM_SRC];
   longint bg_wait_max[NUM_TENANTS];
   longint bg_wait_sum[NUM_TENANTS];
   longint bg_grants[NUM_TENANTS];
-  int fg_run[NUM_TENANTS];
+  int fg_run[2][NUM_SRC];
   int fg_run_max;
 
   task automatic clear_bg_waits();
@@ -664,14 +664,15 @@ module tb_memport;
         bg_since[0][src] = -1;
         bg_since[1][src] = -1;
       end
-      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) fg_run[tenant] = 0;
+      for (int src = 0; src < NUM_SRC; src++) begin
+        fg_run[0][src] = 0;
+        fg_run[1][src] = 0;
+      end
     end else begin
-      logic [NUM_TENANTS-1:0] bg_ready;
-      logic [NUM_TENANTS-1:0] bg_valid;
+      logic [1:0][NUM_SRC-1:0] bg_ready;
       logic [NUM_TENANTS-1:0] fg_granted;
       logic [NUM_TENANTS-1:0] bg_granted;
       bg_ready = '0;
-      bg_valid = '0;
       fg_granted = '0;
       bg_granted = '0;
       for (int src = 0; src < NUM_SRC; src++) begin
@@ -686,8 +687,7 @@ module tb_memport;
           granted = valid && (write ? wr_ready[src] : rd_ready[src]);
           ready = write ? dut.u_wr_issue.ready_ok[src] : dut.u_rd_issue.ready_ok[src];
           if (valid && req.bg) begin
-            bg_valid[req.tenant] = 1'b1;
-            if (ready) bg_ready[req.tenant] = 1'b1;
+            if (ready) bg_ready[write][src] = 1'b1;
             if (bg_since[write][src] < 0) bg_since[write][src] = cycle;
           end
           if (granted) begin
@@ -710,15 +710,20 @@ module tb_memport;
           end
         end
       end
-      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-        if (bg_granted[tenant] || !bg_valid[tenant]) begin
-          fg_run[tenant] = 0;
-        end else if (fg_granted[tenant] && bg_ready[tenant]) begin
-          fg_run[tenant]++;
-          if (fg_run[tenant] > fg_run_max) fg_run_max = fg_run[tenant];
-          if (fg_run[tenant] > BG_EVERY)
-            fail($sformatf("tenant %0d had %0d foreground grant cycles while its background was ready",
-                           tenant, fg_run[tenant]));
+      for (int src = 0; src < NUM_SRC; src++) begin
+        for (int write = 0; write < 2; write++) begin
+          int tenant;
+          if (write == 1 && src >= NUM_MEM_SRC) continue;
+          tenant = int'(write ? wr_req[src].tenant : rd_req[src].tenant);
+          if (!bg_ready[write][src] || bg_granted[tenant]) begin
+            fg_run[write][src] = 0;
+          end else if (fg_granted[tenant] && !bg_granted[tenant]) begin
+            fg_run[write][src]++;
+            if (fg_run[write][src] > fg_run_max) fg_run_max = fg_run[write][src];
+            if (fg_run[write][src] > BG_EVERY)
+              fail($sformatf("tenant %0d had %0d foreground grant cycles while its background %s on source %0d stayed ready",
+                             tenant, fg_run[write][src], write ? "write" : "read", src));
+          end
         end
       end
     end
