@@ -537,8 +537,8 @@ Background traffic is charged to the tenant of its job like any other traffic, s
 that tenant's share of the beats. Within a tenant, foreground requests go first, but while the
 tenant has background work waiting its background gets one grant cycle in every K of the tenant's
 grant cycles, so a tenant that saturates its own reads cannot starve its own jobs. When the share
-is used up, the tenants whose background does not fit claim the room in turn. The bounds are in
-Tenant isolation.
+is used up, the background paths whose requests do not fit claim the room in turn, one path at a
+time. The bounds are in Tenant isolation.
 
 Tenant isolation
 ~~~~~~~~~~~~~~~~
@@ -571,8 +571,8 @@ A grant cycle of tenant *t* is a cycle in which at least one request of *t* is g
 memory port. It is a background grant cycle if one of those grants is background.
 
 **Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot
-of its class or a shared slot is free, a background request also fits the background share, and
-the AR or AW queue has room. While a request of *t* stays ready, some request of *t* is granted
+of its class or a shared slot is free, a background request also fits the background share and
+finds no other path holding the claim (Background grants), and the AR or AW queue has room. While a request of *t* stays ready, some request of *t* is granted
 within
 
   N\ :sub:`t` = 1 + 2(4k\ :sub:`t` + 1) + sum over the other tenants *v* of
@@ -634,57 +634,71 @@ its page and parks is not covered here, because it completes with its rewrite jo
 follows.
 
 **Background grants.** A tenant's background requests are held back neither by its own
-foreground traffic nor for long by other tenants' background. Within a tenant the background turn
-gives them one grant cycle in every K. Across tenants the background limiter hands its room round:
-a tenant whose background request does not fit the room or finds no slot claims the room in
-round robin order, and while the claim is held no other tenant's background burst is admitted.
-While tenant *t* has a background request at the memory port, some background request of *t* is
-granted within
+foreground traffic nor for long by other background traffic. Within a tenant the background turn
+gives them one grant cycle in every K. Between the background paths the limiter hands its room
+round. A background path (the read paths of the translation cache's jobs, the allocator and the
+migration engine, and the write paths of the allocator and the migration engine) becomes waiting
+when its request does not fit the room, finds no slot or is held back by another path's claim.
+The waiting paths claim the room in round robin order, a claim ends only when the claimed path
+is granted, and while it is held no other background path is admitted, the claimant's own
+tenant's other paths included. While tenant *t* has a background request at the memory port,
+some background request of *t* is granted within
 
-  G\ :sub:`t` = (K + 1) N\ :sub:`t` + 1 + sum over all four tenants v of C\ :sub:`v`,
-  with C\ :sub:`v` = R + H + (K + 1) N\ :sub:`v` + 2
+  G\ :sub:`t` = (K + 1) N\ :sub:`t` + 1 + 5 C, with C the largest C\ :sub:`v` and
+  C\ :sub:`v` = max(R, W) + H + (K + 1) N\ :sub:`v` + 2
 
-cycles, and each single access of a job of *t* is answered within
+cycles. C\ :sub:`v` is the longest claim of a path whose request belongs to tenant *v*, and there
+are at most five claims, its own included, before *t*'s request is granted. Each single access of
+a job of *t* is answered within
 
   P\ :sub:`t` = 5 G\ :sub:`t` + max(R, W)
 
-cycles, because each of the five background paths of a tenant is granted once before any of them
-is granted twice. BG_SHARE enters only through H, which holds at every share because no
-background burst is longer than 16 beats and BG_SHARE never reads below 16. With all weights at 1
-and R = W = 64, G\ :sub:`t` is 110,673 and P\ :sub:`t` is 553,429 cycles at any share, the
-default of 1,024 included. The derivation is in ``memport.rst`` (Background bound).
+cycles after its request reaches the memory port, because each of the five background paths of a
+tenant is granted once before any of them is granted twice. BG_SHARE enters only through H, which
+holds at every share because no background burst is longer than 16 beats and BG_SHARE never reads
+below 16. With all weights at 1 and R = W = 64, G\ :sub:`t` is 133,691 and P\ :sub:`t` is
+668,519 cycles at any share. The derivation is in ``memport.rst`` (Background bound).
 
 **Job duration.** A job runs from the grant of its hold to the release of the hold. It makes its
-accesses one after another in the worst case, and every allocator operation waits for at most
-three operations of the other buffer's job (the one under way, one allocation and one free) and
-takes at most 18 accesses. So each allocator operation costs at most 72 P, with P the largest
-P\ :sub:`v` of the two jobs' tenants. The on-chip steps of a job that uses a buffer (merge,
-encoding, packing and the cold codec) take at most 2,048 cycles. A job of tenant *t* ends within:
+accesses one after another in the worst case. P is the largest P\ :sub:`v` of the two jobs'
+tenants. An access on a path that two users share costs 2P, because the other user's request can
+stand on the path first: the read and write paths of the migration engine serve both buffers, and
+the job-fill path of the translation cache serves the jobs and the epoch scanner. So each burst
+or block read or written and each lookup or commit costs 2P. Every allocator operation waits for
+at most three operations of the other buffer's job (the one under way, one allocation and one
+free) and takes at most 22 accesses on the allocator's own paths. The longest is a free of 64 B
+that merges up to 4 KB: one record read, three accesses at each of the six levels it merges, two
+for the push onto the list and one record write. So each allocator operation costs at most
+4 x 22 = 88 P. The on-chip steps of a job that uses a buffer (merge, encoding, packing and the
+cold codec) take at most 2,048 cycles. A job of tenant *t* ends within:
 
-========================== ============== ======================================= ============
-Job                        Bound          Accesses counted                        Weights 1,
+========================== =============== ====================================== =============
+Job                        Bound           Accesses counted                       Weights 1,
                                                                                   R = W = 64
-========================== ============== ======================================= ============
-First write to a ZERO page 78 P + 2,048   Lookup, 1 allocation, 4 bursts written,   43,169,510
-                                          commit
-Overflow relayout          154 P + 2,048  Lookup, 4 bursts read, 1 allocation,      85,230,114
-                                          4 bursts written, commit, 1 free
-Promotion of a COLD page   370 P + 2,048  Lookup, 4 blocks read, 1 allocation,     204,770,778
-                                          4 bursts written, commit, 4 frees
-Demotion                   370 P + 2,048  Lookup, 4 bursts read, 4 allocations,    204,770,778
-                                          4 blocks written, commit, 1 free
-Page release, one page     290 P          Lookup, commit, 4 frees                  160,494,410
-========================== ============== ======================================= ============
+========================== =============== ====================================== =============
+First write to a ZERO page 100 P + 2,048   Lookup, 1 allocation, 4 bursts           66,853,948
+                                           written, commit
+Overflow relayout          196 P + 2,048   Lookup, 4 bursts read, 1 allocation,    131,031,772
+                                           4 bursts written, commit, 1 free
+Promotion of a COLD page   460 P + 2,048   Lookup, 4 blocks read, 1 allocation,    307,520,788
+                                           4 bursts written, commit, 4 frees
+Demotion                   460 P + 2,048   Lookup, 4 bursts read, 4 allocations,   307,520,788
+                                           4 blocks written, commit, 1 free
+Page release, one page     356 P           Lookup, commit, 4 frees                 237,992,764
+========================== =============== ====================================== =============
 
-The commit counts one access because the entry may have to be filled again. The wait for the hold
-itself is not included. It lasts until the requests ACTIVE on the page have completed, and those
+For example, an overflow relayout counts 2P for its lookup, 8P for its four bursts read, 88P for
+its allocation, 8P for its four bursts written, 2P for its commit and 88P for its free, 196P in
+all. The commit counts one access because the entry may have to be filled again. The figures in
+the last column are computed from P = 668,519, not measured. The wait for the hold itself is not
+included. It lasts until the requests ACTIVE on the page have completed, and those
 are host requests under the bounds above.
 
 **Parked requests.** A request that parks (a write that overflows or meets a ZERO page, or any
 request on a COLD page) completes when its job ends. From the cycle in which its park is taken
 into the migration engine's input register, it completes within 19 T, where T is the longest job
-bound of the tenants that have jobs queued (204,770,778 cycles with all weights at 1 and
-R = W = 64, so 3,890,644,782). The steps are these. The park enters the job table after at most
+bound of the tenants that have jobs queued (307,520,788 cycles with all weights at 1 and
+R = W = 64, so 5,842,894,972, computed and not measured). The steps are these. The park enters the job table after at most
 two entries have freed (one may go to the demotion or release that waits at the input), which
 takes at most 2 T because two buffers run. Entries of one tenant start oldest first and the
 starts go round robin over the tenants, so at most seven entries of its own tenant and three of
