@@ -131,6 +131,8 @@ module imc_formal_memport (
   wire [7:0] rd_served;
   wire [3:0] wr_served;
   wire held_mismatch;
+  wire [3:0] fg_cycle;
+  wire [11:0] held_same;
 
   imc_formal_memport_shell dut (
       .i_clk             (clk),
@@ -172,7 +174,9 @@ module imc_formal_memport (
       .o_streak          (streak),
       .o_rd_served       (rd_served),
       .o_wr_served       (wr_served),
-      .o_held_mismatch   (held_mismatch)
+      .o_held_mismatch   (held_mismatch),
+      .o_fg_cycle        (fg_cycle),
+      .o_held_same       (held_same)
   );
 
   // Requests of a known class and at most BURST beats, none in reset
@@ -256,6 +260,50 @@ module imc_formal_memport (
   end
 
   wire granted = granted_to[watched];
+
+  // A background request of the watched tenant on the watched path that stays ready, and the
+  // foreground grant cycles of the tenant meanwhile
+  (* anyconst *) reg [3:0] watched_path;
+  reg path_ready;
+  reg [3:0] bg_granted_to;
+  always @* begin
+    path_ready = 1'b0;
+    bg_granted_to = 4'd0;
+    for (s = 0; s < RD_SRC; s = s + 1) begin
+      if (watched_path == s && rd_valid[s] && rd_bg[s] && rd_tenant[s] == watched && ar_room &&
+          (rd_group_free[group(rd_tenant[s], rd_class[s], rd_bg[s])] ||
+           rd_group_free[SHARED_GROUP]) &&
+          {10'd0, rd_len[s]} + 14'd1 <= bg_rd_room && (!claim_valid || claim_path == s)) begin
+        path_ready = 1'b1;
+      end
+      if (rd_valid[s] && rd_ready[s] && rd_bg[s]) bg_granted_to[rd_tenant[s]] = 1'b1;
+    end
+    for (s = 0; s < WR_SRC; s = s + 1) begin
+      if (watched_path == s + 8 && wr_valid[s] && wr_bg[s] && wr_tenant[s] == watched && aw_room &&
+          (wr_group_free[group(wr_tenant[s], wr_class[s], wr_bg[s])] ||
+           wr_group_free[SHARED_GROUP]) &&
+          {10'd0, wr_len[s]} + 14'd1 <= bg_wr_room && (!claim_valid || claim_path == s + 8)) begin
+        path_ready = 1'b1;
+      end
+      if (wr_valid[s] && wr_ready[s] && wr_bg[s]) bg_granted_to[wr_tenant[s]] = 1'b1;
+    end
+  end
+
+  wire bg_waiting = !init && path_ready && !bg_granted_to[watched];
+  reg [19:0] bg_waited;
+  reg [3:0] fg_cycles;
+  always @(posedge clk) begin
+    if (!bg_waiting) begin
+      bg_waited <= 20'd0;
+      fg_cycles <= 4'd0;
+    end else begin
+      bg_waited <= bg_waited + 20'd1;
+      if (granted) fg_cycles <= fg_cycles + 4'd1;
+    end
+  end
+
+  wire [1:0] watched_streak = streak[watched];
+  wire watched_pending = fg_cycle[watched];
   wire waiting = !init && ready && !granted;
 
   // Cycles the watched tenant has been ready without a grant
@@ -297,9 +345,10 @@ module imc_formal_memport (
   wire [17:0] taken_sum = taken[0] + taken[1] + taken[2] + taken[3];
 
 `ifndef COVER
-  // Grant bound
+  // Grant bound, and the background bound (K + 1) N + 1 at K = 4
   always @* begin
     if (!init) assert(waited < bound);
+    if (!init) assert({4'd0, bg_waited} < 24'd5 * bound + 24'd1);
   end
 
 `ifndef BOUND_ONLY
@@ -339,6 +388,20 @@ module imc_formal_memport (
       for (s = 0; s < 4; s = s + 1) begin
         assert(streak[s] <= 2'd3);
       end
+    end
+  end
+
+  // Lemmas of the background bound: at most K foreground grant cycles while the watched request
+  // stays ready, counted by the streak and the charge register until it saturates, each
+  // followed by a wait below N, and the request held from its second cycle on
+  always @* begin
+    if (!init) begin
+      assume(watched_path < 4'd12);
+      assert(fg_cycles <= 4'd4);
+      assert(watched_streak == 2'd3 || fg_cycles <= {2'd0, watched_streak} + watched_pending);
+      assert({4'd0, bg_waited} <= fg_cycles * bound + waited);
+      assert(bg_waited != 0 || fg_cycles == 0);
+      assert(bg_waited == 0 || held_same[watched_path]);
     end
   end
 `endif

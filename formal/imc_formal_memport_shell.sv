@@ -53,7 +53,9 @@ module imc_formal_memport_shell
     output logic [   NUM_TENANTS-1:0][STREAK_W-1:0] o_streak,
     output logic [NUM_MEM_RD_SRC-1:0]               o_rd_served,
     output logic [   NUM_MEM_SRC-1:0]               o_wr_served,
-    output logic                                    o_held_mismatch
+    output logic                                    o_held_mismatch,
+    output logic [   NUM_TENANTS-1:0]               o_fg_cycle,
+    output logic [     NUM_PATHS-1:0]               o_held_same
 );
 
   mem_req_t [NUM_MEM_RD_SRC-1:0] rd_req;
@@ -260,6 +262,26 @@ module imc_formal_memport_shell
       o_wr_served[src] = wr_served[i_wr_tenant[src]][src];
     end
   end
+
+  // Paths whose held copy is the request at the input
+  always_comb begin
+    for (int src = 0; src < NUM_MEM_RD_SRC; src++) begin
+      o_held_same[src] = u_rd_issue.held_r[src] && !u_rd_issue.granted_r[src] && i_rd_valid[src] &&
+          i_rd_bg[src] && u_rd_issue.held_tenant_r[src] == i_rd_tenant[src] &&
+          u_rd_issue.held_group_r[src] ==
+          reserved_group(mem_class_e'(i_rd_class[src]), i_rd_bg[src], i_rd_tenant[src]) &&
+          u_rd_issue.held_beats_r[src] == BEATS_W'(i_rd_len[src]) + 1'b1;
+    end
+    for (int src = 0; src < NUM_MEM_SRC; src++) begin
+      o_held_same[NUM_MEM_RD_SRC+src] = u_wr_issue.held_r[src] && !u_wr_issue.granted_r[src] &&
+          i_wr_valid[src] && i_wr_bg[src] && u_wr_issue.held_tenant_r[src] == i_wr_tenant[src] &&
+          u_wr_issue.held_group_r[src] ==
+          reserved_group(mem_class_e'(i_wr_class[src]), i_wr_bg[src], i_wr_tenant[src]) &&
+          u_wr_issue.held_beats_r[src] == BEATS_W'(i_wr_len[src]) + 1'b1;
+    end
+  end
+
+  assign o_fg_cycle = u_drr.fg_cycle;
 
   // A held copy that checks ready while its request is not
   assign o_held_mismatch = (u_rd_issue.held_ok & ~u_rd_issue.ready_ok) != '0 ||
