@@ -10,8 +10,8 @@ module imc_memport_drr
   import imc_pkg::*;
   import imc_memport_pkg::*;
 #(
-    parameter int QUANTUM_UNIT_LOG2 = QUANTUM_SHIFT,
-    parameter int DEBT_LIMIT = DEBT_MAX
+  parameter int QUANTUM_UNIT_LOG2 = QUANTUM_SHIFT,
+  parameter int DEBT_LIMIT = DEBT_MAX
 ) (
   input  logic i_clk,
   input  logic i_rst_n,

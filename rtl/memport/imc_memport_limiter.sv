@@ -9,31 +9,31 @@ module imc_memport_limiter
   import imc_pkg::*;
   import imc_memport_pkg::*;
 (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input logic [BG_SHARE_W-1:0] i_bg_share,
+    input logic [BG_SHARE_W-1:0] i_bg_share,
 
-  input logic                    i_rd_admit,
-  input logic [BEATS_W-1:0]      i_rd_admit_beats,
-  input logic [MEM_RD_SRC_W-1:0] i_rd_admit_src,
-  input logic                    i_wr_admit,
-  input logic [BEATS_W-1:0]      i_wr_admit_beats,
-  input logic [MEM_SRC_W-1:0]    i_wr_admit_src,
-  input logic                    i_rd_beat,
-  input logic                    i_wr_beat,
+    input logic                    i_rd_admit,
+    input logic [BEATS_W-1:0]      i_rd_admit_beats,
+    input logic [MEM_RD_SRC_W-1:0] i_rd_admit_src,
+    input logic                    i_wr_admit,
+    input logic [BEATS_W-1:0]      i_wr_admit_beats,
+    input logic [MEM_SRC_W-1:0]    i_wr_admit_src,
+    input logic                    i_rd_beat,
+    input logic                    i_wr_beat,
 
-  // Paths with a background request, and those that cannot get in
-  input logic [NUM_PATHS-1:0] i_path_bg,
-  input logic [NUM_PATHS-1:0] i_path_wait,
+    // Paths with a background request, and those that cannot get in
+    input logic [NUM_PATHS-1:0] i_path_bg,
+    input logic [NUM_PATHS-1:0] i_path_wait,
 
-  output logic [BG_USED_W-1:0] o_rd_room,
-  output logic [BG_USED_W-1:0] o_wr_room,
-  output logic [BG_USED_W-1:0] o_room_all,
+    output logic [BG_USED_W-1:0] o_rd_room,
+    output logic [BG_USED_W-1:0] o_wr_room,
+    output logic [BG_USED_W-1:0] o_room_all,
 
-  output logic                      o_claim_valid,
-  output logic [NUM_MEM_RD_SRC-1:0] o_rd_claim,
-  output logic [NUM_MEM_SRC-1:0]    o_wr_claim
+    output logic                      o_claim_valid,
+    output logic [NUM_MEM_RD_SRC-1:0] o_rd_claim,
+    output logic [NUM_MEM_SRC-1:0]    o_wr_claim
 );
 
   localparam int ROOM_W = BG_USED_W + 1;
