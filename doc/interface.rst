@@ -570,10 +570,10 @@ H                   Time in which the background limiter's window drains, 17 sub
 A grant cycle of tenant *t* is a cycle in which at least one request of *t* is granted at the
 memory port. It is a background grant cycle if one of those grants is background.
 
-**Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot
-of its class or a shared slot is free, a background request also fits the background share and
-finds no other path holding the claim (Background grants), and the AR or AW queue has room. While a request of *t* stays ready, some request of *t* is granted
-within
+**Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot of
+its class or a shared slot is free, a background request also fits the background share and finds no
+other path holding the claim (Background grants), and the AR or AW queue has room. While a request
+of *t* stays ready, some request of *t* is granted within
 
   N\ :sub:`t` = 1 + 2(4k\ :sub:`t` + 1) + sum over the other tenants *v* of
   ((k\ :sub:`t` + 1) Q\ :sub:`v` + D - 1 + 4L)
@@ -695,18 +695,18 @@ included. It lasts until the requests ACTIVE on the page have completed, and tho
 are host requests under the bounds above.
 
 **Parked requests.** A request that parks (a write that overflows or meets a ZERO page, or any
-request on a COLD page) completes when its job ends. From the cycle in which its park is taken
-into the migration engine's input register, it completes within 19 T, where T is the longest job
-bound of the tenants that have jobs queued (307,520,788 cycles with all weights at 1 and
-R = W = 64, so 5,842,894,972, computed and not measured). The steps are these. The park enters the job table after at most
-two entries have freed (one may go to the demotion or release that waits at the input), which
-takes at most 2 T because two buffers run. Entries of one tenant start oldest first and the
+request on a COLD page) completes when its job ends. From the cycle in which its park is taken into
+the migration engine's input register, it completes within 19 T, where T is the longest job bound of
+the tenants that have jobs queued (307,520,788 cycles with all weights at 1 and R = W = 64, so
+5,842,894,972, computed and not measured). The steps are these. The park enters the job table after
+at most two entries have freed (one may go to the demotion or release that waits at the input),
+which takes at most 2 T because two buffers run. Entries of one tenant start oldest first and the
 starts go round robin over the tenants, so at most seven entries of its own tenant and three of
-every other tenant per start of its own tenant start ahead of it, 31 in all, and it starts after
-at most 32 jobs have ended, which takes at most 16 T on two buffers. Its own job then takes T.
-This covers a park that waits for a buffer held by another tenant's jobs, because a job of any
-tenant ends within its bound. A request that waits for a hold without parking runs when the job
-releases it, within that job's bound.
+every other tenant per start of its own tenant start ahead of it, 31 in all, and it starts after at
+most 32 jobs have ended, which takes at most 16 T on two buffers. Its own job then takes T. This
+covers a park that waits for a buffer held by another tenant's jobs, because a job of any tenant
+ends within its bound. A request that waits for a hold without parking runs when the job releases
+it, within that job's bound.
 
 These are worst cases in which every tenant saturates the memory port and claims the background
 room in turn. They follow from the derivation and have not been measured. They assume weights
