@@ -75,6 +75,10 @@ module imc_memport_issue
   group_t [NUM_SRC-1:0] held_group_r;
   logic [NUM_SRC-1:0][BEATS_W-1:0] held_beats_r;
   logic [NUM_SRC-1:0] held_ok;
+  logic [(1 << $bits(group_t))-1:0] group_free_span;
+
+  // Padded to a power of two, since a held group is a register the tools cannot bound
+  assign group_free_span = $bits(group_free_span)'(i_group_free);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -101,7 +105,7 @@ module imc_memport_issue
     o_held_unserved = '0;
     for (int src = 0; src < NUM_SRC; src++) begin
       held_ok[src] = held_r[src] && !granted_r[src] && i_room &&
-          (i_group_free[held_group_r[src]] || i_group_free[GROUP_SHARED]) &&
+          (group_free_span[held_group_r[src]] || i_group_free[GROUP_SHARED]) &&
           BG_USED_W'(held_beats_r[src]) <= i_bg_room &&
           (!i_claim_valid || i_claim_mine[src]);
       if (held_ok[src]) begin

@@ -37,6 +37,7 @@ module imc_memport_limiter
 );
 
   localparam int ROOM_W = BG_USED_W + 1;
+  localparam int PATH_SPAN = 1 << PATH_W;
 
   logic [BG_SUB_CYCLE_W-1:0] cycle_r;
   logic [BG_SUB_INDEX_W-1:0] oldest_r;
@@ -69,6 +70,9 @@ module imc_memport_limiter
   logic [PATH_W-1:0] last_r;
   logic [PATH_W-1:0] next_path;
   logic claim_end;
+  logic [PATH_SPAN-1:0] admitted_span;
+  logic [PATH_SPAN-1:0] bg_span;
+  logic [PATH_SPAN-1:0] eligible_span;
 
   // Admission register
   // The grant that admits a burst ends late in its cycle, so its beats reach the used
@@ -157,19 +161,23 @@ module imc_memport_limiter
     end
   end
 
+  // Path vectors padded to a power of two, so that no index runs past their end
   assign eligible = wait_r & ~admitted_path;
-  assign claim_end = admitted_path[claim_path_r] || !i_path_bg[claim_path_r];
+  assign admitted_span = PATH_SPAN'(admitted_path);
+  assign bg_span = PATH_SPAN'(i_path_bg);
+  assign eligible_span = PATH_SPAN'(eligible);
+  assign claim_end = admitted_span[claim_path_r] || !bg_span[claim_path_r];
 
   always_comb begin
     next_path = last_r;
     for (int step = NUM_PATHS; step >= 1; step--) begin
-      int path;
-      path = int'(last_r) + step;
-      if (path >= NUM_PATHS) begin
-        path = path - NUM_PATHS;
-      end
-      if (eligible[path]) begin
-        next_path = PATH_W'(path);
+      logic [PATH_W:0] sum;
+      logic [PATH_W-1:0] path;
+      sum = {1'b0, last_r} + (PATH_W + 1)'(step);
+      path = (sum >= (PATH_W + 1)'(NUM_PATHS)) ? PATH_W'(sum - (PATH_W + 1)'(NUM_PATHS)) :
+          PATH_W'(sum);
+      if (eligible_span[path]) begin
+        next_path = path;
       end
     end
   end
