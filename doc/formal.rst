@@ -333,24 +333,28 @@ Grant bound
 -----------
 
 The interface specification (Tenant isolation) states that while a request of tenant *t* stays
-ready, some request of *t* is granted within N\ :sub:`t` cycles, and the memory port
-specification (Grant bound) derives N\ :sub:`t` from the weights, the quantum, the debt limit
-and the longest burst. The harness watches one tenant (a free constant, so any of the four),
-counts the cycles in which a request of that tenant is ready and none of its requests is
-granted, and asserts that the count stays below N\ :sub:`t`. It computes N\ :sub:`t` with the
-specification's formula from the weights, quantum, debt limit and burst of the run. A request is
-ready when a slot of its group or a shared slot is free, its AR or AW queue has room, and a
-background request fits its channel's limiter room. The queue's room is what a ready DRAM port
+ready, some request of *t* is granted within N\ :sub:`t` cycles, and the memory port specification
+(Grant bound) derives N\ :sub:`t` from the weights, the quantum, the debt limit and the longest
+burst. The harness watches one tenant (a free constant, so any of the four), counts the cycles in
+which a request of that tenant is ready and none of its requests is granted, and asserts that the
+count stays below N\ :sub:`t`. It computes N\ :sub:`t` with the specification's formula from the
+weights, quantum, debt limit and burst of the run. A request is ready when a slot of its group or a
+shared slot is free, its AR or AW queue has room, and a background request fits its channel's
+limiter room and finds no other path holding the claim. The queue's room is what a ready DRAM port
 gives the arbiter, since a granted request goes into the two-entry AR or AW queue.
 
 The proof runs on the arbiter of ``imc_memport``: both channels' request selection
 (``imc_memport_issue``, with the product's eight read and four write requesters) and the deficit
-round robin (``imc_memport_drr``), wired as in ``imc_memport``. Free slots, queue room and the
-limiter's room of each channel are free inputs every cycle. That covers every behaviour of the
-slot pools, the queues and the limiter, so the proof holds at every background share, which
-enters the property only through readiness. The requests of all twelve requesters are free
-every cycle, of any tenant, class, background flag and length. They need not stay up until
-granted, so the proof covers more than the requester interface allows.
+round robin (``imc_memport_drr``) with the background turn and the served set, wired as in
+``imc_memport``. Free slots, queue room, the limiter's room of each channel and the limiter's
+claim (whether one is held, and by which of the twelve paths) are free inputs every cycle. That
+covers every behaviour of the slot pools, the queues and the limiter, so the proof holds at every
+background share and every sequence of claims, which enter the property only through readiness.
+The requests of all twelve requesters are free, of any tenant, class, background flag and
+length, but a request that is not granted stays unchanged in the next cycle, as the requester
+interface requires (and ``imc_memport`` asserts). The issue stages keep registered copies of the
+held background requests for the turn and the served set, and those copies stand for the request
+at the input only under that rule.
 
 The derivation holds for any quantum unit, debt limit and burst length, so we prove it at a small
 size through the arbiter's parameters: one beat per unit of weight, a debt limit of 2 beats and
@@ -414,6 +418,31 @@ Refills of *t*           At most k\ :sub:`t`, and after the k\ :sub:`t`-th the t
                          with its refill done, so *t* is granted in that cycle.
 ======================== =============================================================================
 
+The background turn and the served set add these lemmas, asserted for every tenant:
+
+======================== =============================================================================
+Lemma                    Statement
+======================== =============================================================================
+Held copy                A registered copy of a background request that checks ready belongs to a
+                         request that is ready at the input.
+Turn                     While ``bg_first`` of a tenant is set and a held background request of the
+                         tenant is ready, no foreground request of the tenant is granted.
+Served set               No served background path of a tenant is granted while an unserved path of
+                         the tenant has a held background request ready.
+Streak                   The streak never passes K - 1 (it is two bits wide at K = 4, so this holds
+                         by its width).
+Background bound         A background request of *t* on a watched path (a free constant) that stays
+                         ready is followed by a background grant of *t* within (K + 1) N\ :sub:`t` + 1
+                         cycles.
+Foreground cycles        While it stays ready, *t* has at most K foreground grant cycles, and while
+                         the streak is below K - 1 at most the streak plus the foreground grant still
+                         in the charge register.
+Waits between them       The cycles it has stayed ready are at most the foreground grant cycles times
+                         N\ :sub:`t` plus the present wait of *t*.
+Held from its second     From its second cycle on, the watched request is the held copy of its path,
+cycle                    so the turn holds the foreground of *t* back once the streak is full.
+======================== =============================================================================
+
 Together the lemmas bound the wait below N\ :sub:`t` in every state that satisfies them, and each
 lemma holds after a cycle in which all of them held, so the set is inductive. SymbiYosys proves it
 by k-induction in ``make formal`` (``grant``, task ``small_any`` of ``formal/memport.sby``). The
@@ -427,6 +456,29 @@ Assumptions:
 * The weights are constant for the whole run. A weight written during a wait is not covered, and
   the specification states the bound for unchanged weights.
 * Every request has a class of the three defined and at most L beats.
+* A request that is not granted is raised again in the next cycle with the same tenant, class,
+  background flag and length. The claim names one of the twelve paths.
+
+With the turn, the served set, the claim and the background bound in, ``python3 formal/run.py
+--only grant`` proved ``small_any`` by k-induction in 221 s (step 5), and F4 and F6 gave their
+counterexamples in the base case after 79 s (step 4) and 121 s (step 5), with two runs at a time
+on a loaded machine. An earlier run of ``--only grant grant-cover`` on the same harness reached
+every cover of ``small_cover`` in 156 s. The rest of ``make formal`` and the other tasks of the
+table above were not run again after the turn was added. F6 saturates the streak one short of
+K - 1, so the turn never comes, and breaks the lemma on foreground cycles in cycle 5. A copy with
+``bg_first`` tied low instead breaks the same lemma only in cycle 6, beyond the base case's depth
+of 6, and its failed induction ended without a counterexample trace, so that form is not used.
+At a depth of 8 the proof ran out of its 600 s.
+
+The proof does not cover these parts of the memory port specification (Background bound), which
+are checked in simulation only:
+
+* that between two background grant cycles that the flag forces the tenant has at least K - 1
+  foreground grant cycles,
+* the limiter's claims: that a claimed burst fits within max(R, W) + H and that no other path is
+  admitted while a claim is held, which needs a second harness with the limiter at a reduced
+  window. The limiter asserts the second (``a_claim_only``) in simulation, and the checker
+  asserts C\ :sub:`v` and G\ :sub:`t` (Assertions in simulation).
 
 Its deliberate test bug F4 keeps the turn with a blocked tenant while a tenant that cannot borrow
 waits. The base case finds it in cycle 4 as a failure of the lemma on cycles without a grant: the
@@ -473,7 +525,8 @@ File                            Bound into  Assertions
                                             ``a_free_held``, ``a_header_not_held``,
                                             ``a_header_read_free``, ``a_record_not_held``,
                                             ``a_bytes_balance``, ``a_chunk_bytes``
-``imc_memport_props.sv``        imc_memport ``a_grant_bound``
+``imc_memport_props.sv``        imc_memport ``a_grant_bound``, ``a_bg_bound``,
+                                            ``a_bg_grant_bound``, ``a_claim_bound``
 =============================== =========== ===============================================
 
 Response checks
@@ -537,9 +590,20 @@ The memory port checker follows all eight read requesters (the four units and th
 each tenant) and the four write requesters. A tenant is ready in a cycle when one of its requests
 is ready as the interface specification (Tenant isolation) defines it. The checker works this out
 on its own, from the slots' busy bits by class, the room in the AR or AW queue, and the
-background limiter's room, not from the arbiter's flags. It counts the cycles in which a tenant
-stays ready without a grant and asserts that the count stays below N\ :sub:`t`, computed from the
-programmed weights in every cycle (3,720 cycles at equal weights).
+background limiter's room and claim, not from the arbiter's flags. It counts the cycles in which
+a tenant stays ready without a grant and asserts that the count stays below N\ :sub:`t`, computed
+from the programmed weights in every cycle (3,720 cycles at equal weights).
+
+It checks the background bounds of the interface specification (Tenant isolation) the same way,
+with R and W taken as 4,096 cycles, a round figure above the longest latency the testbench's DRAM
+model is set to (1,500 + 1,500 cycles for a write):
+
+* ``a_bg_bound``: the cycles in which the background request of a path stays ready and no
+  background request of its tenant is granted stay below (K + 1) N\ :sub:`t` + 1,
+* ``a_bg_grant_bound``: the cycles in which a tenant has a background request valid and none of
+  its background requests is granted stay below G\ :sub:`t`, with C the largest C\ :sub:`v`,
+* ``a_claim_bound``: a claim is held for fewer than C\ :sub:`v` cycles, with *v* the tenant of
+  the claimed request.
 
 Signals inside the units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -547,7 +611,7 @@ Signals inside the units
 The bind statements connect a few signals below the unit's ports: the tracker allocation, the
 tracker table and its ACTIVE flags of ``imc_ingress``, the burst and B starts of each port's
 ``imc_ingress_rsp``, the list heads, counts and cached next nodes of ``imc_alloc_lists``, and the
-slot busy bits, queue room and limiter room of ``imc_memport``. A renamed signal makes the
+slot busy bits, queue room, limiter room and claim of ``imc_memport``. A renamed signal makes the
 testbench fail to build, never pass silently.
 
 Limits
@@ -587,6 +651,15 @@ S4  Grant     ``imc_memport_drr.sv``      ``fair_miss``           ``a_grant_boun
 === ========= =========================== ======================= ====================== =================================
 
 Each of the four tests passes with the checkers on the real RTL (see below).
+
+The background bounds (``a_bg_bound``, ``a_bg_grant_bound`` and ``a_claim_bound``) have no
+deliberate test bug yet. A copy of the RTL with ``bg_first`` tied low ran two top-level tests
+without firing them: ``err_memory_two_paths``, and a test in which tenant 0 kept 16 reads of a
+hot page in flight on a DRAM model answering in 4 cycles while one of its writes parked, where
+the relayout still ended within 380 cycles. At the top level a tenant's own reads leave gaps at
+the memory port (at most 10 of them were in flight), so its background gets through without the
+turn. ``tb_memport`` shows the fault, since its requesters keep a request up in every cycle:
+with ``bg_first`` tied low its turn phase fails at once on more than K foreground grant cycles.
 
 Regression with the checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -707,6 +780,8 @@ F4   grant        ``imc_memport_drr.sv``          The turn stays with a blocked 
                                                   tenant that cannot borrow waits
 F5   ownership    ``imc_alloc_ctrl.sv``           A free merges with its buddy whether or not the
                                                   record shows the buddy free
+F6   grant        ``imc_memport_drr.sv``          The streak stops one short of K - 1, so the
+                                                  background turn never comes
 ==== ============ =============================== ===============================================
 
 Results

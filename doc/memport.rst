@@ -146,27 +146,44 @@ The arbiter keeps three figures per tenant, all in flops and updated from the re
   so does a cycle in which *t* has no background request valid.
 * The flag ``bg_first[t]`` is set while the streak is K - 1, except in the cycle right after a
   background grant cycle of *t*, which has not reached the streak yet.
-* The served set has one bit per background path (the read paths of ``SRC_XLAT``,
-  ``SRC_ALLOC`` and ``SRC_MIGR`` and the write paths of ``SRC_ALLOC`` and ``SRC_MIGR``). A path
-  granted a background request of *t* counts as served from the next cycle on, because the
-  registered grant is ORed into the set until the set itself holds it.
-  When no unserved path of *t* has a request valid, the set is cleared.
+* The served set has one bit per requester path of each channel. Only the background paths (the
+  read paths of ``SRC_XLAT``, ``SRC_ALLOC`` and ``SRC_MIGR`` and the write paths of
+  ``SRC_ALLOC`` and ``SRC_MIGR``) ever set theirs. A path granted a background request of *t*
+  counts as served from the next cycle on, because the registered grant is ORed into the set
+  until the set itself holds it. When no unserved path of *t* has a background request valid,
+  the set is cleared.
 
 While ``bg_first[t]`` is set, rule 3 is turned round for *t*, so its background requests rank
-before its foreground ones, and in a cycle in which a background request of *t* is ready on
-either channel, no foreground request of *t* is a candidate on either channel. Without the second
+before its foreground ones, and in a cycle in which a background request of *t* that was already
+waiting in the cycle before is ready on either channel, no foreground request of *t* is a
+candidate on either channel. Without the second
 part *t* could keep spending its deficit on foreground writes while its background read waits on
 the other channel. A background request that is not ready (no room, no slot or no queue room)
 never holds back the tenant's foreground. A served path of *t* is not a candidate in a cycle in
-which an unserved path of *t* has a background request ready, so a background path that stays
-ready is granted before any other path of its tenant is granted twice. The ready checks of the
-other channel enter the candidate check as one OR per tenant (and per path for the served set) of
-checks that each channel makes already. This is a new path across the two issue stages, and its
-timing must be checked against the present +51.0 ps.
+which an unserved path of *t* has a background request ready that was already waiting in the
+cycle before, so a background path that stays
+ready is granted before any other path of its tenant is granted twice.
+
+Both checks look at the other channel, and we keep them off the request inputs. Each issue stage
+registers the background request of every path that was not granted, with its tenant, slot group
+and beats. A requester must hold a request that is not granted, unchanged, so the copy is the
+request at the input in the next cycle. The copy is checked against the present slots, queue
+room, limiter room and claim, which all come from flops, and the checks of the two channels are
+ORed per tenant into ``fg_hold`` (``bg_first`` and a ready background request) and
+``served_hold`` (a ready unserved path). So a background request counts in these checks from the
+cycle after it is raised. In its first cycle the rank alone puts it first on its own channel
+while the flag is set, and a foreground request of its tenant can still be granted on the other
+channel. That cycle is one of the K counted below when the flag was not yet set, and the only
+one when it was. Note that the bound below is for one request that stays ready. While the
+tenant's ready background requests take turns being ready (16-beat bursts see the whole room
+every other cycle), each request that is new in such a cycle can let one more foreground grant
+cycle through. An assertion in each issue stage checks that a copy found ready belongs to
+a ready request of the same tenant.
 
 Between two background grant cycles that the flag forces, *t* has at least K - 1 foreground grant
 cycles. A background request of *t* that stays ready sees at most K foreground grant cycles of
 *t* before the flag is set (K - 1 to fill the streak and one whose count is still on its way).
+The streak is ``clog2(K)`` bits wide and K is a power of two, so it cannot pass K - 1.
 Every grant is still charged to its tenant's deficit, and every background beat to the limiter, so
 the turn only changes the order within one tenant. A tenant without background work waiting is
 not affected, and neither are the shares between tenants.
@@ -247,10 +264,10 @@ proves the bound by induction at a small quantum, debt limit and burst for every
 four weights, and at the sizes above for weights 1, 1, 1, 1 and 1, 15, 15, 15.
 
 The background turn leaves N\ :sub:`t` as it is. While ``bg_first[t]`` holds a foreground request
-of *t* back, a background request of *t* is ready and is a candidate in its place, so *t* still
-has a candidate whenever it has a ready request and may spend. The served set also only holds a
-request back in favour of a ready request of the same tenant.
-The claim of the limiter (below) only makes other tenants' background requests not ready.
+of *t* back, a held background request of *t* is ready and is a candidate in its place, so *t*
+still has a candidate whenever it has a ready request and may spend. The served set also only
+holds a request back in favour of a ready request of the same tenant. The claim of the limiter
+(below) only makes the background requests of other paths not ready.
 
 The bound is per tenant, not per request. A tenant's reads and writes draw on one deficit, so its
 own write grants can hold its reads back. Outside its background turn the rank puts a tenant's
@@ -266,63 +283,70 @@ share. Take a background request of *t* that is valid from cycle 0 on, and let `
 latency of the interface specification (Tenant isolation). Some background request of *t* is
 granted within
 
-  G\ :sub:`t` = (K + 1) N\ :sub:`t` + 1 + sum over all four tenants v of C\ :sub:`v`,
-  with C\ :sub:`v` = R + H + (K + 1) N\ :sub:`v` + 2 and H = 17 x 256 = 4,352
+  G\ :sub:`t` = (K + 1) N\ :sub:`t` + 1 + 5 C,
+  with C\ :sub:`v` = max(R, W) + H + (K + 1) N\ :sub:`v` + 2, H = 17 x 256 = 4,352
 
-cycles. The steps are these:
+cycles, where C is the largest C\ :sub:`v` of the tenants with background requests. The steps
+are these:
 
 * While the request stays ready, each foreground grant cycle of *t* follows the one before
   within N\ :sub:`t`, because *t* has a ready request all the time. After at most K of them the
   flag is set. From the next cycle on *t* has no foreground candidate while its background request
   is ready, so *t* is not charged until a background request of it is granted, and N\ :sub:`t`
   bounds that wait. This gives (K + 1) N\ :sub:`t` + 1.
-* If the request stops fitting the room or finds no slot at some point, *t* becomes waiting (see
-  `Background limiter`_, Claims). The claim goes round the waiting tenants, so at most three other
-  claims come before the claim of *t*. A claim of tenant *v* lasts at most C\ :sub:`v`: within R
-  every background burst admitted before the claim has crossed the port and its slot is free,
-  within H more it has dropped out of ``used``, and since nothing but *v*'s background is
-  admitted in between, a burst of up to 16 beats then fits at every share. Its request then stays
-  ready and is granted within (K + 1) N\ :sub:`v` + 1 as above, and the claim register takes one
-  cycle at each end.
+* If the request stops fitting the room, finds no slot or is held back by another path's claim
+  at some point, its path becomes waiting (see `Claims`_). The claim goes round the waiting
+  paths, and there are five background paths, so at most four other claims come before the
+  claim of its path. A claim of a path whose request belongs to tenant *v* lasts at most
+  C\ :sub:`v`. Within max(R, W) every background burst admitted before the claim has crossed the
+  port and its slot is free (a write slot is freed by its B, so W counts), within H more it has
+  dropped out of ``used``, and since nothing but the claimed path is admitted in between, a burst
+  of up to 16 beats then fits at every share. The claimed request then stays ready and is granted
+  within (K + 1) N\ :sub:`v` + 1 as above, and the claim register takes one cycle at each end.
 
 BG_SHARE enters only through H. Because every background burst is at most 16 beats and the share
 is at least 16, the drain bound holds at every share, and a larger share shortens the typical wait
 but not the worst case.
 
 A background path of *t* that stays ready is granted within five background grant cycles of *t*,
-its own included, because of the served set. A request that stops being ready for lack of room
-or a slot makes its tenant waiting and claims the room like any other, which G\ :sub:`t` already
-counts. So a single access of a job is answered within
+its own included, because of the served set. A request that stops being ready for lack of room,
+a slot or the claim makes its path waiting and claims the room like any other, which G\ :sub:`t`
+already counts. So a single access of a job is answered within
 
   P\ :sub:`t` = 5 G\ :sub:`t` + max(R, W)
 
-cycles (W is the write latency). With all weights at 1, K = 4 and the default share of 1,024:
+cycles (W is the write latency). Note that this is per request on the path. Two jobs share the
+read and write paths of ``SRC_MIGR`` (one per buffer), and a job shares the job-fill path of
+``SRC_XLAT`` with the epoch scanner, so an access on one of those paths can first wait for the
+other user's request on the same path. The job bounds of the interface specification therefore
+count such an access as 2P. With all weights at 1, K = 4 and any share:
 
-======================== =========================== ==========================
-Figure                   Formula                     R = W = 64
-======================== =========================== ==========================
-C\ :sub:`v`              R + 22,954                  23,018
-G\ :sub:`t`              110,417 + 4R                110,673
-P\ :sub:`t`              552,085 + 21R               553,429
-======================== =========================== ==========================
+======================== =============================== ==========================
+Figure                   Formula                         R = W = 64
+======================== =============================== ==========================
+C\ :sub:`v`              max(R, W) + 22,954              23,018
+G\ :sub:`t`              133,371 + 5 max(R, W)           133,691
+P\ :sub:`t`              666,855 + 26 max(R, W)          668,519
+======================== =============================== ==========================
 
-These are worst cases with every tenant saturating both channels and every tenant's background
-claiming the room in turn. They are figures of this derivation and have not been measured.
+The three figures are computed from the formulas, not measured. They are worst cases with every
+tenant saturating both channels and every background path claiming the room in turn. The longest
+waits seen in ``make test-memport`` are far below them (Verification).
 
-The grant proof must now show, for every setting of the weights at its small sizes, the existing
-bound N\ :sub:`t` with the background turn, the served set and the claim in place, and as new
-lemmas: the streak never passes K - 1; between two background grant cycles that the flag forces,
-*t* has at least K - 1 foreground grant cycles; while ``bg_first[t]`` is set and a background
-request of *t* is ready, *t* is granted no foreground request; a background request of *t* that
-stays ready is followed by a background grant of *t* within (K + 1) N\ :sub:`t` + 1 cycles; and no
-background path of *t* is granted twice while another path of *t* waits unserved. The claim needs
-the limiter in the proof, which the present harness leaves out (its room is a free input), so a
-second harness must prove at a reduced window that a claimant's burst fits within R + H and that
-no other tenant's background burst is admitted during a claim. The concurrent checker
-(``imc_memport_props``) must carry the same bounds: a second counter per tenant of the cycles in
-which a background request of the tenant is ready and none is granted, asserted below
-(K + 1) N\ :sub:`t` + 1, and a counter of the cycles a claim is held, asserted below
-C\ :sub:`v` with R taken as the longest latency of the testbench's DRAM model.
+The grant proof (``formal.rst``, Grant bound) shows N\ :sub:`t` with the background turn, the
+served set and the claim in place, for every setting of the weights at its small sizes, with the
+claim a free input. It also proves that a background request that stays ready is followed by a
+background grant of its tenant within (K + 1) N\ :sub:`t` + 1 cycles, that while ``bg_first[t]``
+is set and a held background request of *t* is ready, *t* is granted no foreground request, that
+no served background path of *t* is granted while an unserved path of *t* has a held request
+ready, and that a held copy found ready belongs to a ready request. The count of foreground grant
+cycles between two forced background grant cycles and the claims are not proved. The concurrent
+checker (``imc_memport_props``) carries the bounds in simulation: a counter per path of the
+cycles in which its background request stays ready and no background request of its tenant is
+granted, asserted below (K + 1) N\ :sub:`t` + 1, a counter per tenant of the cycles with a
+background request valid and none granted, asserted below G\ :sub:`t`, and a counter of the
+cycles a claim is held, asserted below C\ :sub:`v`. R and W are taken there as 4,096 cycles,
+above the longest latency of the testbench's DRAM model.
 
 Background limiter
 ------------------
@@ -362,25 +386,31 @@ old.
 Claims
 ~~~~~~
 
-One room serves the background of all tenants, so the tenants whose bursts happen to fit first
-each time the room opens could keep another tenant's burst out for good. We therefore hand the
-room round when it runs short:
+One room serves the background of all paths, so the bursts that happen to fit first each time
+the room opens could keep another burst out for good. That holds within one tenant too: a stream
+of one-beat scanner lookups on the job-fill path can keep the room from ever draining far enough
+for the same tenant's 16-beat migration read. We therefore hand the room round the background
+paths when it runs short. A path is one requester on one channel, twelve in all, and only the
+five background paths ever claim:
 
-* Tenant *t* becomes waiting (``bg_wait[t]``) in a cycle in which it has a background request
-  valid whose beats do not fit the whole room (the larger of the two figures offered to the
-  channels), or which finds neither a free slot of its group nor a free shared slot. It stays
-  waiting until its next background grant cycle.
-* When no claim is held and some tenant is waiting, the claim goes to the first waiting tenant in
-  round robin order after the last claimant.
-* While tenant *c* holds the claim, no background request of another tenant is ready, so the room
-  and the free slots of the job metadata and migration groups only grow until *c* is granted.
-* The claim ends with a background grant cycle of *c*, or when *c* has no background request
-  valid.
+* Path *p* becomes waiting (``wait_r[p]``) in a cycle in which it has a background request valid
+  whose beats do not fit the whole room (the larger of the two figures offered to the channels),
+  which finds neither a free slot of its group nor a free shared slot, or which is held back
+  only by another path's claim. It stays waiting until it is granted.
+* When no claim is held and some path is waiting, the claim goes to the first waiting path in
+  round robin order after the last claimed path.
+* While path *c* holds the claim, no background request of any other path is ready, the other
+  paths of its own tenant included, so the room and the free slots of the job metadata and
+  migration groups only grow until *c* is granted.
+* The claim ends only when *c* is granted, or if *c* has no background request valid (after
+  reset).
 
-The waiting flags, the claim and its pointer are registers, updated from the registered grants,
-so the room offered still comes from flops. A claim never lets the background exceed the share.
-It costs background throughput only while the share is used up, and then only until the claimant
-is granted. The bound that follows is given in `Background bound`_.
+The waiting flags, the claim and its pointer are registers in ``imc_memport_limiter``, updated
+from the registered grants, so the room offered still comes from flops. A claim never lets the
+background exceed the share. While claims follow one another the background is admitted one
+path at a time, and each claim takes a cycle to start and one to end, so background throughput
+drops while the share is used up or slots run short. The bound that follows is given in
+`Background bound`_.
 
 Requesters and traffic classes
 ------------------------------
@@ -485,63 +515,115 @@ bg_stream     One requester streams 16-beat background writes. Its W beats must 
               0.99 per cycle or more, so no cycle is lost between bursts (2,000 beats in 2,000
               cycles). The old limiter passed this too, because 16-beat bursts need an admission
               only every sixteenth cycle.
+turn          Tenant 0 saturates its foreground reads and writes while its own 16-beat migration
+              reads and writes wait, and the other tenants saturate their fills, at weights 1 and
+              at 1, 15, 15, 15. Each burst must be granted within (K + 1) N\ :sub:`0` + 1.
+stream        Tenant 0 streams one-beat background reads on the ``SRC_XLAT`` path at the share
+              of 16 while its 16-beat migration reads wait. At least one migration read per
+              two drain times H must be granted.
+all_bg        Every tenant has background requests of 1 to 16 beats waiting on its own
+              background paths at the share of 16, under saturating foreground traffic, at
+              weights 1 and 2, 7, 0, 3. Every tenant must be granted background.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
 In every phase, each R beat must reach its requester in the next cycle, each read granted
 while the AR queue is empty must be offered on AR in the next cycle, and no background request
-may be granted while a foreground request of its tenant is a candidate on the same channel, outside
-the tenant's background turn (the
-random phase must meet that case at least once, and on the RTL before the rank change it failed 55
-times).
+may be granted while a foreground request of its tenant is a candidate on the same channel, except
+while ``bg_first`` of the tenant is set (the random phase must meet that case at least once, and
+on the RTL before the rank change it failed 55 times). Every background request must be granted
+within G\ :sub:`t` of the interface specification, computed from the phase's weights with R and
+W taken as the slave's longest latency plus 200 cycles, and no tenant may have more than K
+foreground grant cycles while one of its background requests stays ready.
 
-Results of ``make test-memport`` (seed 1, simulator):
+The three new phases were also run against copies of the RTL: with no claim ever given, the
+stream phase granted one migration read in 40,000 cycles and failed, and with ``bg_first`` tied
+low, the turn phase failed on five foreground grant cycles of tenant 0 while its background was
+ready.
+
+Results of ``make test-memport`` (seed 1, simulator), after the background turn and the claims:
 
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
 =============================== ========== ========== ========== ==========
-Weights 1/2/3/4, reads          9.95 %     20.13 %    30.18 %    39.75 %
-Weights 2/0/5/1, reads+writes   22.15 %    11.16 %    55.60 %    11.09 %
-Weights 3/3/3/3, reads+writes   25.01 %    25.00 %    25.03 %    24.96 %
+Weights 1/2/3/4, reads          10.01 %    20.15 %    30.11 %    39.74 %
+Weights 2/0/5/1, reads+writes   22.20 %    11.15 %    55.52 %    11.14 %
+Weights 3/3/3/3, reads+writes   25.00 %    25.01 %    25.05 %    24.95 %
 =============================== ========== ========== ========== ==========
 
 Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
-read-only case and 40,000 (both channels full) in the others. In the background phase the busiest
-4,096-cycle window carried exactly the share (128 of 128, and 16 of 16), and background traffic
-used 1,178 beats in 40,000 cycles at a share of 128. In the reserve phase 415 metadata reads were
-issued while all 44 shared slots were busy, and no metadata read waited more than 28 cycles. In
-the blocked phase tenants 1 to 3 carried 3,318, 6,661 and 9,966 beats in 20,000 cycles, and the
-blocked tenant 55. In the bg_rate phase 2,000 background reads and 2,000 background writes were
-admitted in 2,000 cycles. The latency checks covered 168,896 R beats and 29,329 grants to an
-empty AR queue.
+read-only case and about 40,000 (both channels full) in the others. In the background phase the
+busiest 4,096-cycle window carried exactly the share (128 of 128, and 16 of 16), and background
+traffic used 1,127 beats in 40,000 cycles at a share of 128. In the reserve phase 424 metadata
+reads were issued while all 44 shared slots were busy, and no metadata read waited more than 27
+cycles. In the blocked phase tenants 1 to 3 carried 3,337, 6,661 and 9,963 beats in 20,000
+cycles, and the blocked tenant 39. In the bg_rate phase 2,000 background reads and 2,000
+background writes were admitted in 2,000 cycles. The latency checks covered 329,762 R beats and
+64,716 grants to an empty AR queue.
+
+The background waits, from a request's valid to its grant:
+
+=============================== ========== ============ =========== ========================
+Phase and weights               Grants     Mean wait    Longest     Bound checked
+=============================== ========== ============ =========== ========================
+turn, 1/1/1/1 (tenant 0)        293        115.4        1,577       18,601 ((K + 1) N + 1)
+turn, 1/15/15/15 (tenant 0)     288        117.2        1,705       153,001 ((K + 1) N + 1)
+stream, 1/1/1/1 (tenant 0)      16         5,711.0      8,707       134,571 (G)
+all_bg, 1/1/1/1 (all tenants)   24         8,788.5 to   22,015      134,771 (G)
+                                           10,943.5
+=============================== ========== ============ =========== ========================
+
+In the stream phase 6 of the 16 background grants were 16-beat migration reads, about one per 4,352
+cycles of drain at the share of 16. Across all phases 667 background requests were granted in their
+tenant's turn, and no tenant had more than 4 foreground grant cycles while one of its background
+requests stayed ready. The longest waits are those of the smallest share, where each 16-beat burst
+waits for the window to drain.
 
 Timing
 ~~~~~~
 
 ``make synth-unit UNIT=memport`` synthesizes the unit at the slow corner with the 3,125 ps clock
-and a third of the cycle taken at every port.
+and a third of the cycle taken at every port. It was run once, with the background turn and the
+claims in, at 4 threads (25,382 cells, 5,592 registers). Two later changes were not synthesized:
+the claim's path vectors and the held group lookup were padded to a power of two, and two port
+lists were re-indented.
+
+The figures of that run:
 
 ====================================================== ==========================================
 Figure                                                 Result
 ====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +51.0 ps, no endpoint failing
-Worst setup slack, without wires                       +198.4 ps
-Estimate with layout wires, clock tree and buffers     met, 31 ps to spare
+Worst setup slack, wires estimated by fan-out          +226.1 ps, no endpoint of 6,875 failing
+Worst setup slack, without wires                       +376.5 ps
+Estimate with layout wires, clock tree and buffers     -20 ps (not met)
 ====================================================== ==========================================
 
-The longest paths run from the request inputs through the candidate checks and the choice to the
-deficit charge registers, the read slot pool and the read slot table. The share, the room and the
-limiter's adders come from flops, and the choice among the eight read requesters is a tree, so
-the extra requesters cost no slack.
+The longest register paths run from the request inputs through the candidate checks and the
+choice to the charge registers of the deficits and the limiter. The share, the room, the claim
+and the cross-channel checks of the turn and the served set come from flops, and the choice among
+the eight read requesters is a tree. The layout estimate misses on the paths from a read
+request input through the choice to ``o_rd_ready`` (for example ``i_rd[211]`` to
+``o_rd_ready[4]``), which only ports bound. Both port budgets are a third of the cycle, and the
+candidate check now also selects the tenant's turn flag, hold flags and served bit. The previous
+tree met that estimate with 31 ps to spare. The earlier tree gave +51.0 ps and
++198.4 ps for the first two figures. That run was not repeated with the present settings, so the
+difference is not put down to the change.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-* No formal proof of the grant bound has been run. The bound is derived above (Grant bound).
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
   borrowed, and prints both. Only the blocked phase checks the outcome of those moves.
-* The background turn, the served set and the claims are specified but not yet in the RTL, the
-  proof or the testbench. The figures above were measured before them. The check that no
-  background request is granted while a foreground request of its tenant is a candidate must
-  then allow the turn.
+* The grant proof covers N\ :sub:`t` and (K + 1) N\ :sub:`t` + 1 with the turn, the served set
+  and free claims (``formal.rst``, Grant bound). The claims of the limiter and G\ :sub:`t` are
+  checked in simulation only. The second harness for the claims has not been written.
+* The layout estimate of the unit misses by 20 ps on the paths from the read request inputs to
+  ``o_rd_ready`` (Timing).
+* No top-level test holds a tenant's own foreground at the port long enough to show its jobs
+  starving without the turn, so the checker's background bounds have no deliberate test bug
+  there (``formal.rst``, Deliberate test bugs of the checkers). The turn phase of
+  ``tb_memport`` and the bug F6 of the grant proof show that fault.
+* ``stream`` and ``all_bg`` check that the bursts get through and stay within G\ :sub:`t`, but
+  they were not run against a copy whose claim belongs to a tenant and ends on any of its
+  background grants, only against one with no claim at all.
