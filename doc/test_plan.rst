@@ -543,16 +543,23 @@ Job progress and the allocator fence
 
 These tests live in ``dv/tests/tb_tests_jobs.sv``. The two starvation tests load the block the way
 the background turn of the memory port is meant for: tenant 0 keeps its own reads going while its
-own jobs hold both migration buffers. The job bounds of the interface specification (Tenant
-isolation: background grants, job duration and parked requests) are computed by the testbench in
-one place, from the weights, K = 4 and H = 4,352, with R and W taken as the longest read and write
-latency that the DRAM model gave in the run. At equal weights they come to about 85 million cycles
-for a relayout and 3.9 billion for a parked request, far beyond any simulation, so a test can only
-fail on them if a job never ends. The tests therefore also check the background turn, which the
-specification states per grant cycle. We count tenant 0's foreground AR and AW handshake cycles at
-the memory port since its last background one, while its jobs hold both buffers. A job without a
-request ready spends at most its on-chip steps (2,048 cycles) and one response wait between two
-accesses, so the run may be at most K plus twice that (about 4,250 with the latencies of the run).
+own jobs hold both migration buffers. The reads are single lines of eight raw pages whose entries
+stay in the translation cache, on IDs that no checked request uses, with up to 48 in flight (the
+16 reserved and 32 shared trackers) and a DRAM latency of 4 cycles. They go on until the checked
+requests complete, or until a watchdog of 100,000 cycles from the parks fails the test and stops
+the load. A job needs a few hundred cycles under this load, and the bounds below are far larger,
+so the watchdog only catches a job that the tenant's own reads hold back for good.
+
+The job bounds of the interface specification (Tenant isolation: background grants, job duration
+and parked requests) are computed by the testbench in one place, from the weights, K = 4 and
+H = 4,352, with R and W taken as the longest read and write latency that the DRAM model gave in
+the run. At equal weights they come to about 131 million cycles for a relayout and 5.8 billion for
+a parked request, far beyond any simulation, so a test can only fail on them if a job never ends.
+The tests therefore also check the background turn, which the specification states per grant
+cycle. We count tenant 0's foreground AR and AW handshake cycles at the memory port since its last
+background one, while its jobs hold both buffers. A job without a request ready spends at most its
+on-chip steps (2,048 cycles) and one response wait between two accesses, so the run may be at most
+K plus twice that (about 4,250 with the latencies of the run).
 
 The allocator test injects SLVERR on the allocator's own writes only. The DRAM model picks them
 by their AWUSER (metadata class, background) and by address (frame records and the data area,
@@ -567,20 +574,22 @@ chunk of an entry must lie in the data area.
 ====================== ============================================================ ==========
 Test                   Stimulus and checks                                          Covers
 ====================== ============================================================ ==========
-job_starve_other       4,096 pages per tenant at weight 1, pages 0 to 15 of tenants Isolation
-                       0 and 1 COLD by RESTORE, and a DRAM latency of 8 to 16
-                       cycles. Tenant 0 keeps 64 single-line reads in flight, half
-                       on eight raw pages and half on 4,032 pages that need fills.
-                       It then parks an overflowing line on a 1 KB page and a read
-                       of a COLD page, so its relayout and promotion take both
-                       buffers, and 300 cycles later tenant 1 parks a read of its
-                       own COLD page and an overflowing line on its 1 KB page.
-                       Tenant 1's requests must complete within 19 T, and tenant
-                       0's foreground runs must stay within the limit above while
-                       its jobs hold the buffers. The COLD pages must end HOT.
+job_starve_other       64 pages per tenant at weight 1, pages 0 to 15 of tenants 0    Isolation
+                       and 1 COLD by RESTORE, and a DRAM latency of 4 cycles.
+                       Tenant 0 keeps up to 48 single-line reads of eight raw
+                       pages in flight. It then parks an overflowing line on a 1 KB
+                       page and a read of a COLD page, so its relayout and
+                       promotion take both buffers, and 300 cycles later tenant 1
+                       parks a read of its own COLD page and an overflowing line on
+                       its 1 KB page. Both of tenant 1's requests must complete
+                       under tenant 0's reads within the watchdog and within 19 T,
+                       and tenant 0's foreground runs must stay within the limit
+                       above while its jobs hold the buffers. The COLD pages must
+                       end HOT.
 job_starve_own         The same load. Tenant 0's second write on its relayout's     Isolation
-                       page waits for the hold and must complete within the
-                       relayout's bound (154 P + 2,048), with the same run check.
+                       page waits for the hold and must complete under the reads
+                       within the watchdog and within the relayout's bound
+                       (196 P + 2,048), with the same run check.
 alloc_write_error      DATA_LIMIT 160 frames above DATA_BASE, pages 0 to 15 of      Allocator
                        every tenant COLD by RESTORE and five 1 KB pages each. A     fence
                        round of 60 requests per tenant (overflowing lines, first
@@ -603,19 +612,24 @@ alloc_write_error      DATA_LIMIT 160 frames above DATA_BASE, pages 0 to 15 of  
                        with no SLVERR and no job error, and the image checks clean.
 ====================== ============================================================ ==========
 
-The three tests ran on seed 1 in the simulator (``make test-top DV_REGRESSION="job_starve_other:1
-job_starve_own:1 alloc_write_error:1"``) on the tree that has neither the background turn nor
-the fence. They have not run in Verilator.
+alloc_write_error ran on seed 1 in the simulator (``make test-top DV_REGRESSION="job_starve_other:1
+job_starve_own:1 alloc_write_error:1"``) on the tree that has neither the background turn nor the
+fence. The two starvation tests ran on seed 1 in the simulator (``make test-top
+DV_REGRESSION="job_starve_other:1 job_starve_own:1"``) on the tree without the background turn
+and again on the same tree with the background turn merged in, and gave the same figures on both.
+None of the three has run in Verilator.
 
 =================== ======= ==================================================================
 Test                Result  Figures
 =================== ======= ==================================================================
-job_starve_other    PASS    Tenant 1's COLD read took 742 cycles and its overflowing write 667
-                            (19 T = 3,885,934,682 with R = 30 and W = 74). Tenant 0's longest
+job_starve_other    PASS    Tenant 0 read 0.46 lines per cycle (0.59 port beats per cycle).
+                            Tenant 1's COLD read took 542 cycles and its overflowing write 605
+                            (19 T = 5,845,621,852 with R = 23 and W = 76). Tenant 0's longest
                             run of foreground grant cycles while its jobs held the buffers was
-                            29 (limit 4,248).
-job_starve_own      PASS    Tenant 0's write on its relayout's page took 52 cycles (relayout
-                            bound 85,126,934), and the relayout itself 458.
+                            52 (limit 4,252). The watchdog did not fire.
+job_starve_own      PASS    Tenant 0 read 0.42 lines per cycle. Its write on its relayout's
+                            page took 154 cycles (relayout bound 131,092,924), and the relayout
+                            itself 379. The watchdog did not fire.
 alloc_write_error   FAIL    13 allocator writes failed from cycle 39,973. ALLOC_FENCED and IRQ
                             ALLOC_FENCE stayed clear, the FLUSH wrote the magic word, two pages
                             of tenant 1 held one 256 B chunk and two more had entries with
@@ -881,14 +895,18 @@ Known weaknesses
   ingress pipeline ahead of the miss, where F\ :sub:`t` counts from the miss. update_hol takes R
   and W of B\ :sub:`t` from the tenant's own accesses, while the DRAM model answers tenant 0's
   reads 80,000 cycles late on purpose.
-* job_starve_other and job_starve_own pass on the tree without the background turn (see Job
-  progress and the allocator fence), so they do not show the starvation that the turn removes.
-  The end-to-end bounds cannot be reached in a simulation, and the run check has to allow for the
-  jobs' on-chip steps and response waits, which the ports cannot tell apart from a wait at the
-  memory port. Tenant 0 alone does not load the port enough for its foreground to wait in every
-  cycle. Variants of the load run by hand outside the test (reads of cached pages only, 16-line
-  reads and writes, tenants 2 and 3 saturating as well, tenant 0 at weight 1 or 15 against 15,
-  ARREADY at 15% to 60%) held no job back for more than about 2,500 cycles either.
+* job_starve_other and job_starve_own pass on the tree without the background turn, with the
+  same figures as with it, so they do not show the starvation that the turn removes. Under their
+  load tenant 0's reads reach about 0.46 lines per cycle, and the block lets its jobs through
+  within a few hundred cycles. Variants run by hand outside the test on the tree without the turn
+  did not hold a job back either: one page with 16 reads in flight, 4-line and 16-line reads,
+  ARREADY at 15% and 30%, tenants 2 and 3 saturating as well at weight 1 and 15, and half of
+  tenant 0's requests 16-line writes. The longest run of foreground grant cycles between two
+  background ones was 217, and no job took more than about 1,300 cycles. The load of
+  err_memory_two_paths, run by hand with and without its injected errors, completed every parked
+  write within 433 cycles. The end-to-end bounds cannot be reached in a simulation, and the run
+  check has to allow for the jobs' on-chip steps and response waits, which the ports cannot tell
+  apart from a wait at the memory port.
 * alloc_error_exact checks no image after an error on an allocator write, because the header or
   record that the write carried may be stale in DRAM, as the allocator specification allows.
 * The reference model keeps no account of space or charges. A directed test marks each write

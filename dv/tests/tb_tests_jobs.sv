@@ -9,22 +9,30 @@ package tb_tests_jobs_pkg;
   // Bounds of the interface specification (Tenant isolation), in cycles
   localparam longint BG_TURN = 4;
   localparam longint BG_DRAIN = 17 * 256;
+  localparam longint BG_PATHS = 5;
   localparam longint JOB_ONCHIP = 2048;
-  localparam longint RELAYOUT_ACCESSES = 154;
-  localparam longint PROMOTION_ACCESSES = 370;
+  localparam longint RELAYOUT_ACCESSES = 196;
+  localparam longint PROMOTION_ACCESSES = 460;
   localparam longint PARKED_JOBS = 19;
 
-  function automatic longint background_bound(int weights[NUM_TENANTS], int t, longint read_latency);
-    longint bound = (BG_TURN + 1) * tb_tests_isolation_pkg::grant_bound(weights, t) + 1;
+  function automatic longint larger(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Background grants: G with C the longest claim of any tenant
+  function automatic longint background_bound(int weights[NUM_TENANTS], int t, longint read_latency,
+                                              longint write_latency);
+    longint claim = 0;
     for (int v = 0; v < NUM_TENANTS; v++)
-      bound += read_latency + BG_DRAIN + (BG_TURN + 1) * tb_tests_isolation_pkg::grant_bound(weights, v) + 2;
-    return bound;
+      claim = larger(claim, larger(read_latency, write_latency) + BG_DRAIN +
+                     (BG_TURN + 1) * tb_tests_isolation_pkg::grant_bound(weights, v) + 2);
+    return (BG_TURN + 1) * tb_tests_isolation_pkg::grant_bound(weights, t) + 1 + BG_PATHS * claim;
   endfunction
 
   function automatic longint access_bound(int weights[NUM_TENANTS], int t, longint read_latency,
                                           longint write_latency);
-    return 5 * background_bound(weights, t, read_latency) +
-        (read_latency > write_latency ? read_latency : write_latency);
+    return BG_PATHS * background_bound(weights, t, read_latency, write_latency) +
+        larger(read_latency, write_latency);
   endfunction
 
   // Job duration and parked requests
@@ -41,18 +49,27 @@ package tb_tests_jobs_pkg;
   // on-chip steps and one response wait between two accesses, and two jobs of the tenant can do
   // so at once, so that is what a run of foreground grant cycles may add.
   function automatic longint turn_run_bound(longint read_latency, longint write_latency);
-    return BG_TURN + 2 * (JOB_ONCHIP + (read_latency > write_latency ? read_latency : write_latency));
+    return BG_TURN + 2 * (JOB_ONCHIP + larger(read_latency, write_latency));
   endfunction
 
-  // Load of the starvation tests
+  // Load of the starvation tests. Tenant 0 may hold 16 reserved and 32 shared trackers, and its
+  // reads use IDs that no checked request uses, so none of them waits behind a parked read.
   localparam int SATURATE_FIRST = 16;
   localparam int SATURATE_PAGES = 8;
-  localparam int SATURATE_LIMIT = 64;
-  localparam int FILL_FIRST = 64;
-  localparam int FILL_PAGES = 4096;
-  localparam longint STARVE_WINDOW = 60000;
+  localparam int SATURATE_LIMIT = 48;
+  localparam int SATURATE_ID_FIRST = 16;
+  localparam int SATURATE_IDS = 32;
+  localparam int STARVE_PAGES = 64;
+  localparam int WARM_CYCLES = 2000;
   localparam int TIGHT_PAGE = 32;
   localparam int COLD_PAGE = 0;
+
+  // The checked requests must complete while tenant 0 keeps reading. A memory port that lets a
+  // tenant's reads hold its own jobs back keeps them waiting for as long as the reads go on, so
+  // the watchdog is what ends such a run. We set it at 100,000 cycles, far above the few hundred
+  // a job takes under this load and far below the specification's bounds (a single job access
+  // alone may take about 670,000 cycles).
+  localparam longint STARVE_WATCHDOG = 100000;
 
   // Allocator write errors, in parts per 10,000 of its writes to records and chunk headers
   localparam int ALLOC_WRITE_ERROR_RATE = 300;
@@ -81,14 +98,13 @@ package tb_tests_jobs_pkg;
     int unsigned reads;
   endclass
 
-  // Single-line reads, half of them on raw pages in the translation cache and half spread far
-  // beyond it, so the tenant has fills and data reads waiting at the memory port
+  // Single-line reads of raw pages that stay in the translation cache, kept at the tenant's
+  // tracker limit
   task automatic saturate_reads(tb_env env, int port, starve_state state);
     while (!state.stop) begin
-      longint unsigned hpn = env.rng.percent(50) ?
-          env.page_of(port, SATURATE_FIRST + int'(env.rng.range(0, SATURATE_PAGES - 1))) :
-          env.page_of(port, FILL_FIRST + int'(env.rng.range(0, FILL_PAGES - FILL_FIRST - 1)));
+      longint unsigned hpn = env.page_of(port, SATURATE_FIRST + int'(env.rng.range(0, SATURATE_PAGES - 1)));
       axi_txn t = env.new_txn(port, 1'b0, hpn, 64 * int'(env.rng.range(0, 63)), 0);
+      t.id = HOST_ID_W'(SATURATE_ID_FIRST + int'(env.rng.range(0, SATURATE_IDS - 1)));
       while (env.master[port].outstanding >= SATURATE_LIMIT && !state.stop) env.cycles(1);
       if (state.stop) break;
       env.master[port].push(t);
@@ -106,10 +122,17 @@ package tb_tests_jobs_pkg;
     end
   endtask
 
+  function automatic longint last_done(axi_txn waited[$]);
+    longint last = 0;
+    foreach (waited[i]) last = larger(last, waited[i].t_done);
+    return last;
+  endfunction
+
   // Pages 0 to 15 of tenants 0 and 1 start COLD. Tenant 0 has raw pages to read and a tight page
-  // to overflow, and tenant 1 a tight page of its own.
+  // to overflow, and tenant 1 a tight page of its own. Writing the raw pages leaves their entries
+  // in the translation cache.
   task automatic starve_setup(tb_env env);
-    env.program_tenants(FILL_PAGES, 16'h100);
+    env.program_tenants(STARVE_PAGES, 16'h100);
     tb_tests_cold_pkg::preload_cold_tenants(env, 2);
     env.write_reg(env.tenant_reg(0, TREG_SHARED_TRK_CAP), 32);
     for (int page = SATURATE_FIRST; page < SATURATE_FIRST + SATURATE_PAGES; page++)
@@ -119,18 +142,23 @@ package tb_tests_jobs_pkg;
     env.wait_idle();
   endtask
 
-  // Tenant 0 saturates reads while its relayout and promotion run. Tenant 1 then parks a COLD read
-  // and an overflowing write, and tenant 0 writes a second line on its relayout's page.
+  // Tenant 0 saturates the memory port with reads while its relayout and promotion run. Tenant 1
+  // then parks a COLD read and an overflowing write, and tenant 0 writes a second line on its
+  // relayout's page. The load goes on until the checked requests complete or the watchdog fires.
   task automatic job_starve(tb_env env, string name, bit check_own);
     int weights[NUM_TENANTS] = '{default: 1};
-    longint window = STARVE_WINDOW;
     starve_state state = new();
     axi_txn overflow;
     axi_txn own_cold;
     axi_txn own_write;
     axi_txn other[$];
+    axi_txn checked[$];
     axi_txn every[$];
     bit done;
+    bit fired;
+    int unsigned completed_start;
+    longint load_start;
+    longint load_end;
     longint started;
     longint other_worst = 0;
     longint own_latency;
@@ -143,24 +171,29 @@ package tb_tests_jobs_pkg;
     longint parked;
     longint hold;
     longint run_bound;
-    env.watchdog_cycles = int'(4 * window);
-    tb_tests_cold_pkg::cold_wait_cycles = int'(4 * window);
+    real read_rate;
+    real beat_rate;
+
+    // The port watchdog must not fire before the test's own
+    env.watchdog_cycles = int'(2 * STARVE_WATCHDOG);
+    tb_tests_cold_pkg::cold_wait_cycles = int'(2 * STARVE_WATCHDOG);
     starve_setup(env);
 
-    // Short DRAM latency, so the reads are limited by the block and not by the memory
-    env.dram.base_latency = 8;
-    env.dram.extra_latency = 8;
-
+    // Short memory latency, so the reads are limited by the block and not by the memory
+    env.dram.base_latency = 4;
+    env.dram.extra_latency = 0;
     fork
       saturate_reads(env, 0, state);
     join_none
-    env.cycles(3000);
+    env.cycles(WARM_CYCLES);
     env.dram.beats_by_tenant = '{default: 0};
     env.dram.beats_total = 0;
     env.dram.measure_from = tb_cycle;
-    env.dram.measure_to = tb_cycle + window;
+    env.dram.measure_to = -1;
     env.dram.max_read_latency = '{default: 0};
     env.dram.max_write_latency = '{default: 0};
+    load_start = tb_cycle;
+    completed_start = env.master[0].completed;
 
     // Tenant 0's two jobs take both buffers
     overflow = tb_tests_cold_pkg::random_line_write(env, 0, env.page_of(0, TIGHT_PAGE), 5);
@@ -185,56 +218,69 @@ package tb_tests_jobs_pkg;
     started = tb_cycle;
 
     // Tenant 0's jobs hold both buffers until its relayout's B or tenant 1's first job request
-    every = {other, own_write, overflow};
     fork
       begin
-        while (overflow.t_done == 0 && env.dram.last_bg_request[1] < other_issue &&
-               tb_cycle - jobs_start < window)
-          env.cycles(1);
+        while (overflow.t_done == 0 && env.dram.last_bg_request[1] < other_issue) env.cycles(1);
         env.dram.watch_bg_turn = 1'b0;
         jobs_end = tb_cycle;
       end
     join_none
-    wait_done(env, every, window, done);
-    $display("%s: %0d cycles of saturation after the parks, %0d reads of tenant 0, port beats %0d %0d %0d %0d",
-             name, tb_cycle - started, state.reads, env.dram.beats_by_tenant[0], env.dram.beats_by_tenant[1],
-             env.dram.beats_by_tenant[2], env.dram.beats_by_tenant[3]);
-    if (!done) $display("%s: requests still parked when the saturation stops", name);
+
+    // Load until the checked requests complete
+    if (check_own) checked.push_back(own_write);
+    else checked = other;
+    wait_done(env, checked, STARVE_WATCHDOG, done);
+    load_end = tb_cycle;
+    fired = !done;
+    read_rate = real'(env.master[0].completed - completed_start) / real'(load_end - load_start);
+    beat_rate = real'(env.dram.beats_by_tenant[0]) / real'(load_end - load_start);
+    $display("%s: tenant 0 read %0.2f lines and moved %0.2f port beats per cycle over %0d cycles, port beats %0d %0d %0d %0d",
+             name, read_rate, beat_rate, load_end - load_start, env.dram.beats_by_tenant[0],
+             env.dram.beats_by_tenant[1], env.dram.beats_by_tenant[2], env.dram.beats_by_tenant[3]);
+    if (fired) begin
+      tb_error($sformatf("watchdog: %s: checked requests still waiting at cycle %0d, %0d cycles after the parks, under tenant 0's reads",
+                         name, load_end, load_end - started));
+      foreach (checked[i])
+        if (checked[i].t_done == 0)
+          $display("%s: still waiting %s accepted at %0d", name, checked[i].describe(),
+                   checked[i].t_accept);
+    end
     state.stop = 1'b1;
     while (env.dram.watch_bg_turn) env.cycles(1);
-    every.push_back(own_cold);
-    wait_done(env, every, 4 * window, done);
+    every = {other, own_write, overflow, own_cold};
+    wait_done(env, every, STARVE_WATCHDOG, done);
     if (!done) tb_error($sformatf("%s: parked requests did not end once the load stopped", name));
+    else if (fired)
+      $display("%s: the parked requests ended at cycle %0d, %0d cycles after tenant 0's reads stopped",
+               name, last_done(every), last_done(every) - load_end);
 
     // Bounds with R and W the longest latencies the DRAM model gave
     read_worst = 0;
     write_worst = 0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      if (env.dram.max_read_latency[t] > read_worst) read_worst = env.dram.max_read_latency[t];
-      if (env.dram.max_write_latency[t] > write_worst) write_worst = env.dram.max_write_latency[t];
+      read_worst = larger(read_worst, env.dram.max_read_latency[t]);
+      write_worst = larger(write_worst, env.dram.max_write_latency[t]);
     end
-    for (int t = 0; t < 2; t++)
-      if (access_bound(weights, t, read_worst, write_worst) > access)
-        access = access_bound(weights, t, read_worst, write_worst);
+    for (int t = 0; t < 2; t++) access = larger(access, access_bound(weights, t, read_worst, write_worst));
     parked = parked_bound(job_bound(PROMOTION_ACCESSES, access));
     hold = job_bound(RELAYOUT_ACCESSES, access);
     run_bound = turn_run_bound(read_worst, write_worst);
 
     foreach (other[i]) begin
-      longint latency = other[i].t_done == 0 ? 8 * window :
+      longint latency = other[i].t_done == 0 ? -1 :
           other[i].write ? write_latency(other[i]) : read_latency(other[i]);
       $display("%s: tenant 1 %s took %0d cycles, parked bound 19 T = %0d", name, other[i].describe(),
                latency, parked);
-      if (latency > other_worst) other_worst = latency;
+      other_worst = larger(other_worst, latency);
     end
-    own_latency = own_write.t_done == 0 ? 8 * window : write_latency(own_write);
+    own_latency = own_write.t_done == 0 ? -1 : write_latency(own_write);
     $display("%s: tenant 0's write on its relayout's page took %0d cycles, relayout bound %0d; relayout %0d cycles, promotion read %0d",
              name, own_latency, hold, overflow.t_done == 0 ? -1 : write_latency(overflow),
              own_cold.t_done == 0 ? -1 : read_latency(own_cold));
     $display("%s: while tenant 0's jobs ran (%0d cycles), at most %0d of its foreground grant cycles came between two background ones, limit %0d from K = %0d",
              name, jobs_end - jobs_start, env.dram.fg_since_bg_peak[0], run_bound, BG_TURN);
     $display("%s: R %0d, W %0d, G %0d, P %0d", name, read_worst, write_worst,
-             background_bound(weights, 0, read_worst), access);
+             background_bound(weights, 0, read_worst, write_worst), access);
     if (env.dram.fg_since_bg_peak[0] > run_bound)
       tb_error($sformatf("%s: tenant 0 had %0d foreground grant cycles in a row while its jobs waited, limit %0d",
                          name, env.dram.fg_since_bg_peak[0], run_bound));
