@@ -352,6 +352,81 @@ reset_mid_job              Reset during a promotion and during a demotion, each 
                            and promoted again.
 ========================== ============================================================ ==========
 
+Epoch scanner and stop window
+-----------------------------
+
+These tests live in ``dv/tests/tb_tests_scan.sv`` and follow the interface specification's
+hot bits, four lookups in flight and the demotion's stop window (Demotion, Access bits and
+epochs). They build pages as the cold tests do, and they judge the scanner by DEMOTIONS,
+DEMO_ABANDONED, TOKENS_LEFT, EPOCH_COUNT, EPOCH_SKIPPED and the entry types in DRAM, which a
+FLUSH writes back before the test reads them. Where a test needs a job in a given state, the
+DRAM model holds the B of every background migration write until the test releases it
+(``hold_migr_b`` in ``tb_dram``), and it notes the cycle of the last such B handshake. Every
+test ends with the usual image check.
+
+========================== ============================================================ ==========
+Test                       Stimulus and checks                                          Covers
+========================== ============================================================ ==========
+scan_hot_during_scan       Region 1 holds HOT page A. A whole-page write to ZERO page   Hot bits
+                           B (offset 63) starts a rewrite whose chunk B is held across
+                           the clearing epoch. In the next epoch it is released at the
+                           scanner's first lookup in region 1, so B turns HOT while the
+                           scan is in the region. After two more idle epochs DEMOTIONS
+                           must read 2 and both pages must be COLD in DRAM.
+scan_marks_every_cycle     Region 1 holds two HOT pages, and one of them is read on     Access
+                           every cycle from before the epoch until its scan ends.       bits
+                           Region 2's two HOT pages are idle. DEMOTIONS must read 2
+                           after that epoch, 2 after the next (the marks met the
+                           clear) and 4 after the one after.
+scan_tokens_mid_region     Six HOT pages in region 1 and DEMOTE_TOKENS of 2. Each of    Hot bits,
+                           three epochs must demote the next two in ascending HPN       tokens
+                           order, with TOKENS_LEFT 0, and the fourth nothing, with
+                           TOKENS_LEFT 2. The entry types are read after every epoch.
+scan_abandoned_candidate   Region 1 holds HOT pages P0 and P1. A write to P0 is         Hot bits,
+                           accepted while P0's chunk writes wait for their B, so P0     stop
+                           gives up and P1 commits. The write's mark makes the next     window
+                           epoch demote nothing, and the one after must demote P0.
+scan_failed_candidate      As above, with an error response on the first migration      Hot bits,
+                           read instead of the write. JOB_ERRORS must rise by 1 and     errors
+                           STATUS.MIG_ERR be set, P1 must commit, and the very next
+                           epoch must demote P0.
+scan_flush_resume          One HOT page in each of 16 regions. FLUSH at the first       Flush
+                           chunk read of the scan's demotions: the image is checked
+                           for structure, SCAN_BUSY must still be set unless all 16
+                           were demoted, and DEMOTIONS must not move for 3,000 cycles.
+                           After RESUME all 16 must be demoted once.
+scan_init_restore          Two HOT pages in region 15, FLUSH, reset and RESTORE, which  Init,
+                           sets every hot bit. RESTORE is written 300 cycles into the   restore
+                           second epoch's scan of all 16 regions, and two epochs later
+                           DEMOTIONS must read 2. After another RESTORE, INIT is
+                           written in such a scan. The pages must then read zero, and
+                           a new page must be demoted by the second epoch after INIT.
+scan_reset                 Reset while the scan of 16 candidates queues its demotions,  Reset
+                           with a read and a write valid in the first cycle after
+                           reset. After INIT one new HOT page must be demoted by the
+                           second epoch.
+scan_epoch_mid_scan        EPOCH_CYCLES of 2,000 while the scan of 16 candidates runs.  Epoch
+                           EPOCH_COUNT must rise by 1, EPOCH_SKIPPED by the scan's      during a
+                           length over 2,000 (plus or minus 1, because the timer's      scan
+                           phase is free), TOKENS_LEFT must read 0 and all 16 pages
+                           must be demoted once.
+demote_window_close        Four rounds, each with its own region and one token. The     Stop
+                           demotion's chunk B responses are held, all but one are       window,
+                           answered, and the last is answered in the cycle of a         closing
+                           write's or read's handshake or one cycle before it. In the   edge
+                           window the demotion must give up with nothing promoted.
+                           After it the demotion must commit and the request be served
+                           by one promotion. The handshake cycle is checked against
+                           the B, and the page must read back and end HOT.
+demote_window_open         Tenant 1 reads 2,048 other pages after the clearing epoch,   Stop
+                           so tenant 0's page is not cached and the scanner reads its   window,
+                           entry from DRAM. At that read a write is presented with its  opening
+                           W data held until the demotion's first chunk read, and the   edge
+                           demotion must give up with nothing promoted. In a second
+                           round a read is presented there, and either outcome is
+                           allowed but no promotion.
+========================== ============================================================ ==========
+
 Page release
 ------------
 
@@ -436,39 +511,66 @@ at the top level. Each took 23 to 63 s. The tests have not run in Verilator yet.
 Measurements
 ------------
 
-============================= ===================== ================================================
-Target                        Test                  Figure
-============================= ===================== ================================================
-``make measure-latency``      measure_latency       Idle read of a hot line whose entry is cached:
-                                                    cycles from the AR handshake to the first R
-                                                    beat, minus the DRAM model's latency for that
-                                                    read. Target 16.
-``make measure-share``        measure_share         All ports read 32 hot pages each at random,
-                                                    equal weights. Each tenant's share of port
-                                                    beats over 100,000 cycles. Target 25% +/- 3%.
-``make measure-churn-share``  measure_churn_share   The same, with tenant 0 reading 16 COLD pages
-                                                    (loaded by RESTORE) and 16 HOT pages at a
-                                                    QUOTA equal to its USAGE, so its promotions
-                                                    are skipped. Shares of tenants
-                                                    1 to 3 over 100,000 cycles. Target: each
-                                                    within 5% of 25% (23.75% to 26.25%), and
-                                                    above that only by what tenant 0 got below
-                                                    25%, with at least one promotion skipped.
-``make measure-job-rate``     measure_job_rate      A write of 64 random lines overflows a 1 KB
-                                                    all-REP8 page, which a rewrite job lays out again as
-                                                    a raw 4 KB page, at the default BG_SHARE with no
-                                                    other traffic and a fixed 64-cycle DRAM read
-                                                    latency. The figure is the write's AW-to-B time
-                                                    minus that of the same write on a raw page,
-                                                    which needs no job, over four pages. The test
-                                                    also prints the job's background traffic from
-                                                    its first request to its last beat, its R and W
-                                                    beats, and the cycles that the W beats of the
-                                                    new chunk (migration class) spread over. No
-                                                    target.
-============================= ===================== ================================================
+=============================== ===================== ================================================
+Target                          Test                  Figure
+=============================== ===================== ================================================
+``make measure-latency``        measure_latency       Idle read of a hot line whose entry is cached:
+                                                      cycles from the AR handshake to the first R
+                                                      beat, minus the DRAM model's latency for that
+                                                      read. Target 16.
+``make measure-share``          measure_share         All ports read 32 hot pages each at random,
+                                                      equal weights. Each tenant's share of port
+                                                      beats over 100,000 cycles. Target 25% +/- 3%.
+``make measure-churn-share``    measure_churn_share   The same, with tenant 0 reading 16 COLD pages
+                                                      (loaded by RESTORE) and 16 HOT pages at a
+                                                      QUOTA equal to its USAGE, so its promotions
+                                                      are skipped. Shares of tenants
+                                                      1 to 3 over 100,000 cycles. Target: each
+                                                      within 5% of 25% (23.75% to 26.25%), and
+                                                      above that only by what tenant 0 got below
+                                                      25%, with at least one promotion skipped.
+``make measure-churn-promote``  measure_churn_promote All ports read at random with equal weights.
+                                                      Tenant 0 reads 8 raw pages in one of four
+                                                      regions per started epoch, at a QUOTA equal to
+                                                      its USAGE with all 32 pages HOT, with
+                                                      EPOCH_CYCLES of 10,000 and DEMOTE_TOKENS of 8,
+                                                      so each region is demoted while idle and
+                                                      promoted when read again. Shares over 100,000
+                                                      cycles after three epochs. Target: tenants 1
+                                                      to 3 each within 5% of 25%, as for
+                                                      measure-churn-share, with at least one
+                                                      promotion and one demotion in the window. It
+                                                      prints PROMOTIONS, DEMOTIONS, PROMO_SKIPPED
+                                                      and DEMO_ABANDONED of the window.
+``make measure-scan``           measure_scan          Four 16 GiB partitions (the last one page
+                                                      short, as PART_LIMIT has 24 bits), 64 regions
+                                                      per tenant with one HOT page each, every
+                                                      DEMOTE_TOKENS 64, a fixed 64-cycle DRAM read.
+                                                      Cycles from the CTRL.EPOCH write until
+                                                      SCAN_BUSY clears, with the HOT pages' entries
+                                                      cached, with none cached, and with all 64
+                                                      entries of 8 regions cached. Target: the
+                                                      specification's scan time, the larger of
+                                                      V + 2P + 16 + 64 C max(1/r, T/4) with r = 1
+                                                      and (H - 5) D, with D taken from the last four
+                                                      demotions. Each measured scan has a watchdog
+                                                      of 1,000,000 cycles, and each clearing epoch
+                                                      before it one of 60,000.
+``make measure-job-rate``       measure_job_rate      A write of 64 random lines overflows a 1 KB
+                                                      all-REP8 page, which a rewrite job lays out again as
+                                                      a raw 4 KB page, at the default BG_SHARE with no
+                                                      other traffic and a fixed 64-cycle DRAM read
+                                                      latency. The figure is the write's AW-to-B time
+                                                      minus that of the same write on a raw page,
+                                                      which needs no job, over four pages. The test
+                                                      also prints the job's background traffic from
+                                                      its first request to its last beat, its R and W
+                                                      beats, and the cycles that the W beats of the
+                                                      new chunk (migration class) spread over. No
+                                                      target.
+=============================== ===================== ================================================
 
-Each prints its figure, and the first two print PASS or FAIL against their target. The figures
+Each prints its figure, and all but measure-job-rate print PASS or FAIL against their target. The figures
 from the integrated design are under Results below.
 
 Isolation, error and quota tests

@@ -34,6 +34,20 @@ DV_RELEASE_TESTS := \
   release_refused:1 \
   release_buffers:1
 
+# Epoch scanner with hot bits, and the demotion's stop window
+DV_SCAN_TESTS := \
+  scan_hot_during_scan:1 \
+  scan_marks_every_cycle:1 \
+  scan_tokens_mid_region:1 \
+  scan_abandoned_candidate:1 \
+  scan_failed_candidate:1 \
+  scan_flush_resume:1 \
+  scan_init_restore:1 \
+  scan_reset:1 \
+  scan_epoch_mid_scan:1 \
+  demote_window_close:1 \
+  demote_window_open:1
+
 # Traces beyond the formal proofs
 DV_PROPS_TESTS := \
   same_id_full:1 \
@@ -86,7 +100,8 @@ DV_REGRESSION := \
   alloc_error_exact:1 \
   quota_race:1 \
   $(DV_COLD_TESTS) \
-  $(DV_RELEASE_TESTS)
+  $(DV_RELEASE_TESTS) \
+  $(DV_SCAN_TESTS)
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
@@ -103,7 +118,7 @@ DV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 
 .PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
-  measure-job-rate test-dv-selftest lint-dv
+  measure-churn-promote measure-scan measure-job-rate test-dv-selftest lint-dv
 
 test-top:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" --random-state "$(call SIM_RANDOM_STATE,{seed},imc_top)" \
@@ -127,6 +142,12 @@ measure-share:
 
 measure-churn-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_churn_share:1
+
+measure-churn-promote:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_churn_promote:1
+
+measure-scan:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_scan:1
 
 measure-job-rate:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_job_rate:1

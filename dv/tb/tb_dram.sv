@@ -62,6 +62,12 @@ package tb_dram_pkg;
     longint armed_hit = -1;
     bit armed_hit_write;
 
+    // B of background migration writes held back until released, and the cycle of the last
+    // such B handshake
+    localparam longint HELD = 64'h7fff_ffff_ffff_ffff;
+    bit hold_migr_b;
+    longint migr_b_at = -1;
+
     // Every accepted AR, for monitors in the tests
     bit log_ar;
     tb_dram_burst ar_log[$];
@@ -414,6 +420,8 @@ package tb_dram_pkg;
         void'(writes_waiting_data.pop_front());
         check_write_overlap(burst);
         burst.ready_at = tb_cycle + write_latency + rng.range(0, write_extra);
+        if (hold_migr_b && burst.background() && burst.user[4:3] == CLASS_MIGR)
+          burst.ready_at = HELD;
         writes_waiting_b.push_back(burst);
       end
       return 1'b1;
@@ -433,6 +441,23 @@ package tb_dram_pkg;
                        ((burst.addr >> 6) + k) << 6
                        ));
           end
+        end
+      end
+    endfunction
+
+    function int held_migr_b();
+      int count = 0;
+      foreach (writes_waiting_b[i]) if (writes_waiting_b[i].ready_at == HELD) count++;
+      return count;
+    endfunction
+
+    // Held B responses answer from now on, all but the last few held
+    function void release_migr_b(int keep = 0);
+      int left = held_migr_b() - keep;
+      foreach (writes_waiting_b[i]) begin
+        if (left > 0 && writes_waiting_b[i].ready_at == HELD) begin
+          writes_waiting_b[i].ready_at = tb_cycle;
+          left--;
         end
       end
     endfunction
@@ -520,6 +545,7 @@ package tb_dram_pkg;
         @(posedge vif.clk);
         if (vif.rst_n && vif.bvalid && vif.bready) begin
           if (b_current.background()) bg_b_done[b_current.user[4:3]]++;
+          if (b_current.background() && b_current.user[4:3] == CLASS_MIGR) migr_b_at = tb_cycle;
           if (tb_cycle - b_current.t_accept > max_write_latency[b_current.tenant()])
             max_write_latency[b_current.tenant()] = tb_cycle - b_current.t_accept;
           if (!b_current.error)

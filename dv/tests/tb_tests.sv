@@ -1097,6 +1097,7 @@ package tb_tests_pkg;
         tb_tests_cold_pkg::run_cold_test(env, found);
         if (!found) tb_tests_release_pkg::run_release_test(env, found);
         if (!found) tb_tests_props_pkg::run_props_test(env, found);
+        if (!found) tb_tests_scan_pkg::run_scan_test(env, found);
         if (!found) tb_error($sformatf("unknown test %s", env.test_name));
       end
     endcase
