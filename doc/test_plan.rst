@@ -382,6 +382,12 @@ scan_tokens_mid_region     Six HOT pages in region 1 and DEMOTE_TOKENS of 2. Eac
                            three epochs must demote the next two in ascending HPN       tokens
                            order, with TOKENS_LEFT 0, and the fourth nothing, with
                            TOKENS_LEFT 2. The entry types are read after every epoch.
+scan_resume_point          Region 1 holds a random page at offset 3, whose demotion     Resume
+                           gives up for size, and demotable pages at 9 and 17, with     points
+                           one token per epoch. The four epochs must give up on the
+                           random page, demote 9, demote 17 and give up on the random
+                           page again, since each pass starts after the page that
+                           took the last token.
 scan_abandoned_candidate   Region 1 holds HOT pages P0 and P1. A write to P0 is         Hot bits,
                            accepted while P0's chunk writes wait for their B, so P0     stop
                            gives up and P1 commits. The write's mark makes the next     window
@@ -408,9 +414,9 @@ scan_reset                 Reset while the scan of 16 candidates queues its demo
 scan_epoch_mid_scan        EPOCH_CYCLES of 2,000 while the scan of 16 candidates runs.  Epoch
                            EPOCH_COUNT must rise by 1, EPOCH_SKIPPED by the scan's      during a
                            length over 2,000 (plus or minus 1, because the timer's      scan
-                           phase is free), TOKENS_LEFT must read 0 and all 16 pages
-                           must be demoted once.
-demote_window_close        Four rounds, each with its own region and one token. The     Stop
+                           phase is free), TOKENS_LEFT must read 1 of its 17 and all
+                           16 pages must be demoted once.
+demote_window_close        Four rounds, each from its own INIT with one token. The      Stop
                            demotion's chunk B responses are held, all but one are       window,
                            answered, and the last is answered in the cycle of a         closing
                            write's or read's handshake or one cycle before it. In the   edge
@@ -418,13 +424,13 @@ demote_window_close        Four rounds, each with its own region and one token. 
                            After it the demotion must commit and the request be served
                            by one promotion. The handshake cycle is checked against
                            the B, and the page must read back and end HOT.
-demote_window_open         Tenant 1 reads 2,048 other pages after the clearing epoch,   Stop
-                           so tenant 0's page is not cached and the scanner reads its   window,
-                           entry from DRAM. At that read a write is presented with its  opening
-                           W data held until the demotion's first chunk read, and the   edge
-                           demotion must give up with nothing promoted. In a second
-                           round a read is presented there, and either outcome is
-                           allowed but no promotion.
+demote_window_open         Two rounds from INIT. Tenant 1 reads 2,048 other pages after Stop
+                           the clearing epoch, so tenant 0's page is not cached and the window,
+                           scanner reads its entry from DRAM. At that read a write is   opening
+                           presented with its W data held until the demotion's first    edge
+                           chunk read, and the demotion must give up with nothing
+                           promoted. In the second round a read is presented there,
+                           and either outcome is allowed but no promotion.
 ========================== ============================================================ ==========
 
 Page release
@@ -533,7 +539,7 @@ Target                          Test                  Figure
                                                       Tenant 0 reads 8 raw pages in one of four
                                                       regions per started epoch, at a QUOTA equal to
                                                       its USAGE with all 32 pages HOT, with
-                                                      EPOCH_CYCLES of 10,000 and DEMOTE_TOKENS of 8,
+                                                      EPOCH_CYCLES of 10,000 and DEMOTE_TOKENS of 9,
                                                       so each region is demoted while idle and
                                                       promoted when read again. Shares over 100,000
                                                       cycles after three epochs. Target: tenants 1
@@ -545,13 +551,15 @@ Target                          Test                  Figure
 ``make measure-scan``           measure_scan          Four 16 GiB partitions (the last one page
                                                       short, as PART_LIMIT has 24 bits), 64 regions
                                                       per tenant with one HOT page each, every
-                                                      DEMOTE_TOKENS 64, a fixed 64-cycle DRAM read.
+                                                      DEMOTE_TOKENS 65 (so no pass moves its resume
+                                                      point), a fixed 64-cycle DRAM read.
                                                       Cycles from the CTRL.EPOCH write until
                                                       SCAN_BUSY clears, with the HOT pages' entries
                                                       cached, with none cached, and with all 64
                                                       entries of 8 regions cached. Target: the
                                                       specification's scan time, the larger of
-                                                      V + 2P + 16 + 64 C max(1/r, T/4) with r = 1
+                                                      V + 4P + 16 + L max(1/r, T/4) with r = 1,
+                                                      L = 64 C
                                                       and (H - 5) D, with D taken from the last four
                                                       demotions. Each measured scan has a watchdog
                                                       of 1,000,000 cycles, and each clearing epoch
@@ -797,6 +805,9 @@ point of ``dv/tests/cover_points.txt`` that no test reached. The points are:
 * A background window at three quarters of its share or more, and 32 memory reads in flight.
 * A write that made a demotion give up, a promotion queued right behind a demotion's commit, an
   epoch skipped while a scan runs, and a job aborted by an error response.
+* A request with its handshake in the cycle of a demotion's last chunk B and in the cycle after
+  it, a page turned HOT while the scan is in its region, and a request presented at the
+  scanner's read of an uncached entry.
 
 Covering an overflow with reads waiting, a first write to a ZERO page and a page under relayout
 with withheld W data would need the block's internal state. Those cases are set up by their
@@ -807,34 +818,45 @@ Results
 
 These are the results of the last runs on the integrated RTL (``rtl/imc.f``).
 
-=========================== ======================================================================
-Target                      Result
-=========================== ======================================================================
-``make test-dv-selftest``   3 simulations and 12 checker cases pass.
-``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
-                            slang: clean.
-``make test-top``           36 of the 41 runs pass, including every image check. The five known
-                            issues (model cases 3 and 4, update_hol, err_memory_two_paths and
-                            alloc_error_exact) fail as listed. All 42 cover points are
-                            reached. The five space, quota and watermark tests also pass on
-                            seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
-                            of 54 further runs on seeds 6 to 17 of the random, hot_spot,
-                            back_to_back, reset_traffic, wrap_narrow and error tests passed. mem_error seed 8 passed in simulation but its image
-                            check wanted DRAM behind a line whose write had failed. The checker
-                            no longer requires that, its image then checks clean, and the seed
-                            joined the list.
-``make test-top-verilator`` 29 runs pass and the same two known issues fail. 40 of the 41 cover
-                            points are reached (not the same-ID reads on consecutive cycles).
-                            This was run before the five space, quota and watermark tests
-                            joined the list. Those five pass on seed 1 in Verilator on their
-                            own, and the whole list has not been run again there.
-``make measure-latency``    15 cycles added to a 64-cycle memory read (target 16): PASS.
-``make measure-share``      25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
-                            (target 25% +/- 3%): PASS.
-``make measure-job-rate``   426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
-                            job's background traffic spans 547 cycles for 17 R and 65 W beats,
-                            and the 64 W beats of the new chunk spread over 121 cycles.
-=========================== ======================================================================
+=============================== ======================================================================
+Target                          Result
+=============================== ======================================================================
+``make test-dv-selftest``       3 simulations and 12 checker cases pass.
+``make lint-dv``                Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
+                                slang: clean.
+``make test-top``               36 of the 41 runs pass, including every image check. The five known
+                                issues (model cases 3 and 4, update_hol, err_memory_two_paths and
+                                alloc_error_exact) fail as listed. All 42 cover points are
+                                reached. The five space, quota and watermark tests also pass on
+                                seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
+                                of 54 further runs on seeds 6 to 17 of the random, hot_spot,
+                                back_to_back, reset_traffic, wrap_narrow and error tests passed. mem_error seed 8 passed in simulation but its image
+                                check wanted DRAM behind a line whose write had failed. The checker
+                                no longer requires that, its image then checks clean, and the seed
+                                joined the list.
+``make test-top-verilator``     29 runs pass and the same two known issues fail. 40 of the 41 cover
+                                points are reached (not the same-ID reads on consecutive cycles).
+                                This was run before the five space, quota and watermark tests
+                                joined the list. Those five pass on seed 1 in Verilator on their
+                                own, and the whole list has not been run again there.
+``make measure-latency``        15 cycles added to a 64-cycle memory read (target 16): PASS.
+``make measure-share``          25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
+                                (target 25% +/- 3%): PASS.
+``make measure-job-rate``       426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
+                                job's background traffic spans 547 cycles for 17 R and 65 W beats,
+                                and the 64 W beats of the new chunk spread over 121 cycles.
+``make measure-churn-promote``  Tenants 1 to 3 at 17.79, 17.82 and 17.65% of 29,151 beats in 100,000
+                                cycles, tenant 0 at 46.74%, with 26 promotions, 29 demotions, 60
+                                promotions skipped, 36 demotions given up and 10 epochs in the window
+                                (target at least 23.75% each): FAIL. Tenants 1 to 3 got 5,146 to
+                                5,195 beats each, no fewer than in measure-share, because the port
+                                is far from saturated and tenant 0's jobs add background beats of
+                                its own.
+``make measure-scan``           No figure. The second epoch after INIT, with no candidate region,
+                                was still busy after its 60,000-cycle limit, because this tree's
+                                scanner looks up every page of every region whose access bit is
+                                clear, one lookup at a time.
+=============================== ======================================================================
 
 The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
 quota_race and fg_behind_bg pass. The other three fail on this tree and are listed in
@@ -849,6 +871,17 @@ block.
 Earlier builds showed three faults that the later ones no longer have: FLUSH stayed busy while
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
 and CHUNK_BYTES read 0 (every image check).
+
+The scanner and stop-window tests ran in the simulator on seed 1 against this tree, whose
+scanner keeps one lookup in flight and has no hot bits (``make test-top`` with
+``DV_REGRESSION`` set to the thirteen runs). scan_hot_during_scan, scan_marks_every_cycle,
+scan_tokens_mid_region, scan_abandoned_candidate, scan_failed_candidate and demote_window_open
+pass with their image checks, in 12 to 49 s each. demote_window_close passes its two rounds in
+the window and fails both rounds one cycle after it, where the demotion gives up instead of
+committing. scan_flush_resume, scan_init_restore, scan_reset and scan_epoch_mid_scan fail at a
+60,000-cycle wait for a scan of 16 regions. These seven are listed in
+``dv/tests/known_issues.txt``. The tests have not run in Verilator, and none has run against
+RTL with the hot bits.
 
 Not covered yet
 ---------------
@@ -878,6 +911,19 @@ Not covered yet
 
 Known weaknesses
 ----------------
+
+* measure_scan checks the DRAM image only over the 64 pages per tenant that INIT wrote, because
+  the rest of the four 16 GiB partitions was never written in the DRAM model. Its run with the
+  HOT pages' entries cached still finds the other 63 entries of each candidate region uncached,
+  so its formula uses the uncached round trip for them. Only 8 regions fit the cache whole.
+* measure_scan takes D, the time per demotion in the scan-time formula, from the spacing of the
+  last four demotions of the same run.
+* The closing edge of a demotion that writes no chunk (the last R beat of its load) is not
+  tested. A page whose four blocks are all zero has every zero bit set, and we found no host
+  stimulus that makes such a demotion read its hot chunk.
+* scan_hot_during_scan releases the rewrite at the scanner's first read in the region, so it
+  cannot tell on which side of the region's clear the set landed. It checks that the page is
+  demoted by the next scan at the latest.
 
 * The DRAM model flags two writes in flight to the same bytes, but not a read that overlaps a
   write in flight. Such a read is caught only when it returns stale data to a host.

@@ -39,6 +39,7 @@ DV_SCAN_TESTS := \
   scan_hot_during_scan:1 \
   scan_marks_every_cycle:1 \
   scan_tokens_mid_region:1 \
+  scan_resume_point:1 \
   scan_abandoned_candidate:1 \
   scan_failed_candidate:1 \
   scan_flush_resume:1 \

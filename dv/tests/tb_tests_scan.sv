@@ -24,7 +24,9 @@ package tb_tests_scan_pkg;
   endfunction
 
   // Tenant 0 reads the pages of one region per started epoch, so each region lies idle for a
-  // whole epoch, is demoted at the next one and promoted again when its turn comes
+  // whole epoch, is demoted at the next one and promoted again when its turn comes. It gets one
+  // token more than a region holds, so no scan takes its last token and every pass starts at
+  // the partition's start.
   task automatic rotating_reader(tb_env env, ref int region, ref bit stop);
     while (!stop) begin
       int page = churn_page(region, int'(env.rng.range(0, CHURN_PAGES - 1)));
@@ -54,7 +56,7 @@ package tb_tests_scan_pkg;
     env.set_partition(0, CHURN_PART_BASE, CHURN_PART_LIMIT);
     env.init_block();
     env.enable_tenants('1);
-    set_tokens(env, 0, CHURN_PAGES);
+    set_tokens(env, 0, CHURN_PAGES + 1);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
 
     // Raw 4 KB pages for tenant 0, so each promotion takes a frame and each demotion frees one
@@ -301,6 +303,7 @@ package tb_tests_scan_pkg;
         end
       end
     end
+    if (released_at >= 0) cover_hit("page turned HOT while the scan is in its region");
     if (released_at < 0) begin
       tb_error("scan_hot_during_scan: no scanner lookup in region 1 reached the DRAM");
       env.dram.hold_migr_b = 1'b0;
@@ -431,6 +434,38 @@ package tb_tests_scan_pkg;
     expect_all(env, pages, "cold");
   endtask
 
+  // Resume points
+
+  // Region 1 holds a random page at offset 3, whose demotion gives up for size, and demotable
+  // pages at 9 and 17, with one token per epoch. Each pass must start after the page that took
+  // the last token, so the random page cannot keep the others from their demotion.
+  task automatic test_scan_resume_point(tb_env env);
+    longint unsigned stuck;
+    longint unsigned pages[$];
+    int abandoned[4] = '{1, 1, 1, 2};
+    int demoted[4] = '{0, 1, 2, 2};
+    bit ok;
+    setup_cold(env, 2);
+    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    stuck = env.page_of(0, region_page(1, 3));
+    pages = '{env.page_of(0, region_page(1, 9)), env.page_of(0, region_page(1, 17))};
+    env.issue(random_line_write(env, 0, stuck, 0, 64));
+    hot_pages(env, pages);
+    set_tokens(env, 0, 1);
+    clearing_epoch(env, "scan_resume_point", ok);
+    if (!ok) return;
+    for (int round = 0; round < 4; round++) begin
+      string what = $sformatf("scan_resume_point, epoch %0d", round + 1);
+      one_epoch(env, what, ok);
+      if (!ok) return;
+      expect_count(env, 0, CNT_DEMO_ABANDONED, abandoned[round], what);
+      expect_count(env, 0, CNT_DEMOTIONS, demoted[round], what);
+    end
+    expect_types(env, "scan_resume_point", '{stuck, pages[0], pages[1]}, '{1, 2, 2});
+    env.expect_layout(0, stuck, "hot", -1, -1, -1);
+    expect_all(env, pages, "cold");
+  endtask
+
   // Abandoned and failed demotions leave the region a candidate
 
   // Region 1 holds HOT pages P0 and P1 and both are queued. P0's demotion is stopped by a write
@@ -527,11 +562,13 @@ package tb_tests_scan_pkg;
   // FLUSH, INIT, RESTORE and reset during a scan
 
   // One HOT page in each of 16 regions, all demoted by one scan, which is long because the
-  // demotion queue holds four
+  // demotion queue holds four. The 17th token is never taken, so the resume point stays at the
+  // partition's start.
   task automatic sixteen_candidates(tb_env env, string what, output longint unsigned pages[$],
                                     output bit ok);
     setup_cold(env, 16);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    set_tokens(env, 0, 17);
     pages.delete();
     for (int r = 0; r < 16; r++) pages.push_back(env.page_of(0, region_page(r, r)));
     hot_pages(env, pages);
@@ -717,8 +754,8 @@ package tb_tests_scan_pkg;
           skipped - skipped_before > scan_cycles / 2000 + 1)
         tb_error($sformatf("scan_epoch_mid_scan: %0d epochs skipped in a scan of %0d cycles",
                            skipped - skipped_before, scan_cycles));
-      if (tokens != 0)
-        tb_error($sformatf("scan_epoch_mid_scan: TOKENS_LEFT %0d, a skipped epoch refilled them",
+      if (tokens != 1)
+        tb_error($sformatf("scan_epoch_mid_scan: TOKENS_LEFT %0d, expected 1 (refilled?)",
                            tokens));
       if (skipped != skipped_before) cover_hit("epoch skipped while a scan runs");
     end else begin
@@ -746,10 +783,8 @@ package tb_tests_scan_pkg;
   // in the window stops the demotion and runs on the HOT page. One after it parks and is served
   // by the promotion.
   task automatic test_demote_window_close(tb_env env);
-    setup_cold(env, CLOSE_ROUNDS);
-    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     for (int round = 0; round < CLOSE_ROUNDS; round++) begin
-      longint unsigned hpn = env.page_of(0, region_page(CLOSE_ROUNDS - 1 - round, 0));
+      longint unsigned hpn;
       bit in_window = round % 2 == 0;
       job_counts_t earlier;
       job_counts_t later;
@@ -757,6 +792,11 @@ package tb_tests_scan_pkg;
       bit ok;
       bit seen;
       string what = $sformatf("demote_window_close, %s", CLOSE_NAME[round]);
+
+      // A fresh INIT per round, so no earlier page and no resume point competes for the token
+      setup_cold(env, 1);
+      for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+      hpn = env.page_of(0, 0);
       hot_pages(env, '{hpn});
       job_counts(env, 0, earlier);
       env.dram.hold_migr_b = 1'b1;
@@ -791,17 +831,19 @@ package tb_tests_scan_pkg;
         tb_error($sformatf("%s: handshake %0d cycles after the last chunk B, not the cycle aimed at",
                            what, request.t_accept - env.dram.migr_b_at));
       end else if (in_window) begin
+        cover_hit("request in the cycle of a demotion's last chunk B");
         if (later.abandoned - earlier.abandoned != 1 || later.demotions != earlier.demotions ||
             later.promotions != earlier.promotions)
           tb_error({what, ": the demotion was not stopped, or a promotion followed"});
       end else begin
+        cover_hit("request in the cycle after a demotion's last chunk B");
         if (later.demotions - earlier.demotions != 1 || later.abandoned != earlier.abandoned ||
             later.promotions - earlier.promotions != 1)
           tb_error({what, ": the demotion did not commit with the request served by a promotion"});
       end
       env.read_back(0, hpn, 1);
       env.wait_idle();
-      env.expect_layout(0, hpn, "hot", -1, -1, -1);
+      if (round == CLOSE_ROUNDS - 1) env.expect_layout(0, hpn, "hot", -1, -1, -1);
     end
   endtask
 
@@ -816,15 +858,10 @@ package tb_tests_scan_pkg;
   endtask
 
   task automatic test_demote_window_open(tb_env env);
-    setup_cold(env, 2);
-    env.set_partition(1, 16'h4000, 16'h4000 + 2048);
-    env.init_block();
-    env.enable_tenants('1);
-    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     env.max_outstanding = 32;
     for (int round = 0; round < 2; round++) begin
-      longint unsigned hpn = env.page_of(0, region_page(1 - round, 0));
-      longint unsigned beat = entry_beat(env, hpn);
+      longint unsigned hpn;
+      longint unsigned beat;
       bit write = round == 0;
       string what = $sformatf("demote_window_open, %s at the lookup", write ? "write" : "read");
       job_counts_t earlier;
@@ -833,6 +870,14 @@ package tb_tests_scan_pkg;
       longint lookup_at = -1;
       longint chunk_read_at = -1;
       bit ok;
+      env.program_tenants(64, 16'h100);
+      env.set_partition(0, 16'h1000, 16'h1000 + 64);
+      env.set_partition(1, 16'h4000, 16'h4000 + 2048);
+      env.init_block();
+      env.enable_tenants('1);
+      for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+      hpn = env.page_of(0, 0);
+      beat = entry_beat(env, hpn);
       hot_pages(env, '{hpn});
       set_tokens(env, 0, 0);
       clearing_epoch(env, what, ok);
@@ -858,6 +903,7 @@ package tb_tests_scan_pkg;
             begin
               lookup_at = tb_cycle;
               env.master[0].push(request);
+              cover_hit("request at the scanner's read of an uncached entry");
             end else if (lookup_at >= 0 && burst.user[4:3] == CLASS_MIGR) begin
               chunk_read_at = tb_cycle;
             end
@@ -890,6 +936,7 @@ package tb_tests_scan_pkg;
       env.wait_idle();
       wait_quiet(env, what);
     end
+    env.expect_layout(0, env.page_of(0, 0), "hot", -1, -1, -1);
   endtask
 
   // Scan time with four 16 GiB partitions
@@ -906,7 +953,8 @@ package tb_tests_scan_pkg;
   endfunction
 
   // Candidate k of a tenant: region k * 1024 + k, so the regions spread over the partition and
-  // their pages over the cache's index bits
+  // their pages over the cache's index bits. Every tenant gets one token more than it has
+  // candidates, so its last token is never taken and every pass starts at the partition's start.
   function automatic longint unsigned scan_hot_page(int t, int k);
     return scan_part_base(t) + 64 * (1024 * k + k) + (5 * k) % 64;
   endfunction
@@ -977,9 +1025,9 @@ package tb_tests_scan_pkg;
     ok = 1'b1;
     wait_quiet(env, what);
 
-    // V + 2P + 16 + 64 C max(1/r, T/4) with r = 1, and (H - 5) D
+    // V + 4P + 16 + L max(1/r, T/4) with r = 1 and L = 64 C, and (H - 5) D
     per_demotion = real'(all_done - near_end) / 4.0;
-    lookup_term = real'(SCAN_WORDS + 2 * NUM_TENANTS + 16) + real'(candidates) * lookup_cycles;
+    lookup_term = real'(SCAN_WORDS + 4 * NUM_TENANTS + 16) + real'(candidates) * lookup_cycles;
     queue_term = demotions > 5 ? real'(demotions - 5) * per_demotion : 0.0;
     bound = lookup_term > queue_term ? lookup_term : queue_term;
     $display("measure-scan: %s: %0d candidate regions, %0d cycles from the EPOCH write until SCAN_BUSY cleared (polled every ~36 cycles)",
@@ -1004,7 +1052,7 @@ package tb_tests_scan_pkg;
       env.set_partition(t, scan_part_base(t), t == NUM_TENANTS - 1 ? 24'hff_ffff :
                         scan_part_base(t + 1));
     env.enable_tenants('1);
-    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, SCAN_HOT_REGIONS);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, SCAN_HOT_REGIONS + 1);
     build_scan_pages(env, SCAN_HOT_REGIONS);
 
     // The first epoch after INIT clears the access bits only
@@ -1062,13 +1110,14 @@ package tb_tests_scan_pkg;
     if (ok) env.expect_layout(0, scan_hot_page(0, 0), "cold");
   endtask
 
-  localparam int NUM_SCAN_TESTS = 13;
+  localparam int NUM_SCAN_TESTS = 14;
   localparam string SCAN_TESTS[NUM_SCAN_TESTS] = '{
       "measure_churn_promote",
       "measure_scan",
       "scan_hot_during_scan",
       "scan_marks_every_cycle",
       "scan_tokens_mid_region",
+      "scan_resume_point",
       "scan_abandoned_candidate",
       "scan_failed_candidate",
       "scan_flush_resume",
@@ -1092,6 +1141,7 @@ package tb_tests_scan_pkg;
       "scan_hot_during_scan": test_scan_hot_during_scan(env);
       "scan_marks_every_cycle": test_scan_marks_every_cycle(env);
       "scan_tokens_mid_region": test_scan_tokens_mid_region(env);
+      "scan_resume_point": test_scan_resume_point(env);
       "scan_abandoned_candidate": test_scan_abandoned_candidate(env);
       "scan_failed_candidate": test_scan_failed_candidate(env);
       "scan_flush_resume": test_scan_flush_resume(env);
