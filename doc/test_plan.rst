@@ -845,13 +845,14 @@ Target                          Result
 ``make measure-job-rate``       426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
                                 job's background traffic spans 547 cycles for 17 R and 65 W beats,
                                 and the 64 W beats of the new chunk spread over 121 cycles.
-``make measure-churn-promote``  Tenants 1 to 3 at 17.79, 17.82 and 17.65% of 29,151 beats in 100,000
-                                cycles, tenant 0 at 46.74%, with 26 promotions, 29 demotions, 60
-                                promotions skipped, 36 demotions given up and 10 epochs in the window
-                                (target at least 23.75% each): FAIL. Tenants 1 to 3 got 5,146 to
-                                5,195 beats each, no fewer than in measure-share, because the port
-                                is far from saturated and tenant 0's jobs add background beats of
-                                its own.
+``make measure-churn-promote``  Tenants 1 to 3 at 18.08, 18.48 and 18.66% of 28,525 beats in 100,000
+                                cycles, tenant 0 at 44.79% (target at least 23.75% each): FAIL. In
+                                the window tenant 0 had 33 promotions, 36 demotions, 12 promotions
+                                skipped and 10 demotions given up, and its jobs moved 9,896
+                                background beats. 5 epochs started and 5 were skipped, because
+                                scans ran longer than EPOCH_CYCLES. Tenants 1 to 3 got 5,156 to
+                                5,322 beats each, no fewer than in measure-share, because the port
+                                is far from saturated.
 ``make measure-scan``           No figure. The second epoch after INIT, with no candidate region,
                                 was still busy after its 60,000-cycle limit, because this tree's
                                 scanner looks up every page of every region whose access bit is
@@ -872,16 +873,18 @@ Earlier builds showed three faults that the later ones no longer have: FLUSH sta
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
 and CHUNK_BYTES read 0 (every image check).
 
-The scanner and stop-window tests ran in the simulator on seed 1 against this tree, whose
-scanner keeps one lookup in flight and has no hot bits (``make test-top`` with
-``DV_REGRESSION`` set to the thirteen runs). scan_hot_during_scan, scan_marks_every_cycle,
-scan_tokens_mid_region, scan_abandoned_candidate, scan_failed_candidate and demote_window_open
-pass with their image checks, in 12 to 49 s each. demote_window_close passes its two rounds in
+The scanner and stop-window tests and the two new measurements ran in the simulator on seed 1
+against this tree, whose scanner keeps one lookup in flight and has no hot bits or resume points
+(``make -j2 test-top`` with ``DV_REGRESSION`` set to those 14 runs). scan_hot_during_scan,
+scan_marks_every_cycle, scan_tokens_mid_region, scan_abandoned_candidate, scan_failed_candidate
+and demote_window_open pass with their image checks. demote_window_close passes its two rounds in
 the window and fails both rounds one cycle after it, where the demotion gives up instead of
-committing. scan_flush_resume, scan_init_restore, scan_reset and scan_epoch_mid_scan fail at a
-60,000-cycle wait for a scan of 16 regions. These seven are listed in
-``dv/tests/known_issues.txt``. The tests have not run in Verilator, and none has run against
-RTL with the hot bits.
+committing. scan_resume_point fails because the page that gives up for size takes the token in
+every epoch. scan_flush_resume, scan_init_restore, scan_reset and scan_epoch_mid_scan fail at a
+60,000-cycle wait for a scan of 16 regions, and measure_scan at the same wait for its second
+epoch after INIT. These eight are listed in ``dv/tests/known_issues.txt`` with their reasons. The
+four new cover points were reached. The tests have not run in Verilator, and none has run
+against RTL with the hot bits.
 
 Not covered yet
 ---------------

@@ -24,9 +24,7 @@ package tb_tests_scan_pkg;
   endfunction
 
   // Tenant 0 reads the pages of one region per started epoch, so each region lies idle for a
-  // whole epoch, is demoted at the next one and promoted again when its turn comes. It gets one
-  // token more than a region holds, so no scan takes its last token and every pass starts at
-  // the partition's start.
+  // whole epoch, is demoted at the next one and promoted again when its turn comes
   task automatic rotating_reader(tb_env env, ref int region, ref bit stop);
     while (!stop) begin
       int page = churn_page(region, int'(env.rng.range(0, CHURN_PAGES - 1)));
@@ -56,6 +54,8 @@ package tb_tests_scan_pkg;
     env.set_partition(0, CHURN_PART_BASE, CHURN_PART_LIMIT);
     env.init_block();
     env.enable_tenants('1);
+    // One token more than a region holds, so no scan takes the last one and every pass starts
+    // at the partition's start
     set_tokens(env, 0, CHURN_PAGES + 1);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
 
@@ -200,7 +200,7 @@ package tb_tests_scan_pkg;
     busy = status[ST_SCAN_BUSY];
   endtask
 
-  // Two epochs from idle: the first clears the access bits that the set-up writes made
+  // One epoch from idle, which clears the access bits that the set-up writes made
   task automatic clearing_epoch(tb_env env, string what, output bit ok);
     env.wait_idle();
     epoch(env);
@@ -233,7 +233,8 @@ package tb_tests_scan_pkg;
   endtask
 
   // Writes of candidate pages for tenant 0, then idle
-  task automatic hot_pages(tb_env env, longint unsigned hpn[$], candidate_e kind = CANDIDATE_PLAIN);
+  task automatic hot_pages(tb_env env, longint unsigned hpn[$],
+                           candidate_e kind = CANDIDATE_PLAIN);
     foreach (hpn[i]) env.issue(candidate_page(env, 0, hpn[i], kind));
     env.wait_idle();
   endtask
