@@ -382,6 +382,8 @@ scan_tokens_mid_region     Six HOT pages in region 1 and DEMOTE_TOKENS of 2. Eac
                            three epochs must demote the next two in ascending HPN       tokens
                            order, with TOKENS_LEFT 0, and the fourth nothing, with
                            TOKENS_LEFT 2. The entry types are read after every epoch.
+                           DRAM reads take 64 to 264 cycles, so lookup answers return
+                           out of order.
 scan_resume_point          Region 1 holds a random page at offset 3, whose demotion     Resume
                            gives up for size, and demotable pages at 9 and 17, with     points
                            one token per epoch. The four epochs must give up on the

@@ -406,13 +406,15 @@ package tb_tests_scan_pkg;
 
   // Six HOT pages in region 1 and two tokens per epoch. Each epoch must demote the next two in
   // ascending HPN order, since the region keeps its hot bit while HOT pages are left, and the
-  // fourth epoch finds nothing.
+  // fourth epoch finds nothing. DRAM reads take 64 to 264 cycles, so lookup answers come back
+  // out of order.
   task automatic test_scan_tokens_mid_region(tb_env env);
     int offsets[6] = '{3, 9, 17, 30, 41, 60};
     longint unsigned pages[$];
     int expected[$];
     int tokens;
     bit ok;
+    env.dram.extra_latency = 200;
     setup_cold(env, 2);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     foreach (offsets[i]) pages.push_back(env.page_of(0, region_page(1, offsets[i])));
@@ -987,8 +989,10 @@ package tb_tests_scan_pkg;
   endtask
 
   // One measured epoch: cycles until SCAN_BUSY clears, and the time per demotion from the last
-  // four, which run back to back from the queue after the scan has handed them over
-  task automatic timed_scan(tb_env env, string what, int candidates, real lookup_cycles,
+  // four, which run back to back from the queue after the scan has handed them over. The caller
+  // gives the formula's lookup cycles per candidate region, max(1/r, T/4) summed over its 64
+  // pages.
+  task automatic timed_scan(tb_env env, string what, int candidates, real region_cycles,
                             output bit ok);
     bit [31:0] status;
     longint unsigned base;
@@ -1028,7 +1032,7 @@ package tb_tests_scan_pkg;
 
     // V + 4P + 16 + L max(1/r, T/4) with r = 1 and L = 64 C, and (H - 5) D
     per_demotion = real'(all_done - near_end) / 4.0;
-    lookup_term = real'(SCAN_WORDS + 4 * NUM_TENANTS + 16) + real'(candidates) * lookup_cycles;
+    lookup_term = real'(SCAN_WORDS + 4 * NUM_TENANTS + 16) + real'(candidates) * region_cycles;
     queue_term = demotions > 5 ? real'(demotions - 5) * per_demotion : 0.0;
     bound = lookup_term > queue_term ? lookup_term : queue_term;
     $display("measure-scan: %s: %0d candidate regions, %0d cycles from the EPOCH write until SCAN_BUSY cleared (polled every ~36 cycles)",
@@ -1070,8 +1074,8 @@ package tb_tests_scan_pkg;
         env.issue(env.new_txn(t, 1'b0, scan_hot_page(t, k), 0, 0));
     clearing_epoch(env, "measure_scan", ok);
     if (!ok) return;
-    timed_scan(env, "HOT entries cached", NUM_TENANTS * SCAN_HOT_REGIONS,
-               64.0 * (63.0 * 18.0 + 1.25), ok);
+    timed_scan(env, "HOT entries cached", NUM_TENANTS * SCAN_HOT_REGIONS, 63.0 * 18.0 + 1.25,
+               ok);
     if (!ok) return;
 
     // Not cached: 2,048 other entries read after the clearing epoch, in regions that the scan
