@@ -554,16 +554,18 @@ Target                          Test                  Figure
                                                       short, as PART_LIMIT has 24 bits), 64 regions
                                                       per tenant with one HOT page each, every
                                                       DEMOTE_TOKENS 65 (so no pass moves its resume
-                                                      point), a fixed 64-cycle DRAM read.
-                                                      Cycles from the CTRL.EPOCH write until
-                                                      SCAN_BUSY clears, with the HOT pages' entries
-                                                      cached, with none cached, and with all 64
-                                                      entries of 8 regions cached. Target: the
-                                                      specification's scan time, the larger of
-                                                      V + 4P + 16 + L max(1/r, T/4) with r = 1,
-                                                      L = 64 C
-                                                      and (H - 5) D, with D taken from the last four
-                                                      demotions. Each measured scan has a watchdog
+                                                      point), a fixed 64-cycle DRAM read. The pages
+                                                      have slot size 0 and every zero bit set, so
+                                                      their demotions move no chunk. Cycles from the
+                                                      CTRL.EPOCH write until SCAN_BUSY clears, with
+                                                      the HOT pages' entries cached, with none
+                                                      cached, and with all 64 entries of 8 regions
+                                                      cached. Target: the specification's scan time,
+                                                      the larger of V + 4P + 16 + L max(1/r, T/4)
+                                                      with r = 1 and L = 64 C, and (H - 5) D. D is
+                                                      measured first, from eight such demotions
+                                                      queued at once in one region whose entries are
+                                                      all cached. Each measured scan has a watchdog
                                                       of 1,000,000 cycles, and each clearing epoch
                                                       before it one of 60,000.
 ``make measure-job-rate``       measure_job_rate      A write of 64 random lines overflows a 1 KB
@@ -921,8 +923,8 @@ Known weaknesses
   the rest of the four 16 GiB partitions was never written in the DRAM model. Its run with the
   HOT pages' entries cached still finds the other 63 entries of each candidate region uncached,
   so its formula uses the uncached round trip for them. Only 8 regions fit the cache whole.
-* measure_scan takes D, the time per demotion in the scan-time formula, from the spacing of the
-  last four demotions of the same run.
+* measure_scan takes D, the time per demotion in the scan-time formula, from its own calibration
+  of eight demotions back to back, because the specification gives only an estimate for it.
 * The closing edge of a demotion that writes no chunk (the last R beat of its load) is not
   tested. A page whose four blocks are all zero has every zero bit set, and we found no host
   stimulus that makes such a demotion read its hot chunk.

@@ -964,17 +964,18 @@ package tb_tests_scan_pkg;
 
   // One nonzero line, then zeros over it: a HOT page with slot size 0 and every zero bit set,
   // whose demotion reads and writes no chunk and so is the shortest there is
+  task automatic scan_page(tb_env env, int t, longint unsigned hpn);
+    axi_txn nonzero = env.new_txn(t, 1'b1, hpn, 64 * SCAN_WRITE_LINE, 0);
+    axi_txn zeros = env.new_txn(t, 1'b1, hpn, 64 * SCAN_WRITE_LINE, 0);
+    nonzero.wdata[0] = repeat_word(env.rng.next());
+    zeros.wdata[0] = '0;
+    env.issue(nonzero);
+    env.issue(zeros);
+  endtask
+
   task automatic build_scan_pages(tb_env env, int regions);
-    for (int k = 0; k < regions; k++) begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        axi_txn nonzero = env.new_txn(t, 1'b1, scan_hot_page(t, k), 64 * SCAN_WRITE_LINE, 0);
-        axi_txn zeros = env.new_txn(t, 1'b1, scan_hot_page(t, k), 64 * SCAN_WRITE_LINE, 0);
-        nonzero.wdata[0] = repeat_word(env.rng.next());
-        zeros.wdata[0] = '0;
-        env.issue(nonzero);
-        env.issue(zeros);
-      end
-    end
+    for (int k = 0; k < regions; k++)
+      for (int t = 0; t < NUM_TENANTS; t++) scan_page(env, t, scan_hot_page(t, k));
     env.wait_idle();
     wait_quiet(env, "measure_scan, pages");
   endtask
@@ -988,34 +989,78 @@ package tb_tests_scan_pkg;
     end
   endtask
 
-  // One measured epoch: cycles until SCAN_BUSY clears, and the time per demotion from the last
-  // four, which run back to back from the queue after the scan has handed them over. The caller
-  // gives the formula's lookup cycles per candidate region, max(1/r, T/4) summed over its 64
-  // pages.
+  // Time per demotion of the pages the measurement uses, from eight queued at once in one region
+  // of tenant 0 whose entries are all cached, so that lookups never pace them
+  localparam int CALIBRATION_REGION = 30000;
+  localparam int CALIBRATION_PAGES = 8;
+
+  task automatic demotion_cycles(tb_env env, output real per_demotion, output bit ok);
+    longint unsigned first = scan_part_base(0) + 64 * CALIBRATION_REGION;
+    longint unsigned base;
+    longint unsigned total;
+    longint start;
+    longint first_done = -1;
+    longint last_done = -1;
+    for (int i = 0; i < CALIBRATION_PAGES; i++) scan_page(env, 0, first + i);
+    env.wait_idle();
+    wait_quiet(env, "measure_scan, calibration pages");
+    for (int i = 0; i < 64; i++) env.issue(env.new_txn(0, 1'b0, first + i, 0, 0));
+    clearing_epoch(env, "measure_scan, calibration", ok);
+    if (!ok) return;
+    set_tokens(env, 0, CALIBRATION_PAGES + 1);
+    env.read_counter(0, CNT_DEMOTIONS, base);
+    epoch(env);
+    start = tb_cycle;
+    while (last_done < 0 && tb_cycle - start < cold_wait_cycles) begin
+      env.read_counter(0, CNT_DEMOTIONS, total);
+      if (first_done < 0 && total >= base + 1) first_done = tb_cycle;
+      if (total >= base + CALIBRATION_PAGES) last_done = tb_cycle;
+    end
+    ok = last_done >= 0;
+    if (!ok) begin
+      job_counts_t counts;
+      bit [31:0] status;
+      job_counts(env, 0, counts);
+      env.read_reg(REG_STATUS, status);
+      tb_error($sformatf("measure_scan, calibration: %0d of %0d demotions after %0d cycles (DEMO_ABANDONED %0d, JOB_ERRORS %0d, STATUS %08h)",
+                         total - base, CALIBRATION_PAGES, cold_wait_cycles, counts.abandoned,
+                         counts.job_errors, status));
+      return;
+    end
+    per_demotion = real'(last_done - first_done) / real'(CALIBRATION_PAGES - 1);
+    wait_scan(env, "measure_scan, calibration", ok);
+    wait_quiet(env, "measure_scan, calibration");
+    set_tokens(env, 0, SCAN_HOT_REGIONS + 1);
+    $display("measure-scan: D = %.0f cycles per demotion, from %0d demotions back to back",
+             per_demotion, CALIBRATION_PAGES);
+  endtask
+
+  // One measured epoch, from the EPOCH write until SCAN_BUSY clears, against the larger of
+  // V + 4P + 16 + L max(1/r, T/4) with r = 1 and L = 64 C, and (H - 5) D. The caller gives the
+  // lookup cycles per candidate region, max(1/r, T/4) summed over its 64 pages.
   task automatic timed_scan(tb_env env, string what, int candidates, real region_cycles,
-                            output bit ok);
+                            real per_demotion, output bit ok);
     bit [31:0] status;
     longint unsigned base;
     longint unsigned total;
     longint start;
     longint scan_end = -1;
-    longint near_end = -1;
     longint all_done = -1;
     int demotions = candidates;
     real lookup_term;
     real queue_term;
     real bound;
-    real per_demotion;
     demotions_total(env, base);
     epoch(env);
     start = tb_cycle;
     ok = 1'b0;
-    while (tb_cycle - start < SCAN_LIMIT && all_done < 0) begin
+    while (tb_cycle - start < SCAN_LIMIT && (scan_end < 0 || all_done < 0)) begin
       env.read_reg(REG_STATUS, status);
       if (scan_end < 0 && !status[ST_SCAN_BUSY]) scan_end = tb_cycle;
-      demotions_total(env, total);
-      if (near_end < 0 && total >= base + demotions - 4) near_end = tb_cycle;
-      if (total >= base + demotions) all_done = tb_cycle;
+      if (all_done < 0) begin
+        demotions_total(env, total);
+        if (total >= base + demotions) all_done = tb_cycle;
+      end
     end
     if (scan_end < 0) begin
       tb_error($sformatf("%s: STATUS.SCAN_BUSY still set after %0d cycles (watchdog)", what,
@@ -1030,14 +1075,12 @@ package tb_tests_scan_pkg;
     ok = 1'b1;
     wait_quiet(env, what);
 
-    // V + 4P + 16 + L max(1/r, T/4) with r = 1 and L = 64 C, and (H - 5) D
-    per_demotion = real'(all_done - near_end) / 4.0;
     lookup_term = real'(SCAN_WORDS + 4 * NUM_TENANTS + 16) + real'(candidates) * region_cycles;
     queue_term = demotions > 5 ? real'(demotions - 5) * per_demotion : 0.0;
     bound = lookup_term > queue_term ? lookup_term : queue_term;
     $display("measure-scan: %s: %0d candidate regions, %0d cycles from the EPOCH write until SCAN_BUSY cleared (polled every ~36 cycles)",
              what, candidates, scan_end - start);
-    $display("measure-scan: %s: formula %.0f cycles (lookups %.0f, queue %0d x %.0f cycles per demotion = %.0f): %s",
+    $display("measure-scan: %s: formula %.0f cycles (lookups %.0f, queue %0d x %.0f = %.0f): %s",
              what, bound, lookup_term, demotions - 5, per_demotion, queue_term,
              real'(scan_end - start) <= bound ? "PASS" : "FAIL");
     if (real'(scan_end - start) > bound)
@@ -1047,6 +1090,7 @@ package tb_tests_scan_pkg;
 
   task automatic scan_runs(tb_env env, output bit ok);
     longint scan_cycles;
+    real per_demotion;
 
     // Small partitions for INIT, which clears every hot bit, then the full ones. The mapping
     // table beyond them is the DRAM model's zeros, so those pages read ZERO.
@@ -1058,7 +1102,6 @@ package tb_tests_scan_pkg;
                         scan_part_base(t + 1));
     env.enable_tenants('1);
     for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, SCAN_HOT_REGIONS + 1);
-    build_scan_pages(env, SCAN_HOT_REGIONS);
 
     // The first epoch after INIT clears the access bits only
     epoch(env);
@@ -1066,6 +1109,9 @@ package tb_tests_scan_pkg;
                      scan_cycles);
     if (!ok) return;
     $display("measure-scan: first epoch after INIT, no candidates: %0d cycles", scan_cycles);
+    demotion_cycles(env, per_demotion, ok);
+    if (!ok) return;
+    build_scan_pages(env, SCAN_HOT_REGIONS);
 
     // HOT pages touched before the clearing epoch, so their entries are cached. The other 63
     // pages of each candidate region were never accessed and are not.
@@ -1075,7 +1121,7 @@ package tb_tests_scan_pkg;
     clearing_epoch(env, "measure_scan", ok);
     if (!ok) return;
     timed_scan(env, "HOT entries cached", NUM_TENANTS * SCAN_HOT_REGIONS, 63.0 * 18.0 + 1.25,
-               ok);
+               per_demotion, ok);
     if (!ok) return;
 
     // Not cached: 2,048 other entries read after the clearing epoch, in regions that the scan
@@ -1087,7 +1133,7 @@ package tb_tests_scan_pkg;
       for (int t = 0; t < NUM_TENANTS; t++)
         env.issue(env.new_txn(t, 1'b0, scan_part_base(t) + 64 * 40000 + i, 64 * (i % 64), 0));
     env.wait_idle();
-    timed_scan(env, "not cached", NUM_TENANTS * SCAN_HOT_REGIONS, 64.0 * 18.0, ok);
+    timed_scan(env, "not cached", NUM_TENANTS * SCAN_HOT_REGIONS, 64.0 * 18.0, per_demotion, ok);
     if (!ok) return;
 
     // Every entry of two candidate regions per tenant cached, 512 in all
@@ -1098,7 +1144,7 @@ package tb_tests_scan_pkg;
           env.issue(env.new_txn(t, 1'b0, scan_part_base(t) + 64 * (1024 * k + k) + i, 0, 0));
     clearing_epoch(env, "measure_scan", ok);
     if (!ok) return;
-    timed_scan(env, "every entry cached", NUM_TENANTS * 2, 64.0 * 1.25, ok);
+    timed_scan(env, "every entry cached", NUM_TENANTS * 2, 64.0 * 1.25, per_demotion, ok);
   endtask
 
   // The image check covers the 64 pages that INIT wrote per tenant, which hold candidate 0
