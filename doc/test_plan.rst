@@ -888,7 +888,10 @@ every epoch. scan_flush_resume, scan_init_restore, scan_reset and scan_epoch_mid
 60,000-cycle wait for a scan of 16 regions, and measure_scan at the same wait for its second
 epoch after INIT. These eight are listed in ``dv/tests/known_issues.txt`` with their reasons. The
 four new cover points were reached. The tests have not run in Verilator, and none has run
-against RTL with the hot bits.
+against RTL with the hot bits. To check measure_scan's own flow, a copy reduced to partitions
+of 256 pages, outside the project, ran through its calibration and all three scans on this
+tree: D came out at 1,130 cycles, and the scans took 18,579 to 71,778 cycles against formula
+figures of 3,389 to 21,384, because this tree's scanner looks up every clear region.
 
 Not covered yet
 ---------------
