@@ -373,8 +373,9 @@ scan_hot_during_scan       Region 1 holds HOT page A. A whole-page write to ZERO
                            scanner's first lookup in region 1, so B turns HOT while the
                            scan is in the region. After two more idle epochs DEMOTIONS
                            must read 2 and both pages must be COLD in DRAM.
-scan_marks_every_cycle     Region 1 holds two HOT pages, and one of them is read on     Access
-                           every cycle from before the epoch until its scan ends.       bits
+scan_marks_every_cycle     Region 1 holds two HOT pages, and a ZERO page of it is read  Access
+                           back to back from before the epoch until its scan ends (on   bits
+                           this tree port 0 took one read about every second cycle).
                            Region 2's two HOT pages are idle. DEMOTIONS must read 2
                            after that epoch, 2 after the next (the marks met the
                            clear) and 4 after the one after.

@@ -350,9 +350,10 @@ package tb_tests_scan_pkg;
 
   // Marks on every cycle during a scan
 
-  // Region 1 holds two HOT pages, and page 1 of it is read on every cycle from before the epoch
-  // until its scan ends. Region 2's two HOT pages are idle. Only region 2 may be demoted in
-  // this epoch, nothing in the next (the marks met the clear), and region 1 in the one after.
+  // Region 1 holds two HOT pages, and a ZERO page of it is read back to back from before the
+  // epoch until its scan ends. Zero reads need no DRAM access, so port 0 takes one about every
+  // second cycle. Region 2's two HOT pages are idle. Only region 2 may be demoted in this epoch,
+  // nothing in the next (the marks met the clear), and region 1 in the one after.
   task automatic test_scan_marks_every_cycle(tb_env env);
     longint unsigned busy_pages[$];
     longint unsigned idle_pages[$];
@@ -374,7 +375,7 @@ package tb_tests_scan_pkg;
       begin
         int line = 0;
         while (!stop) begin
-          env.issue(env.new_txn(0, 1'b0, busy_pages[1], 64 * line, 0));
+          env.issue(env.new_txn(0, 1'b0, env.page_of(0, region_page(1, 10)), 64 * line, 0));
           line = (line + 1) % 64;
         end
       end
