@@ -935,6 +935,13 @@ Known weaknesses
 * scan_hot_during_scan releases the rewrite at the scanner's first read in the region, so it
   cannot tell on which side of the region's clear the set landed. It checks that the page is
   demoted by the next scan at the latest.
+* The cold tests that give one token per epoch to pages in descending regions
+  (demote_write_phase, relayout_behind_demotion, model_back_to_back_jobs and the demotion
+  rounds of cold_job_error) assume that every pass starts at the partition's start. With the
+  specification's resume points, an earlier round's HOT page above the resume point can take the
+  token, unless a scan with DEMOTE_TOKENS of 0 counts as passing over the tenant, which the
+  specification leaves open. We found this by reasoning, and those tests have not run against
+  RTL with resume points.
 
 * The DRAM model flags two writes in flight to the same bytes, but not a read that overlaps a
   write in flight. Such a read is caught only when it returns stale data to a host.
