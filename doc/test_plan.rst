@@ -355,6 +355,90 @@ reset_mid_job              Reset during a promotion and during a demotion, each 
                            and promoted again.
 ========================== ============================================================ ==========
 
+Epoch scanner and stop window
+-----------------------------
+
+These tests live in ``dv/tests/tb_tests_scan.sv`` and follow the interface specification's
+hot bits, four lookups in flight and the demotion's stop window (Demotion, Access bits and
+epochs). They build pages as the cold tests do, and they judge the scanner by DEMOTIONS,
+DEMO_ABANDONED, TOKENS_LEFT, EPOCH_COUNT, EPOCH_SKIPPED and the entry types in DRAM, which a
+FLUSH writes back before the test reads them. Where a test needs a job in a given state, the
+DRAM model holds the B of every background migration write until the test releases it
+(``hold_migr_b`` in ``tb_dram``), and it notes the cycle of the last such B handshake. Every
+test ends with the usual image check.
+
+========================== ============================================================ ==========
+Test                       Stimulus and checks                                          Covers
+========================== ============================================================ ==========
+scan_hot_during_scan       Region 1 holds HOT page A. A whole-page write to ZERO page   Hot bits
+                           B (offset 63) starts a rewrite whose chunk B is held across
+                           the clearing epoch. In the next epoch it is released at the
+                           scanner's first lookup in region 1, so B turns HOT while the
+                           scan is in the region. After two more idle epochs DEMOTIONS
+                           must read 2 and both pages must be COLD in DRAM.
+scan_marks_every_cycle     Region 1 holds two HOT pages, and a ZERO page of it is read  Access
+                           back to back from before the epoch until its scan ends (on   bits
+                           this tree port 0 took one read about every second cycle).
+                           Region 2's two HOT pages are idle. DEMOTIONS must read 2
+                           after that epoch, 2 after the next (the marks met the
+                           clear) and 4 after the one after.
+scan_tokens_mid_region     Six HOT pages in region 1 and DEMOTE_TOKENS of 2. Each of    Hot bits,
+                           three epochs must demote the next two in ascending HPN       tokens
+                           order, with TOKENS_LEFT 0, and the fourth nothing, with
+                           TOKENS_LEFT 2. The entry types are read after every epoch.
+                           DRAM reads take 64 to 264 cycles, so lookup answers return
+                           out of order.
+scan_resume_point          Region 1 holds a random page at offset 3, whose demotion     Resume
+                           gives up for size, and demotable pages at 9 and 17, with     points
+                           one token per epoch. The four epochs must give up on the
+                           random page, demote 9, demote 17 and give up on the random
+                           page again, since each pass starts after the page that
+                           took the last token.
+scan_abandoned_candidate   Region 1 holds HOT pages P0 and P1. A write to P0 is         Hot bits,
+                           accepted while P0's chunk writes wait for their B, so P0     stop
+                           gives up and P1 commits. The write's mark makes the next     window
+                           epoch demote nothing, and the one after must demote P0.
+scan_failed_candidate      As above, with an error response on the first migration      Hot bits,
+                           read instead of the write. JOB_ERRORS must rise by 1 and     errors
+                           STATUS.MIG_ERR be set, P1 must commit, and the very next
+                           epoch must demote P0.
+scan_flush_resume          One HOT page in each of 16 regions. FLUSH at the first       Flush
+                           chunk read of the scan's demotions: the image is checked
+                           for structure, SCAN_BUSY must still be set unless all 16
+                           were demoted, and DEMOTIONS must not move for 3,000 cycles.
+                           After RESUME all 16 must be demoted once.
+scan_init_restore          Two HOT pages in region 15, FLUSH, reset and RESTORE, which  Init,
+                           sets every hot bit. RESTORE is written 300 cycles into the   restore
+                           second epoch's scan of all 16 regions, and two epochs later
+                           DEMOTIONS must read 2. After another RESTORE, INIT is
+                           written in such a scan. The pages must then read zero, and
+                           a new page must be demoted by the second epoch after INIT.
+scan_reset                 Reset while the scan of 16 candidates queues its demotions,  Reset
+                           with a read and a write valid in the first cycle after
+                           reset. After INIT one new HOT page must be demoted by the
+                           second epoch.
+scan_epoch_mid_scan        EPOCH_CYCLES of 2,000 while the scan of 16 candidates runs.  Epoch
+                           EPOCH_COUNT must rise by 1, EPOCH_SKIPPED by the scan's      during a
+                           length over 2,000 (plus or minus 1, because the timer's      scan
+                           phase is free), TOKENS_LEFT must read 1 of its 17 and all
+                           16 pages must be demoted once.
+demote_window_close        Four rounds, each from its own INIT with one token. The      Stop
+                           demotion's chunk B responses are held, all but one are       window,
+                           answered, and the last is answered in the cycle of a         closing
+                           write's or read's handshake or one cycle before it. In the   edge
+                           window the demotion must give up with nothing promoted.
+                           After it the demotion must commit and the request be served
+                           by one promotion. The handshake cycle is checked against
+                           the B, and the page must read back and end HOT.
+demote_window_open         Two rounds from INIT. Tenant 1 reads 2,048 other pages after Stop
+                           the clearing epoch, so tenant 0's page is not cached and the window,
+                           scanner reads its entry from DRAM. At that read a write is   opening
+                           presented with its W data held until the demotion's first    edge
+                           chunk read, and the demotion must give up with nothing
+                           promoted. In the second round a read is presented there,
+                           and either outcome is allowed but no promotion.
+========================== ============================================================ ==========
+
 Page release
 ------------
 
@@ -439,39 +523,70 @@ at the top level. Each took 23 to 63 s. The tests have not run in Verilator yet.
 Measurements
 ------------
 
-============================= ===================== ================================================
-Target                        Test                  Figure
-============================= ===================== ================================================
-``make measure-latency``      measure_latency       Idle read of a hot line whose entry is cached:
-                                                    cycles from the AR handshake to the first R
-                                                    beat, minus the DRAM model's latency for that
-                                                    read. Target 16.
-``make measure-share``        measure_share         All ports read 32 hot pages each at random,
-                                                    equal weights. Each tenant's share of port
-                                                    beats over 100,000 cycles. Target 25% +/- 3%.
-``make measure-churn-share``  measure_churn_share   The same, with tenant 0 reading 16 COLD pages
-                                                    (loaded by RESTORE) and 16 HOT pages at a
-                                                    QUOTA equal to its USAGE, so its promotions
-                                                    are skipped. Shares of tenants
-                                                    1 to 3 over 100,000 cycles. Target: each
-                                                    within 5% of 25% (23.75% to 26.25%), and
-                                                    above that only by what tenant 0 got below
-                                                    25%, with at least one promotion skipped.
-``make measure-job-rate``     measure_job_rate      A write of 64 random lines overflows a 1 KB
-                                                    all-REP8 page, which a rewrite job lays out again as
-                                                    a raw 4 KB page, at the default BG_SHARE with no
-                                                    other traffic and a fixed 64-cycle DRAM read
-                                                    latency. The figure is the write's AW-to-B time
-                                                    minus that of the same write on a raw page,
-                                                    which needs no job, over four pages. The test
-                                                    also prints the job's background traffic from
-                                                    its first request to its last beat, its R and W
-                                                    beats, and the cycles that the W beats of the
-                                                    new chunk (migration class) spread over. No
-                                                    target.
-============================= ===================== ================================================
+=============================== ===================== ================================================
+Target                          Test                  Figure
+=============================== ===================== ================================================
+``make measure-latency``        measure_latency       Idle read of a hot line whose entry is cached:
+                                                      cycles from the AR handshake to the first R
+                                                      beat, minus the DRAM model's latency for that
+                                                      read. Target 16.
+``make measure-share``          measure_share         All ports read 32 hot pages each at random,
+                                                      equal weights. Each tenant's share of port
+                                                      beats over 100,000 cycles. Target 25% +/- 3%.
+``make measure-churn-share``    measure_churn_share   The same, with tenant 0 reading 16 COLD pages
+                                                      (loaded by RESTORE) and 16 HOT pages at a
+                                                      QUOTA equal to its USAGE, so its promotions
+                                                      are skipped. Shares of tenants
+                                                      1 to 3 over 100,000 cycles. Target: each
+                                                      within 5% of 25% (23.75% to 26.25%), and
+                                                      above that only by what tenant 0 got below
+                                                      25%, with at least one promotion skipped.
+``make measure-churn-promote``  measure_churn_promote All ports read at random with equal weights.
+                                                      Tenant 0 reads 8 raw pages in one of four
+                                                      regions per started epoch, at a QUOTA equal to
+                                                      its USAGE with all 32 pages HOT, with
+                                                      EPOCH_CYCLES of 10,000 and DEMOTE_TOKENS of 9,
+                                                      so each region is demoted while idle and
+                                                      promoted when read again. Shares over 100,000
+                                                      cycles after three epochs. Target: tenants 1
+                                                      to 3 each within 5% of 25%, as for
+                                                      measure-churn-share, with at least one
+                                                      promotion and one demotion in the window. It
+                                                      prints PROMOTIONS, DEMOTIONS, PROMO_SKIPPED
+                                                      and DEMO_ABANDONED of the window.
+``make measure-scan``           measure_scan          Four 16 GiB partitions (the last one page
+                                                      short, as PART_LIMIT has 24 bits), 64 regions
+                                                      per tenant with one HOT page each, every
+                                                      DEMOTE_TOKENS 65 (so no pass moves its resume
+                                                      point), a fixed 64-cycle DRAM read. The pages
+                                                      have slot size 0 and every zero bit set, so
+                                                      their demotions move no chunk. Cycles from the
+                                                      CTRL.EPOCH write until SCAN_BUSY clears, with
+                                                      the HOT pages' entries cached, with none
+                                                      cached, and with all 64 entries of 8 regions
+                                                      cached. Target: the specification's scan time,
+                                                      the larger of V + 4P + 16 + L max(1/r, T/4)
+                                                      with r = 1 and L = 64 C, and (H - 5) D. D is
+                                                      measured first, from eight such demotions
+                                                      queued at once in one region whose entries are
+                                                      all cached. Each measured scan has a watchdog
+                                                      of 1,000,000 cycles, and each clearing epoch
+                                                      before it one of 60,000.
+``make measure-job-rate``       measure_job_rate      A write of 64 random lines overflows a 1 KB
+                                                      all-REP8 page, which a rewrite job lays out again as
+                                                      a raw 4 KB page, at the default BG_SHARE with no
+                                                      other traffic and a fixed 64-cycle DRAM read
+                                                      latency. The figure is the write's AW-to-B time
+                                                      minus that of the same write on a raw page,
+                                                      which needs no job, over four pages. The test
+                                                      also prints the job's background traffic from
+                                                      its first request to its last beat, its R and W
+                                                      beats, and the cycles that the W beats of the
+                                                      new chunk (migration class) spread over. No
+                                                      target.
+=============================== ===================== ================================================
 
-Each prints its figure, and the first two print PASS or FAIL against their target. The figures
+Each prints its figure, and all but measure-job-rate print PASS or FAIL against their target. The figures
 from the integrated design are under Results below.
 
 Isolation, error and quota tests
@@ -806,6 +921,9 @@ point of ``dv/tests/cover_points.txt`` that no test reached. The points are:
 * A background window at three quarters of its share or more, and 32 memory reads in flight.
 * A write that made a demotion give up, a promotion queued right behind a demotion's commit, an
   epoch skipped while a scan runs, and a job aborted by an error response.
+* A request with its handshake in the cycle of a demotion's last chunk B and in the cycle after
+  it, a page turned HOT while the scan is in its region, and a request presented at the
+  scanner's read of an uncached entry.
 
 Covering an overflow with reads waiting, a first write to a ZERO page and a page under relayout
 with withheld W data would need the block's internal state. Those cases are set up by their
@@ -816,34 +934,46 @@ Results
 
 These are the results of the last runs on the integrated RTL (``rtl/imc.f``).
 
-=========================== ======================================================================
-Target                      Result
-=========================== ======================================================================
-``make test-dv-selftest``   3 simulations and 12 checker cases pass.
-``make lint-dv``            Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
-                            slang: clean.
-``make test-top``           36 of the 41 runs pass, including every image check. The five known
-                            issues (model cases 3 and 4, update_hol, err_memory_two_paths and
-                            alloc_error_exact) fail as listed. All 42 cover points are
-                            reached. The five space, quota and watermark tests also pass on
-                            seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
-                            of 54 further runs on seeds 6 to 17 of the random, hot_spot,
-                            back_to_back, reset_traffic, wrap_narrow and error tests passed. mem_error seed 8 passed in simulation but its image
-                            check wanted DRAM behind a line whose write had failed. The checker
-                            no longer requires that, its image then checks clean, and the seed
-                            joined the list.
-``make test-top-verilator`` 29 runs pass and the same two known issues fail. 40 of the 41 cover
-                            points are reached (not the same-ID reads on consecutive cycles).
-                            This was run before the five space, quota and watermark tests
-                            joined the list. Those five pass on seed 1 in Verilator on their
-                            own, and the whole list has not been run again there.
-``make measure-latency``    15 cycles added to a 64-cycle memory read (target 16): PASS.
-``make measure-share``      25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
-                            (target 25% +/- 3%): PASS.
-``make measure-job-rate``   426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
-                            job's background traffic spans 547 cycles for 17 R and 65 W beats,
-                            and the 64 W beats of the new chunk spread over 121 cycles.
-=========================== ======================================================================
+=============================== ======================================================================
+Target                          Result
+=============================== ======================================================================
+``make test-dv-selftest``       3 simulations and 12 checker cases pass.
+``make lint-dv``                Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
+                                slang: clean.
+``make test-top``               36 of the 41 runs pass, including every image check. The five known
+                                issues (model cases 3 and 4, update_hol, err_memory_two_paths and
+                                alloc_error_exact) fail as listed. All 42 cover points are
+                                reached. The five space, quota and watermark tests also pass on
+                                seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
+                                of 54 further runs on seeds 6 to 17 of the random, hot_spot,
+                                back_to_back, reset_traffic, wrap_narrow and error tests passed. mem_error seed 8 passed in simulation but its image
+                                check wanted DRAM behind a line whose write had failed. The checker
+                                no longer requires that, its image then checks clean, and the seed
+                                joined the list.
+``make test-top-verilator``     29 runs pass and the same two known issues fail. 40 of the 41 cover
+                                points are reached (not the same-ID reads on consecutive cycles).
+                                This was run before the five space, quota and watermark tests
+                                joined the list. Those five pass on seed 1 in Verilator on their
+                                own, and the whole list has not been run again there.
+``make measure-latency``        15 cycles added to a 64-cycle memory read (target 16): PASS.
+``make measure-share``          25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
+                                (target 25% +/- 3%): PASS.
+``make measure-job-rate``       426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
+                                job's background traffic spans 547 cycles for 17 R and 65 W beats,
+                                and the 64 W beats of the new chunk spread over 121 cycles.
+``make measure-churn-promote``  Tenants 1 to 3 at 18.08, 18.48 and 18.66% of 28,525 beats in 100,000
+                                cycles, tenant 0 at 44.79% (target at least 23.75% each): FAIL. In
+                                the window tenant 0 had 33 promotions, 36 demotions, 12 promotions
+                                skipped and 10 demotions given up, and its jobs moved 9,896
+                                background beats. 5 epochs started and 5 were skipped, because
+                                scans ran longer than EPOCH_CYCLES. Tenants 1 to 3 got 5,156 to
+                                5,322 beats each, no fewer than in measure-share, because the port
+                                is far from saturated.
+``make measure-scan``           No figure. The second epoch after INIT, with no candidate region,
+                                was still busy after its 60,000-cycle limit, because this tree's
+                                scanner looks up every page of every region whose access bit is
+                                clear, one lookup at a time.
+=============================== ======================================================================
 
 The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
 quota_race and fg_behind_bg pass. The other three fail on this tree and are listed in
@@ -858,6 +988,22 @@ block.
 Earlier builds showed three faults that the later ones no longer have: FLUSH stayed busy while
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
 and CHUNK_BYTES read 0 (every image check).
+
+The scanner and stop-window tests and the two new measurements ran in the simulator on seed 1
+against this tree, whose scanner keeps one lookup in flight and has no hot bits or resume points
+(``make -j2 test-top`` with ``DV_REGRESSION`` set to those 14 runs). scan_hot_during_scan,
+scan_marks_every_cycle, scan_tokens_mid_region, scan_abandoned_candidate, scan_failed_candidate
+and demote_window_open pass with their image checks. demote_window_close passes its two rounds in
+the window and fails both rounds one cycle after it, where the demotion gives up instead of
+committing. scan_resume_point fails because the page that gives up for size takes the token in
+every epoch. scan_flush_resume, scan_init_restore, scan_reset and scan_epoch_mid_scan fail at a
+60,000-cycle wait for a scan of 16 regions, and measure_scan at the same wait for its second
+epoch after INIT. These eight are listed in ``dv/tests/known_issues.txt`` with their reasons. The
+four new cover points were reached. The tests have not run in Verilator, and none has run
+against RTL with the hot bits. To check measure_scan's own flow, a copy reduced to partitions
+of 256 pages, outside the project, ran through its calibration and all three scans on this
+tree: D came out at 1,130 cycles, and the scans took 18,579 to 71,778 cycles against formula
+figures of 3,389 to 21,384, because this tree's scanner looks up every clear region.
 
 Not covered yet
 ---------------
@@ -887,6 +1033,26 @@ Not covered yet
 
 Known weaknesses
 ----------------
+
+* measure_scan checks the DRAM image only over the 64 pages per tenant that INIT wrote, because
+  the rest of the four 16 GiB partitions was never written in the DRAM model. Its run with the
+  HOT pages' entries cached still finds the other 63 entries of each candidate region uncached,
+  so its formula uses the uncached round trip for them. Only 8 regions fit the cache whole.
+* measure_scan takes D, the time per demotion in the scan-time formula, from its own calibration
+  of eight demotions back to back, because the specification gives only an estimate for it.
+* The closing edge of a demotion that writes no chunk (the last R beat of its load) is not
+  tested. A page whose four blocks are all zero has every zero bit set, and we found no host
+  stimulus that makes such a demotion read its hot chunk.
+* scan_hot_during_scan releases the rewrite at the scanner's first read in the region, so it
+  cannot tell on which side of the region's clear the set landed. It checks that the page is
+  demoted by the next scan at the latest.
+* The cold tests that give one token per epoch to pages in descending regions
+  (demote_write_phase, relayout_behind_demotion, model_back_to_back_jobs and the demotion
+  rounds of cold_job_error) assume that every pass starts at the partition's start. With the
+  specification's resume points, an earlier round's HOT page above the resume point can take the
+  token, unless a scan with DEMOTE_TOKENS of 0 counts as passing over the tenant, which the
+  specification leaves open. We found this by reasoning, and those tests have not run against
+  RTL with resume points.
 
 * The DRAM model flags two writes in flight to the same bytes, but not a read that overlaps a
   write in flight. Such a read is caught only when it returns stale data to a host.
