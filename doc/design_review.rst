@@ -6,7 +6,9 @@ requirements and the plan alone. They worked concrete cases through it, recomput
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
 missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
 findings 13 to 16, and a review of the landed RTL, tests and known issues added findings 17
-onwards. Each row names the test or run that would fail without its fix. A row whose
+to 23. The redesign of the epoch scanner and the demotion's stop window was reviewed before its
+RTL was written (findings 24 to 30), and so were the background turn at the memory port and the
+allocator fence (findings 31 to 38). Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
 .. list-table::
@@ -218,3 +220,116 @@ test does not exist yet says so.
      - ``blocked_update_test`` in ``tb_hot`` (unit, fails on the old RTL, which never finishes
        the other tenants' writes and stops at the watchdog). The top-level test of the write
        bound is not in this branch.
+   * - 24
+     - A scan queues demotions faster than they run. With four demotions queued, FLUSH pauses the
+       jobs, and the lookup slots hold HOT answers that cannot retire. The scanner never reports
+       idle, so FLUSH_DONE never comes.
+     - H
+     - A slot holding its answer counts as idle. It retires once the jobs resume, which is safe
+       because a demotion reads the entry again under its hold.
+     - ``test_flush_full`` in ``tb_scan`` (unit), ``scan_flush_resume`` (top level)
+   * - 25
+     - A job sets a region's hot bit in the cycle in which the region's last page retires. The
+       retire decides the clear without it, the clear is written after the set, and the HOT page
+       is never a demotion candidate again.
+     - H
+     - A set is forwarded into that cycle's retire decision, and any set that arrives before the
+       clear is written to the RAM cancels the clear.
+     - ``test_hot_set_timing`` and ``test_sets`` in ``tb_scan`` (unit),
+       ``scan_hot_during_scan`` (top level)
+   * - 26
+     - A write with its handshake one cycle after the stop window closes finds the page COLD and
+       parks. If the promotion is skipped for quota, it completes SLVERR, where one cycle earlier
+       it would have stopped the demotion and completed OKAY.
+     - M
+     - The outcome table of the specification (Demotion) states the promotion's outcomes for a
+       request after the window.
+     - ``demote_window_close`` (top level) checks both sides of the closing edge
+   * - 27
+     - The scan-time example printed lookup figures for 2,000 candidate regions that all hold HOT
+       pages, while the demotions of those pages bound the scan far above them.
+     - M
+     - The example states the demotions queued and the cycles per demotion, and gives one case
+       limited by tokens and one by lookups.
+     - ``make measure-scan``
+   * - 28
+     - A tenant that keeps its own foreground reads at the memory port holds its scanner fill in
+       the translation cache's one job-class read register, and another tenant's promotion fill
+       waits behind it.
+     - M
+     - Scanner fills are background traffic of their tenant, served within the background turn's
+       bound, and a buffer's fill enters the read register ahead of any scanner fill not yet
+       taken.
+     - ``tb_xlat`` buffer-first fill test (unit), the ``turn`` phase of ``tb_memport`` (unit)
+   * - 29
+     - A region crossed by a partition edge never loses its hot bit, and a region split between
+       two tenants was described two ways.
+     - M
+     - Each tenant's pass looks up only its own pages, and a region crossed by a partition
+       boundary keeps its bit, as the specification states.
+     - ``test_word_cross`` in ``tb_scan`` (unit)
+   * - 30
+     - Pages whose demotion gives up for size take every token in every epoch, so the demotable
+       pages above them are never reached.
+     - M
+     - A resume point per tenant: the next scan starts after the last page that took a token.
+     - ``test_resume`` in ``tb_scan`` (unit), ``scan_resume_point`` (top level)
+   * - 31
+     - A tenant's own stream of one-beat scanner lookups takes every drop of the background room
+       and ends the tenant's claim with each grant, so its 16-beat job burst never fits and the
+       job never ends.
+     - H
+     - Claims and waiting flags are per background path, a claim ends only when its own path is
+       granted, and no other background path is admitted while it is held.
+     - The ``stream`` phase of ``tb_memport`` (unit; a copy without claims let 1 burst in and
+       failed)
+   * - 32
+     - After a fence, a RESTORE of an earlier flush put chunks that pages now own back on the free
+       lists, so a chunk could get two owners.
+     - H
+     - RESTORE is refused while the allocator is fenced. Only INIT or reset clears the fence.
+     - ``test_fence`` in ``tb_alloc`` (unit), ``alloc_write_error`` (top level)
+   * - 33
+     - INIT, the way out of the fence, ran while a job was mid-allocation and while frees and
+       allocator writes were still outstanding, so a job committed into the new table and a late
+       free read records from before INIT.
+     - H
+     - INIT and RESTORE first pause the jobs and wait, as FLUSH does, until the migration engine
+       and the allocator are idle and every allocator write has its B.
+     - ``test_fence_and_quiesce`` in ``tb_regs`` (unit), ``alloc_write_error`` (top level)
+   * - 34
+     - The bound on a parked request assumed one job per requester path, but both buffers share
+       the migration read and write paths and the scanner shares the job fill path, which can
+       double each access's wait.
+     - H
+     - Each access on a shared path counts twice the per-access bound, and the tables are
+       recomputed.
+     - None. The bounds in doc/interface.rst (Tenant isolation) are derived, not measured
+   * - 35
+     - An allocator operation was counted as 18 DRAM accesses, but a 64 B free that merges up to
+       4 KB takes 22.
+     - M
+     - The count and the job-duration tables use 22.
+     - None beyond the derivation. ``test_error_injection`` in ``tb_alloc`` injects on every one
+       of those accesses
+   * - 36
+     - The claim's length assumed slots drain within the read latency R, but write slots free
+       only at B.
+     - M
+     - The claim's length uses max(R, W).
+     - None. The grant proof's background bound (``make formal``) covers the turn, not the
+       claims
+   * - 37
+     - After fenced frees, whole free frames can stay below FREE_WMARK, so LOW_SPACE stays set
+       although the specification promised it would return.
+     - M
+     - The specification (Errors, space and quota) lists LOW_SPACE among the figures a fence can
+       leave changed.
+     - None
+   * - 38
+     - FLUSH sent all beats of the control block before any B. An error on a later beat left an
+       image with a valid magic word, which a RESTORE would take.
+     - M
+     - FLUSH writes beat 0 with magic 0 first, then the other beats, and the magic word last only
+       if nothing erred.
+     - ``test_fence`` in ``tb_alloc`` (unit)
