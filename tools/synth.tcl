@@ -39,7 +39,12 @@ set_thread_count $threads
 set_layout_estimate -figures [list derate [env_words SYNTH_DERATE]]
 set_memory_limit $memory_bits
 set_design_rules -same_polarity
-read_rtl -top $top -ignore_assertions {*}$sources
+# Size parameters of a reduced build
+set overrides {}
+if { [info exists ::env(SYNTH_PARAMETERS)] } {
+  foreach setting [string trim $::env(SYNTH_PARAMETERS)] { lappend overrides -parameter $setting }
+}
+read_rtl -top $top -ignore_assertions {*}$overrides {*}$sources
 read_sdc $sdc_file
 
 synthesize
