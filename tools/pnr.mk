@@ -13,8 +13,7 @@ PNR_SUMMARY  ?= $(PYTHON) syn/pnr/summary.py
 
 # One unit, of the shell variable unit and the pattern stem
 # The netlist and its constraints are put in place as the flow's synthesis results, and
-# make is told to keep them, so the flow starts at reading the netlist. A hook before the
-# floorplan has the virtual clock of the port delays follow the clock tree's latency.
+# make is told to keep them, so the flow starts at reading the netlist.
 PNR_RUN = ( set -e; \
   top=imc_$$unit; list=rtl/imc_$$unit.f; out=$(abspath $(PNR_OUT))/$$unit; \
   results=$$out/results/asap7/$$top/base; \
@@ -42,7 +41,7 @@ PNR_RUN = ( set -e; \
   timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$$out FLOW_HOME=$(FLOW_HOME) \
     PNR_TOP=$$top PNR_NETLIST=$$out/syn/$$top.v PNR_ROOT=$(CURDIR) \
-    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
+    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $$out/flow.log 2>&1 \
   || { tail -20 $$out/flow.log; echo "layout: $$top failed, see $$out/flow.log"; \
        echo "wall_clock_s $$(( $$(date +%s) - start ))" > $$out/wall_clock.txt; exit 1; }; \
