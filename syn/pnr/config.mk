@@ -30,13 +30,6 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# Macro columns for the cold codec
-# The macro placer left two of its macros 2.6 um apart with their pins facing, and 478 DRC
-# violations stayed between them after routing.
-ifeq ($(PNR_TOP),imc_cold)
-export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/macro_columns.tcl
-endif
-
 # Pins on every track
 # A unit has thousands of ports (memport about 5,000), which do not fit around a core of its
 # area at every second track.
