@@ -13,7 +13,8 @@ PNR_SUMMARY  ?= $(PYTHON) syn/pnr/summary.py
 
 # One unit, of the shell variable unit and the pattern stem
 # The netlist and its constraints are put in place as the flow's synthesis results, and
-# make is told to keep them, so the flow starts at reading the netlist.
+# make is told to keep them, so the flow starts at reading the netlist. The flow's make must not
+# inherit make pnr's -j and -k, because its steps write files that no rule names.
 PNR_RUN = ( set -e; \
   top=imc_$$unit; list=rtl/imc_$$unit.f; out=$(abspath $(PNR_OUT))/$$unit; \
   results=$$out/results/asap7/$$top/base; \
@@ -38,7 +39,7 @@ PNR_RUN = ( set -e; \
   || { echo "layout: synthesis of $$top failed, see $$out/syn/synth.log"; exit 1; }; \
   cp $$out/syn/$$top.v $$results/1_2_yosys.v; \
   cp $(SYNTH_SDC) $$results/1_2_yosys.sdc; \
-  timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$$out FLOW_HOME=$(FLOW_HOME) \
     PNR_TOP=$$top PNR_NETLIST=$$out/syn/$$top.v PNR_ROOT=$(CURDIR) \
     OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
