@@ -99,6 +99,8 @@ minimum and a maximum delay.
 Constraint                 Value           Reason
 ========================== =============== ====================================================
 Clock ``core_clock``       3,125 ps        On ``i_clk``, the only clock of the block
+Port delay reference       first register  Port delays count from the clock at the clock pin
+                                           of the unit's first register by name
 Setup uncertainty          50 ps           Skew and jitter of a clock tree not yet built
 Hold uncertainty           20 ps           Margin for hold repair in layout
 Input delay, maximum       1,042 ps        A third of the period for the logic in front of us
@@ -110,7 +112,13 @@ Output load                2 fF            About three flop inputs over a short 
 ========================== =============== ====================================================
 
 A path from an input to a flop therefore has two thirds of the period, and a path from an input
-to an output one third. The reset ``i_rst_n`` is synchronous and reaches data pins only, so it is
+to an output one third. The registers on the other side of a port sit on the same clock tree as
+ours, so each port delay counts from the clock's arrival at one of our own registers, the first
+by name (``-reference_pin``). With an ideal clock this is the clock edge, and synthesis warns
+that it takes it so. After the tree is built it adds the tree's latency at each corner, which a
+neighbour on the same tree would see too. Counted from the ideal edge instead, every input would
+miss hold by the whole insertion delay (about 160 ps at WC in ``imc_memport``), and every output
+would meet hold by that much too easily. The reset ``i_rst_n`` is synchronous and reaches data pins only, so it is
 constrained and timed as one more data input. When a unit is built alone, every one of its
 inputs gets the same budget, which is harsh for the configuration inputs that are flops in
 ``imc_regs`` at the top. Their failures at unit level are listed below but do not appear in the
@@ -294,12 +302,130 @@ no endpoint fails. The worst paths of that run are:
 The worst path without wire loads (+606.9 ps) runs from the burst length of port 3 into its entry
 register in ``imc_ingress_front``.
 
+Layout
+------
+
+We place and route the block unit by unit with the stock OpenROAD-flow-scripts on ASAP7. The whole
+design has about 915,000 cells, and a block past 40,000 cells is laid out at reduced sizes or unit
+by unit. ``make pnr`` lays out every unit listed in ``syn/pnr/units.mk``, two at a time with four
+threads each, and ``make pnr-unit UNIT=name`` lays out one. Each run synthesizes its unit again at
+the size it is laid out at, with the script, libraries and derate of ``make synth``, and the flow
+starts from that netlist. The flow's settings are in ``syn/pnr/config.mk`` and the constraints are
+``syn/imc.sdc``, the same file as in synthesis. tools/README.rst names the tool that runs the flow.
+
+Flow settings
+~~~~~~~~~~~~~
+
+The flow times two corners. WC (SS, 0.63 V, 100 C) also sizes the cells, and BC (FF, 0.77 V,
+25 C) is the fast corner for hold. The RAM macros have one Liberty file, which is read at both
+corners. A core starts at 45 % utilization, square, with a placement density of 0.6 and a 2 um
+halo around each macro. The units have thousands of ports (``imc_memport`` about 5,000), which do
+not fit around a core of their area at every second track, so pins take every track of M4 and
+M5.
+
+The port delays count from the clock at one register of the unit (Constraints above), so a port path
+sees the tree's latency at each corner on both ends. We first gave them a virtual clock that took
+the tree's latency, but a virtual clock has one latency for both corners, from the earliest arrival
+at BC to the latest at WC (97 to 190 ps in ``imc_memport``). Inputs then needed hold padding at WC
+and outputs at BC. ``imc_memport`` took 11,173 hold buffers, half as many as its own cells, and
+``imc_ingress`` (157 to 359 ps) could not be padded within the flow's limit on hold buffers. The
+register that the delays count from is one leaf of the tree, so the skew between it and the other
+registers still counts against each port path.
+
+Sizes laid out
+~~~~~~~~~~~~~~
+
+A unit past 40,000 cells is laid out at a reduced size, set by parameters of its top. The
+shipped defaults stay as they are, and the RTL is otherwise the unit's own. The cells laid out are
+those of the layout run's own synthesis (``make pnr-unit``), and the shipped sizes of the larger
+units come from the Results table above, on earlier trees.
+
+================ =============== ========================== ========= ======================================
+Unit             Shipped size    Parameters                 Cells     Reason
+================ =============== ========================== ========= ======================================
+``imc_memport``  same            none                       22,822    Under 40,000 cells
+``imc_regs``     same            none                       30,880    Under 40,000 cells
+``imc_alloc``    same            none                       29,899    Under 40,000 cells
+``imc_ingress``  199,196 cells   ``TRACKERS=8 RESERVED=1``  42,780    The trackers are the part that
+                                                                      scales. Eight keep one reserved
+                                                                      tracker per tenant and four shared
+                                                                      ones, so the shared cap paths stay.
+                                                                      The port fronts and buffers (68
+                                                                      macros) stay whole and are about
+                                                                      38,000 cells alone (40,362 with five
+                                                                      trackers)
+``imc_cold``     231,257 cells   ``LANES=1``                58,267    One compressor and one decompressor
+                                                                      lane, the smallest build. The lanes
+                                                                      are alike and share only the start
+                                                                      inputs
+``imc_xlat``     133,993 cells   not laid out                         Its top has no size parameter. Its
+                                                                      sets and ways are package constants
+                                                                      that set widths across the unit
+``imc_hot``      121,596 cells   not laid out                         Its top has no size parameter, and
+                                                                      the tenant count is a package
+                                                                      constant
+``imc_migrate``  75,774 cells    not laid out                         Its top has no size parameter, and it
+                 and a codec                                          holds a whole ``imc_cold`` of four
+                                                                      lanes
+================ =============== ========================== ========= ======================================
+
+``LANES`` is a parameter that we added to ``imc_cold`` for this, with the package's four lanes as
+its default.
+
+Routed figures
+~~~~~~~~~~~~~~
+
+Every run must end with every net routed, no violation in the router's DRC report, and no
+negative setup or hold slack at either corner at 3,125 ps, with the minimum and maximum port
+delays of ``syn/imc.sdc``. ``syn/pnr/summary.py`` reads the flow's reports of each run and prints
+the table below. It fails on a missing report, a missing figure or a line it cannot parse, and on
+a run that misses any of these checks. Slacks are in ps after extraction of the routed wires.
+Cells and area leave out fill and tap cells. The wall clock covers synthesis and layout, on a
+machine shared with other work (load averages between 20 and 150 on 8 cores).
+
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ================================
+Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   Unrouted Minutes Measured by
+                        um2      %
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ================================
+``imc_memport`` 29,222  3,718    52.3  +307.6   +8.1    +653.9   +3.7    0     0        10      ``make pnr-unit UNIT=memport``
+``imc_regs``    33,385  4,467    47.7  +439.5   +22.5   +726.3   +10.8   0     0        10      ``make pnr-unit UNIT=regs``
+``imc_alloc``   34,098  4,763    48.9  +601.4   +14.4   +879.4   +3.8    0     0        16      ``make pnr-unit UNIT=alloc``
+``imc_ingress`` 60,754  22,990   48.1  +682.3   +15.9   +840.0   +10.2   0     0        21      ``make pnr-unit UNIT=ingress``
+``imc_cold``    not met                                                  478   not all  16      ``make pnr-unit UNIT=cold``
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ================================
+
+``make pnr`` then ran all five units in one call, two at a time, in 997 s (about 17 minutes) at
+load averages of 10 to 30. It gave the same figures for the four units that close, each in 4 to
+11 minutes, and the same 478 violations in ``imc_cold``, so it fails.
+
+Every unit but ``imc_cold`` met every check. Hold repair added 289 to 669 buffers in the three
+small units, whose clock trees have under 5 ps of skew, and 5,446 in ``imc_ingress``, whose tree
+has 309 ps of skew among its 68 macros. The cells column counts these buffers and those of the
+other repairs. The area of ``imc_ingress`` includes its macros (15,917 um2).
+
+``imc_cold`` did not close in two attempts. Both met setup and hold after global routing, and
+both left DRC violations on M4 in detailed routing, so the flow stopped with unrouted nets and
+wrote no final report. In the first, with the flow's own macro placement, 478 violations stayed
+at the pins of two macros that the placer had put 2.6 um apart, mirrored so that their pins
+faced each other (16 minutes). In the second we placed the 14 macros in columns with their pins
+behind channels of 6 um, and 1,319 violations stayed, almost all at the pins of one column of
+``fakeregfile_128x64`` (19 minutes). The configuration is back at the first attempt's settings.
+The 2 um halo that the platform's macros get here is far below the platform's own 10 um, and a
+wider halo is the next thing to try.
+
+Each run leaves its routed netlist at ``build/pnr/<unit>/final.v``, a copy of the flow's
+``results/asap7/imc_<unit>/base/6_final.v``. The equivalence check must elaborate the RTL with
+the parameters of the table in Sizes laid out. The figures of each run are in
+``reports/asap7/imc_<unit>/base/6_signoff.rpt``, written by a hook at the end of the flow
+(``syn/pnr/signoff.tcl``).
+
 What was not run
 ----------------
 
 Synthesis does not time hold, so the minimum delays and the hold uncertainty are checked only in
-layout, which has not been run. Neither has the fast corner, equivalence of the netlists to the
-RTL, nor a simulation of the netlist. ``imc_cold`` is timed on its own only. Of the runs above,
+layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``imc_migrate``
+and of the whole block, equivalence of the netlists to the RTL and a simulation of the netlist
+have not been run. ``imc_cold`` is timed on its own only. Of the runs above,
 ``imc_ingress`` and ``imc_cold`` miss their clock by the netlist figure, so they do not pass
 ``make synth-unit`` yet. The units other than ``imc_migrate`` and ``imc_cold`` were not run again
 after the encoder cut, and none of them with the derate.

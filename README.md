@@ -74,7 +74,9 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   counters of 64 bits per tenant that count every event even when two units report one in the
   same cycle, the interrupt, and the C header `sw/include/imc_regs.h`.
 
-Not built yet: place and route and the checks that follow it.
+Place and route runs unit by unit at the slow and fast corners (`make pnr`, doc/synthesis.rst,
+Layout). Not built yet: the layout of `imc_xlat`, `imc_hot` and `imc_migrate`, the equivalence
+check of the routed netlists and the simulation of the synthesized netlist.
 
 ## Measured results
 
@@ -90,11 +92,20 @@ Not built yet: place and route and the checks that follow it.
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (915,343 cells, 184 macros) | -29.6 ps (30 of 217,391 endpoints) | 0 | `make synth` |
 | The same without wire loads | +602.6 ps (none failing) | 0 | `make synth` |
+| Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +307.6 / +653.9 ps, hold +8.1 / +3.7 ps, 0, 0 (29,222 cells, 3,718 um2, 52.3 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=memport` |
+| The same, `imc_regs` at its shipped size | setup +439.5 / +726.3 ps, hold +22.5 / +10.8 ps, 0, 0 (33,385 cells, 4,467 um2, 47.7 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=regs` |
+| The same, `imc_alloc` at its shipped size | setup +601.4 / +879.4 ps, hold +14.4 / +3.8 ps, 0, 0 (34,098 cells, 4,763 um2, 48.9 %, 16 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=alloc` |
+| The same, `imc_ingress` with 8 trackers (`TRACKERS=8 RESERVED=1`) | setup +682.3 / +840.0 ps, hold +15.9 / +10.2 ps, 0, 0 (60,754 cells, 22,990 um2 with 68 macros, 48.1 %, 21 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=ingress` |
+| The same, `imc_cold` with one lane (`LANES=1`) | not met: 478 DRC violations left and nets unrouted after two attempts; setup and hold met after global routing (16 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=cold` |
+| Wall clock of the layout of all five units, two at a time with 4 threads each | 997 s; the four units above met with the same figures, and `imc_cold` stopped at the same 478 violations, so the target fails | none stated | `make pnr` |
 
 The synthesis figures are from one run on this tree before its last fix, which only changed how a
 release job starts its park list. All 30 failing endpoints run from the hot read scheduler's line
 position (`u_hot.u_rd_sched.cur_line_r`) into its burst table (`bursts_r`). doc/synthesis.rst
-describes the flow and the derate; its unit tables come from earlier trees.
+describes the flow and the derate; its unit tables come from earlier trees. The layout rows give
+WC before BC, and the wall clock of each run on a machine shared with other work. Units past
+40,000 cells are laid out at the reduced sizes named, and doc/synthesis.rst (Layout) gives the
+reasons.
 
 The formal proofs and their results are in doc/formal.rst (`make formal`). The responses,
 page-lock and grant-bound proofs close by induction, and the chunk-ownership proof is bounded.
@@ -114,7 +125,11 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 111 cycles against 91,941), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
 | The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
 | The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
-| Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); the same paths met with +216.5 ps on an earlier tree with the derate and miss since the hot unit's per-tenant paths and the cold-page logic joined; every path meets without wire loads, and none is checked after placement because place and route has not run |
+| Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); the same paths met with +216.5 ps on an earlier tree with the derate and miss since the hot unit's per-tenant paths and the cold-page logic joined; every path meets without wire loads, and none is checked after placement because `imc_hot` is not laid out |
+| The cold codec at one lane does not route | 478 DRC violations on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, so nets stay unrouted and `make pnr` fails; a second attempt with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
+| `imc_xlat`, `imc_hot` and `imc_migrate` are not placed and routed | Each is past 40,000 cells and its top has no size parameter; their sizes are package constants that set widths across the unit, and `imc_migrate` holds a whole cold codec of four lanes |
+| `imc_ingress` and `imc_cold` are laid out above 40,000 cells | With 8 trackers `imc_ingress` has 42,780 cells, because its port fronts and buffers are about 38,000 cells alone; one lane, the smallest build of `imc_cold`, has 58,267 |
+| The layout of each unit counts its port delays from the clock at one of its registers | The skew between that register and the others counts against every port path (309 ps of tree skew in `imc_ingress`, whose hold repair added 5,446 buffers); the whole block has not been laid out |
 | Without the derate the whole design missed by 259.7 ps on an earlier tree | On the allocator's list counts and the hot read scheduler (`make synth SYNTH_DERATE=0`); the allocator's paths were cut since, and the run was not repeated on this tree |
 | The cold codec alone misses the clock with the derate | -45.1 ps on 7 endpoints of the decompressor's parser (`make synth-unit UNIT=cold`, on an earlier tree); it met with +117.8 ps without the derate, and after two attempts the parser was not cut again |
 | The migration engine with its scanner and codec misses the clock as a unit | -735.0 ps in the scanner's access bits and -262.4 ps on the line encoder's first stage (`make synth-unit UNIT=migrate`, on the engine's own tree before the merge, without the derate); the scanner alone met with +455.4 ps |
@@ -148,7 +163,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | doc/formal.rst | Formal proofs, their sizes, depths, assumptions and results |
 | doc/design_review.rst | Findings of the design reviews and the tests that cover them |
 | doc/test_plan.rst | Top-level tests and cover points |
-| doc/synthesis.rst | Synthesis flow, constraints and timing results |
+| doc/synthesis.rst | Synthesis flow, constraints, timing results and the layout of the units |
 | doc/ingress.rst, doc/xlat.rst, doc/hot_codec.rst, doc/migrate.rst, doc/memport.rst, doc/cold_codec.rst | Unit notes |
 | tools/README.rst | Which tool runs each step |
 
@@ -170,6 +185,7 @@ Python 3 with the `lz4` package.
 | `make coverage` | Line and branch coverage of the RTL over the top-level tests in Verilator, against 90 % |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
+| `make pnr`, `make pnr-unit UNIT=name` | Place and route of the units at the slow and fast corners, two at a time (outside CI) |
 | `make measure-latency`, `make measure-share`, `make measure-churn-share`, `make measure-job-rate` | The latency, fairness and job rate figures above |
 
 ### CI
