@@ -5,6 +5,7 @@ SEED  ?= 1
 
 include tools/flow.mk
 -include tools/synth.mk
+-include tools/gate.mk
 
 RTL_F       := rtl/imc.f
 VERILATOR   ?= verilator
