@@ -2,8 +2,8 @@
 module tb_gate_reset;
   import imc_pkg::*;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
   int unsigned reset_cycles = 20;
   int unsigned check_cycles = 2000;
 
@@ -98,7 +98,11 @@ module tb_gate_reset;
       .o_irq      (irq)
   );
 
-  always #5 clk = ~clk;
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #5 clk = ~clk;
+  end
 
   // Outputs that must be known, by name
   int errors = 0;
@@ -139,7 +143,7 @@ module tb_gate_reset;
   initial begin
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("check_cycles=%d", check_cycles));
-    if (reset_cycles == 0) rst_n = 1'b1;
+    if (reset_cycles == 0) #0 rst_n = 1'b1;
     $display("reset_x: reset for %0d cycles, outputs checked for %0d cycles", reset_cycles,
              check_cycles);
     repeat (reset_cycles) @(posedge clk);
