@@ -16,6 +16,9 @@ eq_list = $(if $(filter top,$(1)),rtl/imc.f,rtl/imc_$(1).f)
 
 EQ_MACRO_NAMES = $(basename $(notdir $(shell cat rtl/macros.f)))
 EQ_PARAM_FLAGS = $(foreach setting,$(PARAMS),-G $(setting))
+# The macros' Liberty files define them as cells without a function, so both designs keep them
+# as boxes. The box file of the reference stays out of the job, because eqcheck refuses a module
+# that a library also defines, and without the Liberty cells it cannot read the stages.
 EQ_LIBS        = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
 # Reference: the unit's sources with the macro models as black boxes

@@ -40,7 +40,7 @@ def main():
 
     run = Path(args.run)
     inputs = run / "in"
-    for name in ("ref.v", "ref.v.boxes", "net.v", "findings.txt"):
+    for name in ("ref.v", "net.v", "findings.txt"):
         if not (inputs / name).is_file():
             sys.exit(f"eqcheck job: {inputs / name} is missing")
     if not args.clock:
@@ -56,8 +56,8 @@ def main():
 
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+        "  - ['in/ref.v']",
+        "  - ['in/net.v']",
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(args.lib)}",
