@@ -20,9 +20,11 @@ gate-netlist-exists:
 	@for file in $(GATE_CELL_MODELS); do test -f $$file || { echo "gate: $$file is missing"; exit 2; }; done
 
 # Top-level tests on the netlist, without the bound checkers, which name RTL instances
+# A test given as NAME:SEED:random starts the netlist from random two-state values, not from x.
 gate-test: gate-netlist-exists
 	python3 dv/scripts/run_tests.py --out $(GATE_OUT)/runs --jobs 1 --timeout $(GATE_TIMEOUT) \
-	  --sim "$(GATE_SIM) -f dv/gate/files.f $(call SIM_TOP,tb_top)" $(GATE_TESTS)
+	  --sim "$(GATE_SIM) -f dv/gate/files.f $(call SIM_TOP,tb_top)" \
+	  --random-state "$(call SIM_RANDOM_STATE,{seed},imc_top)" $(GATE_TESTS)
 
 # Reset from x: the RTL without any reset must fail the check, the netlist after reset must pass
 gate-reset: gate-netlist-exists
