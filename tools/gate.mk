@@ -1,5 +1,5 @@
 # Checks of the synthesized and routed netlists: equivalence, gate-level test, reset from X
-include tools/eqcheck.mk
+include tools/equiv.mk
 
 GATE_NETLIST ?= $(SYNTH_OUT)/imc_top/imc_top.v
 GATE_OUT     ?= $(BUILD)/gate
@@ -10,8 +10,11 @@ GATE_TIMEOUT ?= 7200
 # The simulator starts every flop of these models at x, so a run is a start from unknown state.
 GATE_CELL_DIR    = $(SYNTH_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*_$(SYNTH_VT)_*.v) $(GATE_CELL_DIR)/empty.v
+# GATE_INIT=known starts every cell flop at a random value and every macro word at 0, in place of x
+GATE_INIT ?= x
+GATE_INIT_FLAGS = $(if $(filter known,$(GATE_INIT)),-initreg random:$(SEED) --x-initial 0)
 GATE_SIM = $(SIM) --error-exit 1 --cache $(GATE_OUT)/sim-cache -nospecify --timescale 1ns/1ps \
-  $(GATE_NETLIST) $(GATE_CELL_MODELS)
+  $(GATE_INIT_FLAGS) $(GATE_NETLIST) $(GATE_CELL_MODELS)
 
 .PHONY: gate-test gate-reset gate-netlist-exists
 

@@ -11,13 +11,13 @@ PHYSICAL = re.compile(r"^\s*(TAPCELL|FILLER|DECAP)\w*\s+\\?\S+\s*\(\s*\)\s*;\s*$
 
 def main():
     if len(sys.argv) != 3:
-        sys.exit("usage: eqcheck_netlist.py NETLIST COPY")
+        sys.exit("usage: equiv_netlist.py NETLIST COPY")
     source, copy = Path(sys.argv[1]), Path(sys.argv[2])
     text = source.read_text()
     text, dropped = PHYSICAL.subn("", text)
     copy.write_text(text)
     if dropped:
-        print(f"eqcheck: {dropped} tap, fill and decap cells left out of the copy of {source}")
+        print(f"equiv: {dropped} tap, fill and decap cells left out of the copy of {source}")
 
 
 if __name__ == "__main__":

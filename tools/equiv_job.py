@@ -42,16 +42,16 @@ def main():
     inputs = run / "in"
     for name in ("ref.v", "net.v", "findings.txt"):
         if not (inputs / name).is_file():
-            sys.exit(f"eqcheck job: {inputs / name} is missing")
+            sys.exit(f"equiv job: {inputs / name} is missing")
     if not args.clock:
-        sys.exit("eqcheck job: no clock given")
+        sys.exit("equiv job: no clock given")
 
     kinds = findings(inputs / "findings.txt")
     refused = sorted(set(kinds) & REFUSED_KINDS)
     if refused:
         for kind in refused:
             print("\n".join(kinds[kind]))
-        sys.exit(f"eqcheck job: the reference has findings the check cannot take: {refused}")
+        sys.exit(f"equiv job: the reference has findings the check cannot take: {refused}")
     dont_care = sorted(set(kinds) & DONT_CARE_KINDS)
 
     lines = [

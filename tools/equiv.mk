@@ -1,7 +1,7 @@
 # Equivalence of netlists to the RTL with eqcheck
-#   make eqcheck UNIT=name NETLIST=path [PARAMS="NAME=VALUE .."] [STAGES=dir] [EQ_NAME=run]
-#   make eqcheck-synth UNIT=name [PARAMS=..]     netlist and stages for eqcheck
-#   make eqcheck-units                            both, for every unit at shipped size
+#   make equiv UNIT=name NETLIST=path [PARAMS="NAME=VALUE .."] [STAGES=dir] [EQ_NAME=run]
+#   make equiv-synth UNIT=name [PARAMS=..]     netlist and stages for eqcheck
+#   make equiv-units                            both, for every unit at shipped size
 
 EQCHECK     ?= eqcheck
 EQ_OUT      ?= $(BUILD)/eq
@@ -35,53 +35,53 @@ EQ_SYNTH = TMPDIR=/tmp $(SYNTH) --top $(1) $(foreach lib,$(SYNTH_CELL_LIBS) $(SY
   --mem-max-bits $(SYNTH_MEMORY_MAX_BITS) --figures 'derate $(SYNTH_DERATE)' --ignore-assertions \
   --threads $(SYNTH_THREADS) $(EQ_PARAM_FLAGS) --stages $(2)/stages -o $(2)/$(1).v $(3)
 
-.PHONY: eqcheck eqcheck-synth eqcheck-units
+.PHONY: equiv equiv-synth equiv-units
 
-eqcheck-synth:
-	@test -n "$(UNIT)" || { echo "eqcheck-synth: UNIT is not set"; exit 2; }
+equiv-synth:
+	@test -n "$(UNIT)" || { echo "equiv-synth: UNIT is not set"; exit 2; }
 	@top=$(call eq_top,$(UNIT)); list=$(call eq_list,$(UNIT)); out=$(EQ_OUT)/synth/$(EQ_NAME); \
-	test -f $$list || { echo "eqcheck-synth: $$list does not exist"; exit 2; }; \
+	test -f $$list || { echo "equiv-synth: $$list does not exist"; exit 2; }; \
 	rm -rf $$out; mkdir -p $$out; grep -vxF -f rtl/macros.f $$list > $$out/sources.f; \
-	echo "eqcheck-synth: $$top from $$list $(if $(PARAMS),with $(PARAMS),at shipped size)"; \
+	echo "equiv-synth: $$top from $$list $(if $(PARAMS),with $(PARAMS),at shipped size)"; \
 	start=$$(date +%s); \
 	$(call EQ_SYNTH,$$top,$$out,-f $$out/sources.f) > $$out/synth.log 2>&1 \
-	  || { tail -20 $$out/synth.log; echo "eqcheck-synth: $$top failed, see $$out/synth.log"; exit 1; }; \
-	grep -h '^Note: \[FLOW-040\]' $$out/synth.log | sed 's/^Note: \[FLOW-040\] /eqcheck-synth: /'; \
-	echo "eqcheck-synth: $$top written to $$out/$$top.v in $$(( $$(date +%s) - start )) s"
+	  || { tail -20 $$out/synth.log; echo "equiv-synth: $$top failed, see $$out/synth.log"; exit 1; }; \
+	grep -h '^Note: \[FLOW-040\]' $$out/synth.log | sed 's/^Note: \[FLOW-040\] /equiv-synth: /'; \
+	echo "equiv-synth: $$top written to $$out/$$top.v in $$(( $$(date +%s) - start )) s"
 
 # The run folder holds the job and the copies of its inputs one folder below, because eqcheck
 # refuses inputs in its own folder and paths through symbolic links.
-eqcheck:
-	@test -n "$(UNIT)" || { echo "eqcheck: UNIT is not set"; exit 2; }
-	@test -n "$(NETLIST)" || { echo "eqcheck: NETLIST is not set"; exit 2; }
+equiv:
+	@test -n "$(UNIT)" || { echo "equiv: UNIT is not set"; exit 2; }
+	@test -n "$(NETLIST)" || { echo "equiv: NETLIST is not set"; exit 2; }
 	@top=$(call eq_top,$(UNIT)); list=$(call eq_list,$(UNIT)); run=$(EQ_OUT)/$(EQ_NAME); \
-	test -f $$list || { echo "eqcheck: $$list does not exist"; exit 2; }; \
-	test -f "$(NETLIST)" || { echo "eqcheck: netlist $(NETLIST) does not exist"; exit 2; }; \
-	for file in $(EQ_LIBS); do test -f $$file || { echo "eqcheck: $$file is missing"; exit 2; }; done; \
+	test -f $$list || { echo "equiv: $$list does not exist"; exit 2; }; \
+	test -f "$(NETLIST)" || { echo "equiv: netlist $(NETLIST) does not exist"; exit 2; }; \
+	for file in $(EQ_LIBS); do test -f $$file || { echo "equiv: $$file is missing"; exit 2; }; done; \
 	rm -rf $$run; mkdir -p $$run/in; \
-	python3 tools/eqcheck_netlist.py "$(NETLIST)" $$run/in/net.v || exit 1; \
+	python3 tools/equiv_netlist.py "$(NETLIST)" $$run/in/net.v || exit 1; \
 	$(if $(STAGES),cp -rL "$(STAGES)" $$run/in/stages || exit 1;) \
 	grep -vxF -f rtl/macros.f $$list > $$run/sources.f; \
 	start=$$(date +%s); \
 	$(call EQ_REF,$$top,$$run/in,-f $$run/sources.f) > $$run/ref.log 2>&1 \
-	  || { tail -20 $$run/ref.log; echo "eqcheck: reference of $$top failed, see $$run/ref.log"; exit 1; }; \
-	python3 tools/eqcheck_job.py --run $$run --top $$top --clock i_clk --threads $(EQ_THREADS) \
+	  || { tail -20 $$run/ref.log; echo "equiv: reference of $$top failed, see $$run/ref.log"; exit 1; }; \
+	python3 tools/equiv_job.py --run $$run --top $$top --clock i_clk --threads $(EQ_THREADS) \
 	  --wall $(EQ_WALL) $(if $(STAGES),--stages 1) $(foreach lib,$(EQ_LIBS),--lib $(lib)) || exit 1; \
-	echo "eqcheck: $$top against $(NETLIST) $(if $(PARAMS),with $(PARAMS),at shipped size)"; \
+	echo "equiv: $$top against $(NETLIST) $(if $(PARAMS),with $(PARAMS),at shipped size)"; \
 	( cd $$run && timeout $$(( $(EQ_WALL) + 300 )) $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 ); rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	verdict=$$(grep -o 'Verdict: .*' $$run/eqcheck.log | tail -1); \
 	echo "$$top exit $$rc in $$seconds s: $${verdict:-no verdict}" > $$run/result.txt; \
 	cat $$run/result.txt; \
-	if [ $$rc -ne 0 ]; then tail -20 $$run/eqcheck.log; echo "eqcheck: $$top FAILED (exit $$rc), see $$run/eqcheck.log"; exit 1; fi; \
-	echo "eqcheck: $$top proved equal"
+	if [ $$rc -ne 0 ]; then tail -20 $$run/eqcheck.log; echo "equiv: $$top FAILED (exit $$rc), see $$run/eqcheck.log"; exit 1; fi; \
+	echo "equiv: $$top proved equal"
 
 # Every unit, synthesized with stages and proved, each whatever the one before gave
-eqcheck-units:
+equiv-units:
 	@failed=""; \
 	for unit in $(EQ_UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck-synth UNIT=$$unit && \
-	  $(MAKE) --no-print-directory eqcheck UNIT=$$unit NETLIST=$(EQ_OUT)/synth/$$unit/imc_$$unit.v \
+	  $(MAKE) --no-print-directory equiv-synth UNIT=$$unit && \
+	  $(MAKE) --no-print-directory equiv UNIT=$$unit NETLIST=$(EQ_OUT)/synth/$$unit/imc_$$unit.v \
 	    STAGES=$(EQ_OUT)/synth/$$unit/stages || failed="$$failed $$unit"; \
 	done; \
-	if [ -n "$$failed" ]; then echo "eqcheck: not proved:$$failed"; exit 1; fi
+	if [ -n "$$failed" ]; then echo "equiv: not proved:$$failed"; exit 1; fi
