@@ -303,3 +303,182 @@ RTL, nor a simulation of the netlist. ``imc_cold`` is timed on its own only. Of 
 ``imc_ingress`` and ``imc_cold`` miss their clock by the netlist figure, so they do not pass
 ``make synth-unit`` yet. The units other than ``imc_migrate`` and ``imc_cold`` were not run again
 after the encoder cut, and none of them with the derate.
+
+Checks after synthesis and layout
+---------------------------------
+
+Three checks follow synthesis and layout. Each unit's netlist is proved equal to its RTL, the
+synthesized whole design runs top-level tests in the simulator, and the same netlist is started
+from unknown state to show that reset makes every control output known. None of them runs in CI.
+The targets are in ``tools/gate.mk`` and ``tools/equiv.mk``, and tools/README.rst names the
+tool behind each one.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv UNIT=name NETLIST=path`` proves a netlist equal to the RTL of ``imc_<name>``
+(``UNIT=top`` for ``imc_top``). ``PARAMS="NAME=VALUE ..."`` sets the unit's top parameters for a
+netlist built at reduced size, ``STAGES=dir`` names the inner stages of the synthesis run that
+wrote the netlist, and ``EQ_NAME`` names the run folder, ``build/eq/<EQ_NAME>/`` (the unit by
+default). ``make pnr`` can call the same target for each routed netlist.
+
+The reference is built from the unit's file list with the same parameters. The macros are
+compared at their pins: their models are read for the ports only, and their Liberty files define
+them as cells without a function in both designs. The netlist is copied into the run folder, and
+tap, fill and decap cells are left out of the copy because they have no pins. Synthesis stages
+are hints only, so the proof does not trust them. Without readable stages the proof of
+``imc_hot`` had not finished after ten minutes, and with them it took four and a half.
+
+The job states what the proof claims:
+
+* Registers are matched by function, not one to one, so moved or merged registers are allowed.
+* Every power-up state of the netlist must behave like some power-up state of the RTL, so the
+  proof covers the reset sequence too, whatever state the netlist starts in.
+* Where the reference holds an x, the netlist may give any value. The reference's findings list
+  these places (x constants, indexes past the end of a vector, reads of memory words), and the
+  job then takes such an x as a don't-care. Every unit below had at least one such finding.
+* ``i_clk`` is the only clock, so the tool's check of pulses and clock crossings has nothing to
+  add.
+
+Only a proof passes. A difference (exit 1), no answer within ``EQ_WALL`` seconds (3,600 by
+default, exit 2), a refused input or a crash fails the target, and ``result.txt`` in the run
+folder keeps the verdict line. We checked that the target fails: ``imc_memport``'s netlist with one
+AND2 cell replaced by an OR2 ended as not equivalent.
+
+``make equiv-synth UNIT=name [PARAMS=...]`` synthesizes a unit for the proof, with the
+libraries, constraints, cells kept out, register polarity, memory limit and derate of ``make
+synth-unit``, and writes the stages beside the netlist in ``build/eq/synth/<name>/``.
+``make equiv-units`` does both steps for every unit at shipped size.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gate-test`` runs top-level tests on the netlist of ``make synth``
+(``build/syn/imc_top/imc_top.v``, or ``GATE_NETLIST``) with the macro models of ``rtl/macros.f``
+and the platform's RVT cell models, without their timing checks. ``GATE_TESTS`` picks the tests
+as ``name:seed``. Every flop of the cell models and every macro word starts at x, unless
+``name:seed:random`` starts the netlist from random two-state values, or ``GATE_INIT=known``
+starts every cell flop at a random value (by ``SEED``) and every macro word at 0. The testbench is
+the top-level one, and the runner checks the DRAM image after each test as in ``make test``. ``dv/gate/files.f`` is ``dv/tb/files.f`` without the RTL and without the
+bound checkers of ``formal/sva``, which bind to RTL modules that the flat netlist no longer has.
+No other part of the testbench names an instance inside the design.
+
+We run two tests by default:
+
+=============== ===============================================================================
+Test            What it covers on the netlist
+=============== ===============================================================================
+``partition``   Random reads and writes of HOT pages on three ports, 20 % of the writes with
+                partial strobes (read-modify-write), bursts outside the partitions and a
+                disabled tenant, and the error counters read over APB
+``cold_read``   Four pages demoted by an epoch, a single-line read of a COLD page answered from
+                the decompressed block, a whole-page COLD read, both promotions, and the
+                counters read over APB
+=============== ===============================================================================
+
+Reset from x
+~~~~~~~~~~~~
+
+``make gate-reset`` starts the same netlist with every flop and every macro word at x. The
+testbench ``dv/gate/tb_gate_reset.sv`` drives only the clock and the reset and holds every other
+input at 0. Reset is held for 20 cycles, as at the start of every top-level test. From the
+falling edge of the last reset cycle through 2,000 cycles after it, the testbench checks at every
+falling edge that these outputs are known, and fails on the first x of each:
+
+* ``o_s_awready``, ``o_s_wready``, ``o_s_bvalid``, ``o_s_arready`` and ``o_s_rvalid`` of all
+  four tenant ports,
+* ``o_m_awvalid``, ``o_m_wvalid``, ``o_m_bready``, ``o_m_arvalid`` and ``o_m_rready``,
+* ``o_pready``, ``o_pslverr`` and ``o_irq``.
+
+The target first runs the RTL through the same testbench with the reset never asserted, and
+requires that run to fail, so that a check which cannot see an x does not pass.
+
+Results
+~~~~~~~
+
+Every run below was made on this tree, on a machine of 8 cores shared with other work (load
+average between 30 and 110), so the wall clocks are long by an unknown factor. The equivalence
+runs had four threads each.
+
+The synthesized netlists were written by ``make equiv-units`` at shipped size. Its proofs of
+the units with macros were refused because the job then read the macros twice, so after that fix
+every unit was proved again with ``make equiv UNIT=name NETLIST=... STAGES=...`` on the same
+netlists and stages, which gave the figures below. Macros are boxes compared at their pins.
+
+============== ======== ====== ==================== ========== ======================================
+Unit           Cells    Macros Result               Wall clock Measured by
+============== ======== ====== ==================== ========== ======================================
+imc_memport    23,058   0      equivalent           33 s       ``make equiv``
+imc_alloc      29,922   0      equivalent           59 s       ``make equiv``
+imc_regs       30,180   0      equivalent           76 s       ``make equiv``
+imc_hot        123,313  8      equivalent           265 s      ``make equiv``
+imc_xlat       133,599  4      equivalent           787 s      ``make equiv``
+imc_cold       230,425  56     equivalent           659 s      ``make equiv``
+imc_ingress    200,061  68     equivalent           2,880 s    ``make equiv``
+imc_migrate    378,195  104    equivalent           1,112 s    ``make equiv``
+============== ======== ====== ==================== ========== ======================================
+
+The routed netlists come from the layout flow's runs of each unit (``final.v`` of the unit's
+layout folder), at the sizes that the layout flow's settings give. Each was proved with the
+stages of our own synthesis of the unit at the same size, which are only hints to the proof. The
+layout flow ran again while we worked, so the table gives the last netlist of each unit that we
+proved. Earlier routed netlists of ``imc_memport`` and ``imc_alloc`` were proved as well, in
+162 s and 103 s.
+
+============== ================= ==================== ========== =======================================
+Unit           Size              Result               Wall clock Measured by
+============== ================= ==================== ========== =======================================
+imc_memport    shipped           equivalent           50 s       ``make equiv UNIT=memport NETLIST=...``
+imc_alloc      shipped           equivalent           42 s       ``make equiv UNIT=alloc NETLIST=...``
+imc_regs       shipped           equivalent           214 s      ``make equiv UNIT=regs NETLIST=...``
+imc_ingress    TRACKERS=8,       equivalent           238 s      ``make equiv UNIT=ingress
+               RESERVED=1                                        PARAMS="TRACKERS=8 RESERVED=1" ...``
+============== ================= ==================== ========== =======================================
+
+Two units were also proved as synthesized at the layout flow's reduced sizes, with
+``make equiv-synth`` and ``make equiv`` and the same ``PARAMS``: ``imc_ingress`` with
+``TRACKERS=8 RESERVED=1`` (42,702 cells, 49 s) and ``imc_cold`` with ``LANES=1`` (58,228 cells,
+51 s). The ``LANES`` parameter of ``imc_cold`` comes from the layout work and is not on this
+tree, so that proof ran on a copy of the layout branch's sources with these targets added.
+
+The gate-level runs used the netlist of ``make synth`` on this tree (916,125 cells, 194,325
+registers, 184 macros; worst setup slack -6.7 ps on 2 endpoints of the decompressor's parser,
+which does not matter to a simulation without timing). The cycle counts of ``partition`` and of
+``cold_read`` in the RTL are 58,175 and 18,586.
+
+=========================== ==== ======= ================= =========== ===================
+Test                        Seed Cycles  Result            Wall clock  Measured by
+=========================== ==== ======= ================= =========== ===================
+``partition``               1    58,175  passed            18 min 20 s ``make gate-test``
+``cold_read``               1    63,498  failed            9 min 50 s  ``make gate-test``
+``cold_read``, random start 1    unknown killed, no result 24 min 44 s ``make gate-test``
+``cold_read``, known start  1    18,586  passed            2 min 1 s   ``make gate-test``
+``cold_read``, SEED=2 start 1    18,586  passed            1 min 56 s  ``make gate-test``
+reset from x                none 2,020   passed            2 min 30 s  ``make gate-reset``
+=========================== ==== ======= ================= =========== ===================
+
+``partition`` ran the same number of cycles on the netlist as on the RTL, and its DRAM image
+checked clean (256 pages, 62 of them HOT). ``cold_read`` failed on the netlist started from x.
+CNT_DEMOTIONS of tenant 0 was still 0 after 60,000 cycles where 4 were expected, and fewer memory
+reads reached the DRAM model than in the whole RTL test (160 against 189). Started from known
+values instead (``GATE_INIT=known``, every cell flop random and every macro word 0), the same
+netlist passed ``cold_read`` in 18,586 cycles with 189 memory reads and 132 writes, exactly as the
+RTL, with the start values of ``SEED`` 1 and of ``SEED`` 2 (the test's own seed was 1 in both). On that run the netlist did what the RTL does, as the equivalence proofs of
+``imc_migrate`` and ``imc_cold`` show for every run, so the failure from x comes from an x that
+the cell models carry in the demotion path where the RTL's conditions drop it. Which register or RAM word holds it is not
+found. A run from random two-state values (``GATE_TESTS=cold_read:1:random``) was ended by the
+system with signal 9 before it finished, at a time when the shared machine had little memory
+left. ``cold_read`` from x stays a known issue in the README, because in silicon such a value is
+an arbitrary 0 or 1, and a start from x is the check that sign-off asks for.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+* The whole design as one equivalence proof (916,125 cells). The units were proved one by one,
+  and the glue of ``imc_top`` between them is not proved.
+* Equivalence of a routed ``imc_cold`` (``LANES=1``), because its layout run stopped in detailed
+  routing with unrouted nets. Its synthesized netlist at that size was proved (see above).
+  ``imc_hot``, ``imc_xlat`` and ``imc_migrate`` are not in the layout flow's list of units, so
+  they have no routed netlist.
+* A gate-level run of the routed netlists, and any run with timing (SDF).
+* The gate-level tests other than ``partition`` and ``cold_read``.

@@ -90,6 +90,11 @@ Not built yet: place and route and the checks that follow it.
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (915,343 cells, 184 macros) | -29.6 ps (30 of 217,391 endpoints) | 0 | `make synth` |
 | The same without wire loads | +602.6 ps (none failing) | 0 | `make synth` |
+| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved (23,058 to 378,195 cells, 33 s to 48 min each on a loaded machine) | every unit proved | `make equiv-synth`, `make equiv` |
+| Equivalence of the routed netlists to their RTL | proved: `imc_memport`, `imc_alloc` and `imc_regs` at shipped size, `imc_ingress` at 8 trackers (42 s to 4 min each); no routed `imc_cold` yet | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
+| Top-level test `partition` on the synthesized whole design (916,125 cells), every flop starting at x | passed, 58,175 cycles as in RTL, 18 min 20 s | passes | `make gate-test` |
+| Top-level test `cold_read` on the same netlist | from x failed, no demotion counted within 60,000 cycles (9 min 50 s). From known values it passed, 18,586 cycles as in RTL (2 min 1 s) | passes from x | `make gate-test` |
+| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known (2 min 30 s) | every one known | `make gate-reset` |
 
 The synthesis figures are from one run on this tree before its last fix, which only changed how a
 release job starts its park list. All 30 failing endpoints run from the hot read scheduler's line
@@ -133,6 +138,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
+| Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry in the demotion path is the likely cause. The register or RAM word that holds it is not found |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 
@@ -170,6 +176,8 @@ Python 3 with the `lz4` package.
 | `make coverage` | Line and branch coverage of the RTL over the top-level tests in Verilator, against 90 % |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
+| `make equiv UNIT=name NETLIST=path [PARAMS=...]`, `make equiv-units` | Equivalence of a netlist to the unit's RTL (outside CI) |
+| `make gate-test`, `make gate-reset` | Top-level tests on the synthesized netlist, and its control outputs after reset from x (outside CI) |
 | `make measure-latency`, `make measure-share`, `make measure-churn-share`, `make measure-job-rate` | The latency, fairness and job rate figures above |
 
 ### CI
