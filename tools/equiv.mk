@@ -23,7 +23,7 @@ EQ_LIBS        = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
 # Reference: the unit's sources with the macro models as black boxes
 # The macros are compared at their pins, so their models are read only for their ports.
-EQ_REF = gatesyn ref --top $(1) --ignore-assertions $(EQ_PARAM_FLAGS) \
+EQ_REF = $(SYNTH) ref --top $(1) --ignore-assertions $(EQ_PARAM_FLAGS) \
   $(foreach macro,$(EQ_MACRO_NAMES),--blackbox $(macro)) \
   --findings $(2)/findings.txt -o $(2)/ref.v $(3) $(shell cat rtl/macros.f)
 
