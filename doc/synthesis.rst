@@ -463,13 +463,19 @@ CNT_DEMOTIONS of tenant 0 was still 0 after 60,000 cycles where 4 were expected,
 reads reached the DRAM model than in the whole RTL test (160 against 189). Started from known
 values instead (``GATE_INIT=known``, every cell flop random and every macro word 0), the same
 netlist passed ``cold_read`` in 18,586 cycles with 189 memory reads and 132 writes, exactly as the
-RTL, with the start values of ``SEED`` 1 and of ``SEED`` 2 (the test's own seed was 1 in both). On that run the netlist did what the RTL does, as the equivalence proofs of
-``imc_migrate`` and ``imc_cold`` show for every run, so the failure from x comes from an x that
-the cell models carry in the demotion path where the RTL's conditions drop it. Which register or RAM word holds it is not
-found. A run from random two-state values (``GATE_TESTS=cold_read:1:random``) was ended by the
-system with signal 9 before it finished, at a time when the shared machine had little memory
-left. ``cold_read`` from x stays a known issue in the README, because in silicon such a value is
-an arbitrary 0 or 1, and a start from x is the check that sign-off asks for.
+RTL, with the start values of ``SEED`` 1 and of ``SEED`` 2 (the test's own seed was 1 in both).
+The equivalence proofs of ``imc_migrate``, ``imc_cold`` and ``imc_regs`` show that the netlist
+does what the RTL does from any start, so the failure from x comes from an x that the cell models
+carry where the RTL's conditions drop it.
+
+A run from x with a watcher on the block's outputs (not committed) saw no x on the memory port or
+the tenant ports. The first x was on ``o_prdata`` with ``o_pready`` high, at cycle 10,182, while
+the test polls the demotion count. The testbench keeps read data in two-state variables, so the
+count reads as 0 and the test waits until its limit. Which flop holds the x is not found. A run
+from random two-state values (``GATE_TESTS=cold_read:1:random``) was ended by the system with
+signal 9 before it finished, at a time when the shared machine had little memory left.
+``cold_read`` from x stays a known issue in the README, because a start from x is the check that
+sign-off asks for.
 
 What was not run
 ~~~~~~~~~~~~~~~~

@@ -138,7 +138,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
-| Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry in the demotion path is the likely cause. The register or RAM word that holds it is not found |
+| Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. No x reaches the memory or tenant ports, but APB read data carries x from cycle 10,182, while the test polls the demotion count, which the testbench then reads as 0. The flop that holds the x is not found |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 
