@@ -488,3 +488,5 @@ What was not run
   they have no routed netlist.
 * A gate-level run of the routed netlists, and any run with timing (SDF).
 * The gate-level tests other than ``partition`` and ``cold_read``.
+* ``make equiv-units`` from start to end after the fix of the job file. Its steps ran one by one
+  as described under Results.
