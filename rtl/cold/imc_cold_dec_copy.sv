@@ -33,15 +33,21 @@ module imc_cold_dec_copy
   localparam int SEL_W = 5;
 
   // Offsets up to 8 repeat: byte i of the match reads i mod offset past the start
+  // The remainder comes from a table rather than repeated subtraction, which was a chain of
+  // eight compares and subtracts from the chunk register into the select registers.
   function automatic logic [2:0] repeat_index(input logic [2:0] index, input logic [3:0] offset);
-    logic [3:0] value;
-    value = {1'b0, index};
-    for (int step = 0; step < CHUNK_BYTES; step++) begin
-      if (value >= offset) begin
-        value = value - offset;
-      end
-    end
-    return value[2:0];
+    logic [7:0][2:0] remainder;
+    case (offset)
+      4'd1: remainder = {3'd0, 3'd0, 3'd0, 3'd0, 3'd0, 3'd0, 3'd0, 3'd0};
+      4'd2: remainder = {3'd1, 3'd0, 3'd1, 3'd0, 3'd1, 3'd0, 3'd1, 3'd0};
+      4'd3: remainder = {3'd1, 3'd0, 3'd2, 3'd1, 3'd0, 3'd2, 3'd1, 3'd0};
+      4'd4: remainder = {3'd3, 3'd2, 3'd1, 3'd0, 3'd3, 3'd2, 3'd1, 3'd0};
+      4'd5: remainder = {3'd2, 3'd1, 3'd0, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+      4'd6: remainder = {3'd1, 3'd0, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+      4'd7: remainder = {3'd0, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+      default: remainder = {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+    endcase
+    return remainder[index];
   endfunction
 
   // Stage B registers
@@ -68,8 +74,15 @@ module imc_cold_dec_copy
   assign source_word = HIST_ADDR_W'(source_pos >> 3);
 
   // Byte sources of the chunk
+  // A repeating match reads from 16 + lit_count - offset onward, so that part is shared by
+  // every byte and only the remainder is added per byte.
   source_e [CHUNK_BYTES-1:0] kind;
   logic [CHUNK_BYTES-1:0][SEL_W-1:0] sel;
+  logic short_offset;
+  logic [SEL_W-1:0] repeat_base;
+
+  assign short_offset = i_chunk.offset <= LEN_W'(CHUNK_BYTES);
+  assign repeat_base  = SEL_W'(WINDOW_BYTES) + SEL_W'(i_chunk.lit_count) - SEL_W'(i_chunk.offset);
 
   always_comb begin
     for (int j = 0; j < CHUNK_BYTES; j++) begin
@@ -83,11 +96,10 @@ module imc_cold_dec_copy
         kind[j] = SRC_LIT;
         sel[j]  = SEL_W'(j);
       end else if (index < LEN_W'(i_chunk.match_count)) begin
-        if (i_chunk.offset <= LEN_W'(CHUNK_BYTES)) begin
-          vector_index = SEL_W'(LEN_W'(WINDOW_BYTES) + LEN_W'(i_chunk.lit_count)
-                       + LEN_W'(repeat_index(index[2:0], i_chunk.offset[3:0])) - i_chunk.offset);
+        if (short_offset) begin
+          vector_index = repeat_base + SEL_W'(repeat_index(index[2:0], i_chunk.offset[3:0]));
         end else begin
-          vector_index = SEL_W'(LEN_W'(WINDOW_BYTES + j) - i_chunk.offset);
+          vector_index = SEL_W'(WINDOW_BYTES + j) - SEL_W'(i_chunk.offset);
         end
         if (i_chunk.offset <= LEN_W'(WINDOW_BYTES + j)) begin
           kind[j] = SRC_WINDOW;

@@ -120,7 +120,8 @@ module imc_cold_dec_parser
                       ? match_len : (COUNT_W'(CHUNK_BYTES) - lit_left);
 
   logic chunk_load;
-  dec_chunk_t chunk;
+  logic [CHUNK_COUNT_W-1:0] chunk_lit_count;
+  logic [CHUNK_COUNT_W-1:0] chunk_match_count;
   logic [COUNT_W-1:0] consume;
   logic take;
   logic [COUNT_W-1:0] out_pos_nxt;
@@ -137,8 +138,8 @@ module imc_cold_dec_parser
   always_comb begin
     state_nxt        = state_r;
     chunk_load       = 1'b0;
-    chunk            = '0;
-    chunk.out_pos    = LEN_W'(out_pos_r);
+    chunk_lit_count   = '0;
+    chunk_match_count = '0;
     consume          = '0;
     take             = 1'b0;
     out_pos_nxt      = out_pos_r;
@@ -177,8 +178,7 @@ module imc_cold_dec_parser
         end else if (lit_left > COUNT_W'(CHUNK_BYTES)) begin
           if (lit_avail >= COUNT_W'(CHUNK_BYTES)) begin
             chunk_load       = 1'b1;
-            chunk.lit_count  = CHUNK_COUNT_W'(CHUNK_BYTES);
-            chunk.lit_bytes  = window_lit[CHUNK_BYTES-1:0];
+            chunk_lit_count  = CHUNK_COUNT_W'(CHUNK_BYTES);
             consume          = base + COUNT_W'(CHUNK_BYTES);
             take             = 1'b1;
             out_pos_nxt      = out_pos_r + COUNT_W'(CHUNK_BYTES);
@@ -193,8 +193,7 @@ module imc_cold_dec_parser
               state_nxt = ST_ERROR;
             end else begin
               chunk_load      = (lit_left != '0);
-              chunk.lit_count = CHUNK_COUNT_W'(lit_left);
-              chunk.lit_bytes = window_lit[CHUNK_BYTES-1:0];
+              chunk_lit_count = CHUNK_COUNT_W'(lit_left);
               consume         = base + lit_left;
               take            = 1'b1;
               out_pos_nxt     = out_pos_r + lit_left;
@@ -213,10 +212,8 @@ module imc_cold_dec_parser
             state_nxt = ST_ERROR;
           end else begin
             chunk_load        = 1'b1;
-            chunk.lit_count   = CHUNK_COUNT_W'(lit_left);
-            chunk.lit_bytes   = window_lit[CHUNK_BYTES-1:0];
-            chunk.match_count = CHUNK_COUNT_W'(match_take);
-            chunk.offset      = LEN_W'(offset);
+            chunk_lit_count   = CHUNK_COUNT_W'(lit_left);
+            chunk_match_count = CHUNK_COUNT_W'(match_take);
             consume           = base + lit_left + COUNT_W'(2);
             take              = 1'b1;
             out_pos_nxt       = out_pos_r + lit_left + match_take;
@@ -268,8 +265,7 @@ module imc_cold_dec_parser
 
       ST_MATCH: begin
         chunk_load        = 1'b1;
-        chunk.match_count = CHUNK_COUNT_W'(match_chunk);
-        chunk.offset      = o_chunk.offset;
+        chunk_match_count = CHUNK_COUNT_W'(match_chunk);
         out_pos_nxt       = out_pos_r + match_chunk;
         match_left_nxt    = match_left_r - match_chunk;
         if (match_left_r == match_chunk) begin
@@ -282,44 +278,118 @@ module imc_cold_dec_parser
     endcase
   end
 
-  // Step size of this cycle, should the parser take it
-  // It is worked out apart from the decode, so the late decision to step only picks between
-  // two windows, two counts and two read positions that are ready by then.
+  // Step of this cycle, should the parser take it
+  // Every step is one of five sizes. The read position, the bytes in hand and the next window
+  // are worked out for each size from flops, so the late decision to step only picks one of
+  // them. A chain of two 12-bit sums after the decode missed the clock.
+  typedef enum logic [2:0] {
+    STEP_NONE,
+    STEP_ONE,
+    STEP_TWO,
+    STEP_CHUNK,
+    STEP_LAST,
+    STEP_SEQ
+  } step_e;
+
+  step_e step_pick;
+  logic [COUNT_W-1:0] size_chunk;
+  logic [COUNT_W-1:0] size_last;
+  logic [COUNT_W-1:0] size_seq;
+  logic last_sequence;
   logic [COUNT_W-1:0] step_size;
   logic stepping;
+  logic lit_state;
   logic [PARSE_BYTES-1:0][7:0] window_step;
   logic [COUNT_W-1:0] read_pos_step;
   logic [COUNT_W-1:0] avail_step;
 
+  assign size_chunk    = base + COUNT_W'(CHUNK_BYTES);
+  assign size_last     = base + lit_left;
+  assign size_seq      = base + lit_left + COUNT_W'(2);
+  assign last_sequence = (size_last == left);
+
   always_comb begin
-    step_size = '0;
+    step_pick = STEP_NONE;
     case (state_r)
       ST_TOKEN, ST_LIT: begin
         if (in_token && (window[0][7:4] == 4'd15)) begin
-          step_size = COUNT_W'(2);
+          step_pick = STEP_TWO;
         end else if (lit_left > COUNT_W'(CHUNK_BYTES)) begin
-          step_size = base + COUNT_W'(CHUNK_BYTES);
-        end else if (lit_left == lit_room) begin
-          step_size = base + lit_left;
+          step_pick = STEP_CHUNK;
+        end else if (last_sequence) begin
+          step_pick = STEP_LAST;
         end else begin
-          step_size = base + lit_left + COUNT_W'(2);
+          step_pick = STEP_SEQ;
         end
       end
-      ST_LIT_EXT, ST_MATCH_EXT: step_size = COUNT_W'(1);
-      default: step_size = '0;
+      ST_LIT_EXT, ST_MATCH_EXT: step_pick = STEP_ONE;
+      default: step_pick = STEP_NONE;
     endcase
+  end
 
-    window_step = reach[PARSE_BYTES-1:0];
+  // Windows after each step size
+  logic [PARSE_BYTES-1:0][7:0] window_chunk;
+  logic [PARSE_BYTES-1:0][7:0] window_last;
+  logic [PARSE_BYTES-1:0][7:0] window_seq;
+
+  assign window_chunk = in_token ? reach[1+CHUNK_BYTES+:PARSE_BYTES] : reach[CHUNK_BYTES+:PARSE_BYTES];
+
+  always_comb begin
+    window_last = reach[PARSE_BYTES-1:0];
+    window_seq  = reach[PARSE_BYTES-1:0];
     for (int shift = 1; shift <= STEP_MAX; shift++) begin
-      if (step_size == COUNT_W'(shift)) begin
-        window_step = reach[shift+:PARSE_BYTES];
+      if (size_last == COUNT_W'(shift)) begin
+        window_last = reach[shift+:PARSE_BYTES];
+      end
+      if (size_seq == COUNT_W'(shift)) begin
+        window_seq = reach[shift+:PARSE_BYTES];
       end
     end
   end
 
-  assign stepping = advance && take;
-  assign read_pos_step = read_pos_r + step_size;
-  assign avail_step = loaded_end - read_pos_step;
+  always_comb begin
+    case (step_pick)
+      STEP_ONE: begin
+        step_size     = COUNT_W'(1);
+        window_step   = reach[1+:PARSE_BYTES];
+        read_pos_step = read_pos_r + COUNT_W'(1);
+        avail_step    = avail_now - COUNT_W'(1);
+      end
+      STEP_TWO: begin
+        step_size     = COUNT_W'(2);
+        window_step   = reach[2+:PARSE_BYTES];
+        read_pos_step = read_pos_r + COUNT_W'(2);
+        avail_step    = avail_now - COUNT_W'(2);
+      end
+      STEP_CHUNK: begin
+        step_size     = size_chunk;
+        window_step   = window_chunk;
+        read_pos_step = read_pos_r + size_chunk;
+        avail_step    = avail_now - size_chunk;
+      end
+      STEP_LAST: begin
+        step_size     = size_last;
+        window_step   = window_last;
+        read_pos_step = read_pos_r + size_last;
+        avail_step    = avail_now - size_last;
+      end
+      STEP_SEQ: begin
+        step_size     = size_seq;
+        window_step   = window_seq;
+        read_pos_step = read_pos_r + size_seq;
+        avail_step    = avail_now - size_seq;
+      end
+      default: begin
+        step_size     = '0;
+        window_step   = reach[PARSE_BYTES-1:0];
+        read_pos_step = read_pos_r;
+        avail_step    = avail_now;
+      end
+    endcase
+  end
+
+  assign stepping  = advance && take;
+  assign lit_state = (state_r == ST_TOKEN) || (state_r == ST_LIT);
 
   // Window and bytes in hand for the next cycle
   always_ff @(posedge i_clk) begin
@@ -381,8 +451,21 @@ module imc_cold_dec_parser
       match_left_r   <= match_left_nxt;
       match_nibble_r <= match_nibble_nxt;
     end
-    if (advance && chunk_load) begin
-      o_chunk <= chunk;
+  end
+
+  // Chunk register
+  // Only the two counts wait for the whole decode. The other fields are loaded in every cycle
+  // that could start a chunk, which keeps the decode decision off their enables. The offset
+  // stays from the first chunk of a match for its later chunks.
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      o_chunk.lit_count   <= chunk_lit_count;
+      o_chunk.match_count <= chunk_match_count;
+      o_chunk.out_pos     <= LEN_W'(out_pos_r);
+    end
+    if (advance && lit_state) begin
+      o_chunk.lit_bytes <= window_lit[CHUNK_BYTES-1:0];
+      o_chunk.offset    <= (step_pick == STEP_SEQ) ? LEN_W'(offset) : '0;
     end
   end
 
