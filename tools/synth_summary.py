@@ -14,6 +14,13 @@ ESTIMATE_MET = re.compile(r"FLOW-040\].*the clock of (\d+) ps is met with (\d+) 
 ESTIMATE_MISSED = re.compile(r"FLOW-040\].*the clock of (\d+) ps is missed by (\d+) ps")
 WARNING = re.compile(r"^Warning: \[([A-Z]+-[0-9]+)\]")
 
+RESULT_KEYS = ("cells", "registers", "area", "worst slack", "total negative slack", "cpu",
+               "peak memory")
+# The note that gatesyn adds under the slacks when one is negative
+RESULT_NOTE = "slacks are by ideal clocks and wires by fan-out alone"
+CELL_OTHER = re.compile(r"^(=== \S+ ===|\s*\d+\s+- (ports|port bits)|\s*\d+\s+[0-9.]+\s+cells"
+                        r"|\s*Chip area for module .*|\s*of which used for sequential elements: .*)$")
+
 
 class ReportError(Exception):
     pass
@@ -31,13 +38,14 @@ def report_lines(path):
 
 def read_results(path):
     results = {}
-    for line in report_lines(path):
-        for key in ("cells", "registers", "area", "worst slack", "total negative slack", "cpu",
-                    "peak memory"):
-            if line.startswith(key + " "):
-                results[key] = line[len(key) + 1:].strip()
-    for key in ("cells", "registers", "area", "worst slack", "total negative slack", "cpu",
-                "peak memory"):
+    for number, line in enumerate(report_lines(path), 1):
+        keys = [key for key in RESULT_KEYS if line.startswith(key + " ")]
+        if keys:
+            key = max(keys, key=len)
+            results[key] = line[len(key) + 1:].strip()
+        elif not line.startswith(RESULT_NOTE):
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    for key in RESULT_KEYS:
         if key not in results:
             raise ReportError(f"{path}: no '{key}' line")
     if results["worst slack"] == "none":
@@ -52,9 +60,13 @@ def read_macros(path):
     if len(sections) != 1:
         raise ReportError(f"{path}: expected one module section, found {len(sections)}")
     macros = {}
-    for line in lines:
+    for number, line in enumerate(lines, 1):
+        if CELL_OTHER.match(line):
+            continue
         match = CELL_LINE.match(line)
-        if match and match.group(3).startswith(MACRO_PREFIXES):
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        if match.group(3).startswith(MACRO_PREFIXES):
             name = match.group(3)
             macros[name] = macros.get(name, 0) + int(match.group(1))
     return macros
