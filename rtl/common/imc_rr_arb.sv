@@ -12,29 +12,44 @@ module imc_rr_arb #(
   output logic [IDX_W-1:0] o_grant_idx
 );
 
-  localparam int PADDED = 2 ** IDX_W;
-
   logic [IDX_W-1:0] last_r;
-  logic [PADDED-1:0] req_padded;
 
-  // Search from the requester after the last winner
+  // Requests after the last winner come first, then the rest from index 0
+  // Both groups are searched at once for their lowest request, so the grant does not wait for
+  // a chain of N steps through the requests.
+  function automatic logic [N-1:0] lowest(input logic [N-1:0] bits);
+    logic [N-1:0] result;
+    logic seen;
+    result = '0;
+    seen   = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      result[i] = bits[i] && !seen;
+      seen      = seen || bits[i];
+    end
+    return result;
+  endfunction
+
+  logic [N-1:0] after_last;
+  logic [N-1:0] late_req;
+
   always_comb begin
-    req_padded   = PADDED'(i_req);
-    o_grant_idx  = '0;
-    o_valid      = 1'b0;
-    for (int step = 1; step <= N; step++) begin
-      logic [IDX_W:0] sum;
-      logic [IDX_W-1:0] candidate;
-      sum       = (IDX_W + 1)'(last_r) + (IDX_W + 1)'(step);
-      candidate = IDX_W'((sum >= (IDX_W + 1)'(N)) ? sum - (IDX_W + 1)'(N) : sum);
-      if (!o_valid && req_padded[candidate]) begin
-        o_valid     = 1'b1;
-        o_grant_idx = candidate;
-      end
+    for (int i = 0; i < N; i++) begin
+      after_last[i] = (IDX_W + 1)'(i) > (IDX_W + 1)'(last_r);
     end
   end
 
-  assign o_grant = o_valid ? N'(1) << o_grant_idx : '0;
+  assign late_req = i_req & after_last;
+  assign o_valid  = (i_req != '0);
+  assign o_grant  = (late_req != '0) ? lowest(late_req) : lowest(i_req);
+
+  always_comb begin
+    o_grant_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (o_grant[i]) begin
+        o_grant_idx = o_grant_idx | IDX_W'(i);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
