@@ -154,8 +154,9 @@ module imc_hot_rd_sched
   assign shift    = lines_per_beat_shift(cur_size_r);
 
   always_comb begin
-    special_after = (cur_zero_map_r | cur_exc_map_r) &
-                    ~((LINES_PER_PAGE'(2) << cur_line_r) - LINES_PER_PAGE'(1));
+    for (int l = 0; l < LINES_PER_PAGE; l++) begin
+      special_after[l] = (cur_zero_map_r[l] || cur_exc_map_r[l]) && (LINE_W'(l) > cur_line_r);
+    end
     next_special = (LINE_W + 1)'(LINES_PER_PAGE);
     for (int l = LINES_PER_PAGE - 1; l >= 0; l--) begin
       if (special_after[l]) begin
@@ -267,6 +268,8 @@ module imc_hot_rd_sched
   end
 
   // Memory read and burst record
+  // A waiting old-line read blocks the host step (it needs the same port, a burst id and at
+  // least one credit), so i_rmw_valid picks the record wherever a read is issued.
   burst_t new_burst;
   logic   issue;
 
@@ -274,7 +277,7 @@ module imc_hot_rd_sched
 
   always_comb begin
     new_burst = '0;
-    if (rmw_go) begin
+    if (i_rmw_valid) begin
       new_burst.rmw        = 1'b1;
       new_burst.slot       = i_rmw_slot;
       new_burst.entry      = i_rmw_entry;
@@ -294,11 +297,23 @@ module imc_hot_rd_sched
 
   burst_t [NUM_BURSTS-1:0] bursts_r;
 
+  // The first free entry is written in every cycle and is taken only when a read issues.
+  // A free entry is read by nobody, and this keeps the late issue decision off the enables
+  // of the whole table.
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    if (burst_found) begin
       bursts_r[burst_id] <= new_burst;
     end
   end
+
+  // Credits after this cycle
+  logic [CREDIT_W-1:0] credit_kept;
+  logic [CREDIT_W-1:0] credit_after_rmw;
+  logic [CREDIT_W-1:0] credit_after_host;
+
+  assign credit_kept       = credit_r + CREDIT_W'(i_beat_release);
+  assign credit_after_rmw  = credit_kept - CREDIT_W'(1);
+  assign credit_after_host = credit_kept - CREDIT_W'(step_beats);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,8 +324,13 @@ module imc_hot_rd_sched
       if (out_free) begin
         o_mem_rd_valid <= issue;
       end
-      credit_r <= credit_r - (issue ? CREDIT_W'(rmw_go ? MEM_LEN_W'(1) : step_beats) : '0) +
-                  CREDIT_W'(i_beat_release);
+      if (rmw_go) begin
+        credit_r <= credit_after_rmw;
+      end else if (host_read_go) begin
+        credit_r <= credit_after_host;
+      end else begin
+        credit_r <= credit_kept;
+      end
       for (int b = 0; b < NUM_BURSTS; b++) begin
         if (issue && burst_id == BURST_W'(b)) begin
           burst_free_r[b] <= 1'b0;
@@ -321,10 +341,12 @@ module imc_hot_rd_sched
     end
   end
 
+  // The request register is loaded whenever it is free, as its valid says whether a read
+  // went out. Its enable then waits only for the port's ready.
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      o_mem_rd.addr   <= {rmw_go ? rmw_addr : step_addr, 6'd0};
-      o_mem_rd.len    <= rmw_go ? '0 : step_beats - 1'b1;
+    if (out_free) begin
+      o_mem_rd.addr   <= {i_rmw_valid ? rmw_addr : step_addr, 6'd0};
+      o_mem_rd.len    <= i_rmw_valid ? '0 : step_beats - 1'b1;
       o_mem_rd.tenant <= new_burst.tenant;
       o_mem_rd.mclass <= CLASS_DATA;
       o_mem_rd.bg     <= 1'b0;
@@ -371,6 +393,8 @@ module imc_hot_rd_sched
     i_burst_release_valid |-> !burst_free_r[i_burst_release_id]);
   a_grant_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arb_valid |-> arb_grant[arb_slot]);
+  a_rmw_blocks_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rmw_valid |-> !host_read_go);
   a_burst_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     host_read_go |-> step_end >= cur_line_r && step_end <= cur_last_r);
