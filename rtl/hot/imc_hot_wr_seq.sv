@@ -269,13 +269,23 @@ module imc_hot_wr_seq
     end
   end
 
+  // Start of each request, picked per slot ahead of the arbiter's choice
+  logic [NUM_SLOTS-1:0][LINE_W-1:0] start_line;
+  logic [NUM_SLOTS-1:0][ BUF_W-1:0] start_buf;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      start_line[slot] = suspended_r[slot] ? saved_line_r[slot] : i_info[slot].first_line;
+      start_buf[slot]  = suspended_r[slot] ? saved_buf_r[slot] : i_info[slot].buf_base;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (load) begin
       cur_slot_r   <= arb_slot;
-      cur_line_r   <= suspended_r[arb_slot] ? saved_line_r[arb_slot] :
-          i_info[arb_slot].first_line;
+      cur_line_r   <= start_line[arb_slot];
       cur_last_r   <= i_info[arb_slot].last_line;
-      cur_buf_r    <= suspended_r[arb_slot] ? saved_buf_r[arb_slot] : i_info[arb_slot].buf_base;
+      cur_buf_r    <= start_buf[arb_slot];
       cur_tenant_r <= i_info[arb_slot].tenant;
     end else if (issue) begin
       cur_line_r <= cur_line_r + 1'b1;
