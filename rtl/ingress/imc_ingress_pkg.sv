@@ -76,13 +76,17 @@ package imc_ingress_pkg;
   endfunction
 
   // Byte lanes of one beat, from its address up to the end of its size
+  // Each lane compares its own index with both ends, which is shallower than building the
+  // two masks with 64-bit decrements.
   function automatic logic [STRB_W-1:0] beat_lanes(input logic [2:0] size,
                                                    input logic [LINE_W-1:0] offset);
     logic [LINE_W-1:0] high;
-    logic [STRB_W-1:0] upper;
-    high  = offset | LINE_W'((7'd1 << size) - 7'd1);
-    upper = (high == LINE_W'(STRB_W - 1)) ? '1 : (STRB_W'(2) << high) - 1'b1;
-    return upper & ~((STRB_W'(1) << offset) - 1'b1);
+    logic [STRB_W-1:0] lanes;
+    high = offset | LINE_W'((7'd1 << size) - 7'd1);
+    for (int b = 0; b < STRB_W; b++) begin
+      lanes[b] = (LINE_W'(b) >= offset) && (LINE_W'(b) <= high);
+    end
+    return lanes;
   endfunction
 
 endpackage
