@@ -135,13 +135,17 @@ at least 4 B per cycle, which is the rate of a run of minimum matches without
 literals.
 
 The window is a register. Each cycle the parser cuts 27 bytes from the stored
-words at its read position, and the window for the next cycle is one of the 12
-windows in them, picked by the size of the step the parser can take from its
-state and token. The decision whether to take that step comes last and only
-picks between the stepped window and the unstepped one, so the decode starts
-from flops. The count of stream bytes in hand is kept the same way. A word is
-therefore parsed from the second cycle after it is taken, which the two stored
-words hide except at the start of a block, where it costs one cycle.
+words at its read position. A step has one of five sizes: one or two length
+bytes, a full chunk of literals, the last literals of the block, or a sequence
+with its offset. For each size the parser works out the next window, the next
+read position and the count of stream bytes in hand from flops, and the state
+and token only pick one of them. The decision whether to take the step comes
+last and picks between the stepped values and the unstepped ones, so the decode
+starts from flops. A word is therefore parsed from the second cycle after it is
+taken, which the two stored words hide except at the start of a block, where it
+costs one cycle. The chunk register loads its literal bytes, offset and output
+position in every cycle in which a chunk can start, and only its two counts
+wait for the whole decode.
 
 The copy stage (``imc_cold_dec_copy``) reads the match source from the history
 in the cycle it accepts a chunk and assembles the bytes in the next cycle. The
@@ -150,8 +154,8 @@ bytes written in the last two cycles are not yet readable. A 16-byte window of
 the latest output in flops covers them. A source byte within 16 bytes of the
 current output comes from the window or from the chunk's own literals, and an
 older one comes from the history. An offset of 8 or less repeats the bytes just
-before the match, byte ``i`` of the match reading byte ``i mod offset``. For
-example, a match of 8 bytes at offset 3 after the output ``...xyz`` gives
+before the match, byte ``i`` of the match reading byte ``i mod offset``. The
+remainder comes from a small table of the offsets 1 to 8. For example, a match of 8 bytes at offset 3 after the output ``...xyz`` gives
 ``xyzxyzxy`` in one cycle. Finished lines go out in order through a two-line
 queue, and a chunk is taken only when the queue has room for the line it may
 finish.
