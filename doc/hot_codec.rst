@@ -63,16 +63,14 @@ Stage Work
 1     Mask the slot to its size, read the header, load a copy of the base word for each
       word and the word deltas (24 bits, sign-extended from the header's width), load the
       32-bit base and its 8-bit deltas, and flag a bad header.
-2     Add the deltas to the bases (seven 64-bit and fifteen 32-bit adders) and OR the
-      64-bit and the 32-bit results.
+2     Add the deltas to the bases (seven 64-bit and fifteen 32-bit adders) and select the
+      64-bit or the 32-bit words.
 ===== ====================================================================================
 
 A 64 B slot goes through the 64-bit adders, with its own words in place of the base copies and
-zero deltas. Each word has its own base register, so no flop fans out to all adders at once.
-The shared base had been the worst path of the decoder in the whole design. Stage 1 also loads
-zeros into the adders of the layout that the header does not use, so the unused result is zero
-and stage 2 needs no select. A select flop driving all 512 output bits had been the next worst
-path.
+zero deltas. Each word has its own base register, so no flop fans out to all adders and the
+output select at once. The shared base had been the worst path of the decoder in the whole
+design.
 
 ``o_bad`` is set for a header that the slot size cannot hold: a 16 B slot accepts only 0x01 and
 0x02, a 32 B slot accepts 0x01 to 0x05, and a 0 B slot is always bad. We treat a 32 B header found
@@ -104,9 +102,8 @@ loading the head is a select.
 
 On the write side, ready lines are picked into a register in front of the encoder. The encoder
 output goes into an eight-entry commit store, and the pick holds one credit for every entry, so
-the encoder never needs to stall. Each tenant keeps the order of its own lines in the store, in a
-short queue of entry numbers that shifts on every pop so that its head is a flop, and the write
-rules are applied to the tenant heads in turn. A head that needs a zero-bit update or an
+the encoder never needs to stall. Each tenant keeps the order of its own lines in the store, and
+the write rules are applied to the tenant heads in turn. A head that needs a zero-bit update or an
 exception claim waits in its own tenant's queue only. The tenants' updates take turns at imc_xlat,
 and an update that imc_xlat refuses (because that tenant's miss registers are busy) is withdrawn
 for the next tenant's. A zero-bit update is applied in the cycle it is accepted, as before, so the

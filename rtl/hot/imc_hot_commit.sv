@@ -162,45 +162,25 @@ module imc_hot_commit
     end
   end
 
-  // Per-tenant order queues
-  // Each queue shifts toward its head on a pop, so the head index is a flop. Read through a
-  // queue pointer, it put an 8:1 select in front of the whole rule decision.
-  localparam int ORDER_COUNT_W = $clog2(COMMIT_DEPTH + 1);
-
-  logic [NUM_TENANTS-1:0][COMMIT_DEPTH-1:0][ENTRY_IDX_W-1:0] order_r;
-  logic [NUM_TENANTS-1:0][ORDER_COUNT_W-1:0] order_count_r;
-  logic [NUM_TENANTS-1:0] order_push;
-
+  // The count outputs are not needed because the encoder feed holds credits for every entry.
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_lane
-    logic [ORDER_COUNT_W-1:0] push_pos;
-    logic [COMMIT_DEPTH-1:0][ENTRY_IDX_W-1:0] order_shifted;
-
-    assign order_push[t]    = i_enc_valid && (enc_tenant == TENANT_W'(t));
-    assign push_pos         = order_count_r[t] - ORDER_COUNT_W'(lane_pop[t]);
-    assign lane_valid[t]    = (order_count_r[t] != '0);
-    assign lane_in_ready[t] = (order_count_r[t] != ORDER_COUNT_W'(COMMIT_DEPTH));
-    assign lane_entry[t]    = order_r[t][0];
-    assign order_shifted    = order_r[t] >> ENTRY_IDX_W;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        order_count_r[t] <= '0;
-      end else begin
-        order_count_r[t] <= order_count_r[t] + ORDER_COUNT_W'(order_push[t]) -
-            ORDER_COUNT_W'(lane_pop[t]);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      for (int i = 0; i < COMMIT_DEPTH; i++) begin
-        if (order_push[t] && (push_pos == ORDER_COUNT_W'(i))) begin
-          order_r[t][i] <= free_entry[ENTRY_IDX_W-1:0];
-        end else if (lane_pop[t]) begin
-          order_r[t][i] <= order_shifted[i];
-        end
-      end
-    end
+    imc_fifo #(
+        .WIDTH(ENTRY_IDX_W),
+        .DEPTH(COMMIT_DEPTH)
+    ) u_order (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_enc_valid && enc_tenant == TENANT_W'(t)),
+        .o_ready(lane_in_ready[t]),
+        .i_data (free_entry[ENTRY_IDX_W-1:0]),
+        .o_valid(lane_valid[t]),
+        .i_ready(lane_pop[t]),
+        .o_data (lane_entry[t]),
+        .o_count()
+    );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Outstanding B and update responses per request
   logic      [NUM_SLOTS-1:0][OUT_W-1:0] b_out_r;
@@ -703,13 +683,6 @@ module imc_hot_commit
   a_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_enc_valid |-> free_entry[ENTRY_IDX_W] && lane_in_ready[enc_tenant]);
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_order_check
-    a_order_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_pop[t] |-> lane_valid[t]);
-    a_order_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      order_count_r[t] <= ORDER_COUNT_W'(COMMIT_DEPTH));
-  end
   a_head_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> used_r[head_entry]);
   a_wr_stable :

@@ -57,23 +57,20 @@ module imc_hot_dec
   // Stage 1: base and sign-extended deltas
   // Each word gets its own copy of the base, and a raw line rides through the word adders
   // with a zero delta. This keeps the base from fanning out to all adders and to the output
-  // mux at once. The adders of the layout not in use get zeros, so stage 2 ORs the two
-  // results instead of a select flop driving all 512 output bits.
+  // mux at once.
   localparam int DELTA_W = 24;
 
   logic                           raw;
   logic                           s1_valid_r;
   logic [ TAG_W-1:0]              s1_tag_r;
   logic                           s1_bad_r;
+  logic                           s1_halves_r;
   logic [ WORDS-1:0][ WORD_W-1:0] s1_word_r;
   logic [ WORDS-1:1][DELTA_W-1:0] s1_wdelta_r;
   logic [HALF_W-1:0]              s1_base_half_r;
   logic [HALVES-1:1][        7:0] s1_vdelta_r;
 
-  logic                           halves;
-
-  assign raw    = (i_slot_size == SLOT_64);
-  assign halves = !raw && (header == ENC_B4D1);
+  assign raw = (i_slot_size == SLOT_64);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,16 +83,13 @@ module imc_hot_dec
   always_ff @(posedge i_clk) begin
     s1_tag_r       <= i_tag;
     s1_bad_r       <= !header_ok;
-    s1_base_half_r <= halves ? base_half : '0;
+    s1_halves_r    <= !raw && (header == ENC_B4D1);
+    s1_base_half_r <= base_half;
     for (int j = 0; j < WORDS; j++) begin
-      if (halves) begin
-        s1_word_r[j] <= '0;
-      end else begin
-        s1_word_r[j] <= raw ? i_slot[WORD_W*j+:WORD_W] : base_word;
-      end
+      s1_word_r[j] <= raw ? i_slot[WORD_W*j+:WORD_W] : base_word;
     end
     for (int j = 1; j < WORDS; j++) begin
-      if (raw || halves) begin
+      if (raw) begin
         s1_wdelta_r[j] <= '0;
       end else begin
         case (header)
@@ -107,7 +101,7 @@ module imc_hot_dec
       end
     end
     for (int j = 1; j < HALVES; j++) begin
-      s1_vdelta_r[j] <= halves ? slot[40+8*(j-1)+:8] : '0;
+      s1_vdelta_r[j] <= slot[40+8*(j-1)+:8];
     end
   end
 
@@ -135,9 +129,13 @@ module imc_hot_dec
   end
 
   always_ff @(posedge i_clk) begin
-    o_tag  <= s1_tag_r;
-    o_bad  <= s1_bad_r;
-    o_line <= sum_words | sum_halves;
+    o_tag <= s1_tag_r;
+    o_bad <= s1_bad_r;
+    if (s1_halves_r) begin
+      o_line <= sum_halves;
+    end else begin
+      o_line <= sum_words;
+    end
   end
 
   // Assertions
