@@ -650,8 +650,18 @@ module imc_hot_commit
         b_down = i_mem_b_valid && (b_slot == SLOT_W'(s));
         u_up   = upd_go && (upd_slot == SLOT_W'(s));
         u_down = i_upd_rsp_valid && rsp_found && (rsp_slot == SLOT_W'(s));
-        b_out_r[s]   <= b_out_r[s] + OUT_W'(b_up) - OUT_W'(b_down);
-        upd_out_r[s] <= upd_out_r[s] + OUT_W'(u_up) - OUT_W'(u_down);
+        // Each count only steps by one, and the late issue and update decisions pick the
+        // step instead of feeding an adder.
+        if (b_up && !b_down) begin
+          b_out_r[s] <= b_out_r[s] + 1'b1;
+        end else if (b_down && !b_up) begin
+          b_out_r[s] <= b_out_r[s] - 1'b1;
+        end
+        if (u_up && !u_down) begin
+          upd_out_r[s] <= upd_out_r[s] + 1'b1;
+        end else if (u_down && !u_up) begin
+          upd_out_r[s] <= upd_out_r[s] - 1'b1;
+        end
       end
     end
   end
