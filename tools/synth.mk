@@ -3,7 +3,7 @@
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_VT       ?= RVT
 SYNTH_THREADS  ?= $(shell nproc)
-SYNTH_TIMEOUT  ?= 1800
+SYNTH_TIMEOUT  ?= 3600
 SYNTH_SDC      ?= syn/imc.sdc
 SYNTH_OUT      ?= $(BUILD)/syn
 SYNTH_TOP      ?= imc_top
