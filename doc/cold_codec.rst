@@ -488,10 +488,11 @@ Known issues
 * A caller that waits for the done pulses before the next start gets up to
   4 cycles more per generated page and up to 50 more on the directed blocks
   described above. The rate of 4 B per cycle needs the early start.
-* The decompressor's parser misses the 3.125 ns clock at the slow corner by
-  45.1 ps with wire loads when paths are built with the 10% derate of the
-  synthesis flow, on its count of bytes in hand and its chunk register
-  (``make synth-unit UNIT=cold``). Without the derate it meets with 117.8 ps to
-  spare. Placement and routing have not been run.
+* Built inside the migration engine without the derate of the synthesis flow,
+  the decompressor's parser misses the 3.125 ns clock at the slow corner by
+  20.1 ps with wire loads, from its token state into its window
+  (``make synth-units SYNTH_DERATE=0``, ``imc_migrate``). The codec alone meets
+  the clock with 130.0 ps to spare with the derate and 103.6 ps without it, and
+  the whole design meets it both ways. Placement and routing have not been run.
 * The lz4 library decodes a stream with an offset of zero, which this
   decompressor rejects as the format requires.

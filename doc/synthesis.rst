@@ -38,7 +38,7 @@ Variable                  Default      Use
 ``SYNTH_TOP_LIST``        rtl/imc.f    Source list of ``make synth``
 ``SYNTH_SDC``             syn/imc.sdc  Constraints
 ``SYNTH_OUT``             build/syn    Folder of the results
-``SYNTH_TIMEOUT``         1800         Seconds before a run is stopped and fails
+``SYNTH_TIMEOUT``         3600         Seconds before a run is stopped and fails
 ``SYNTH_DERATE``          0.1          Share by which paths between registers are
                                        lengthened while the netlist is built
 ========================= ============ ==================================================
@@ -65,7 +65,9 @@ File                         Contents
 The summary script fails the run if a report it reads is missing, empty or holds a line it cannot
 parse, if the netlist is missing, and if the worst endpoint disagrees with the reported worst slack.
 A run with a negative slack also ends with an error, after all files are written. The whole design
-(about 575,000 cells) took four to ten minutes of CPU time and the largest unit about one minute.
+(about 914,000 cells) took about eight minutes of CPU time and the largest unit (``imc_migrate``)
+under two. On two threads of a loaded machine the whole design took from 16 to over 30 minutes,
+and one run at the earlier limit of 30 minutes was stopped while it wrote its netlist.
 
 Synthesis gives three views of timing, and each summary shows all three:
 
@@ -80,12 +82,13 @@ Synthesis gives three views of timing, and each summary shows all three:
 Synthesis builds each path just fast enough for its layout estimate and spends the rest on area. Its
 netlist still has high fan-out nets driven by small cells, which layout is expected to buffer and
 size, and most of the gap between the first two figures comes from them. Which paths are left that
-close to the clock changes from run to run. After the encoder cut below, the whole design without
-a derate missed the clock by 259.7 ps with wire loads on paths that had met by tens of ps in the
-run before (``make synth``). We therefore build every path between registers as if it were 10%
-longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered netlist. The
-clock and the constraints stay as they are, and the netlist is still timed against 3,125 ps. The
-derate cost no area in the whole design (114,846 um2 against 114,693 um2 without it).
+close to the clock changes from run to run, and a small change in one unit can move paths of
+another by a hundred ps or more. We therefore build every path between registers as if it were
+10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered netlist. The
+clock and the constraints stay as they are, and the netlist is still timed against 3,125 ps. On
+this tree the whole design meets the clock with the derate and misses it by 359.6 ps without it
+(``make synth`` and ``make synth SYNTH_DERATE=0``). The derate cost no area (184,854 um2 against
+184,947 um2 without it).
 
 Constraints
 -----------
@@ -119,187 +122,209 @@ whole design.
 Results
 -------
 
-Every figure below was measured by the make target named in its row, on the tree as it stood
-when these runs were made. The RTL of several units was still changing, so the figures will move.
-``imc_cold`` is not in ``rtl/imc.f`` yet and is not part of the whole design. "Without wires"
-gives the worst slack and the number of failing endpoints of the same netlist without wire loads.
-Only ``imc_top`` and ``imc_cold`` were built with the 10% derate. The other rows come from earlier
-runs without it (``imc_migrate`` from a run after the encoder cut) and were not run again. None of
-these runs gave a warning.
+Every figure below was measured on this tree by the make target named in its row. The rows with
+a derate of 10% come from the default runs, and the rows marked "off" from the same targets with
+``SYNTH_DERATE=0``. Each run used ``SYNTH_THREADS=2`` and ``SYNTH_TIMEOUT=5400``, and the runs with
+and without the derate wrote to separate folders (``SYNTH_OUT``). The units other than ``imc_hot``
+come from one ``make synth-units`` run each. The last change of this round (the outstanding
+counts of the write commit) touches ``imc_hot`` only, so the rows of ``imc_hot`` and ``imc_top``
+come from ``make synth-unit UNIT=hot`` and ``make synth`` runs after it, and the other units were
+not run again. "Without wires" gives the worst slack and the number of failing endpoints of the
+same netlist without wire loads. None of these runs gave a warning.
 
-================ ======== ========= ====== ========= ======== ============== ======== ======================================
-Top              Cells    Registers Macros Worst     Failing  Without wires  Layout   Measured by
-                                           slack                             estimate
-================ ======== ========= ====== ========= ======== ============== ======== ======================================
-imc_alloc        30,028   6,941     0      +213.3 ps 0        +469.7 ps, 0   +8 ps    ``make synth-unit UNIT=alloc``
-imc_memport      22,720   5,312     0      +51.0 ps  0        +198.4 ps, 0   +31 ps   ``make synth-unit UNIT=memport``
-imc_regs         29,150   6,067     0      +554.9 ps 0        +854.3 ps, 0   +525 ps  ``make synth-unit UNIT=regs``
-imc_hot          121,596  31,270    8      +52.6 ps  0        +475.8 ps, 0   +35 ps   ``make synth-unit UNIT=hot``
-imc_xlat         133,993  34,171    4      +11.6 ps  0        +312.5 ps, 0   +14 ps   ``make synth-unit UNIT=xlat``
-imc_cold         231,257  50,716    56     -45.1 ps  7        +646.0 ps, 0   +8 ps    ``make synth-unit UNIT=cold``
-imc_ingress      199,196  28,317    68     -120.5 ps 46       +442.9 ps, 0   +36 ps   ``make synth-unit UNIT=ingress``
-imc_migrate      75,774   21,525    16     +7.2 ps   0        +403.3 ps, 0   +28 ps   ``make synth-unit UNIT=migrate``
-imc_top          578,084  128,136   96     +183.6 ps 0        +606.9 ps, 0   +51 ps   ``make synth``
-================ ======== ========= ====== ========= ======== ============== ======== ======================================
+=========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
+Top         Derate Cells   Registers Macros Worst slack Failing Without wires Layout estimate Measured by
+=========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
+imc_alloc   10%    29,899  6,941     0      +268.9 ps   0       +488.9 ps, 0  +19 ps          ``make synth-units``
+imc_alloc   off    29,897  6,941     0      +255.8 ps   0       +490.5 ps, 0  +52 ps          ``make synth-units SYNTH_DERATE=0``
+imc_memport 10%    22,822  5,312     0      +207.3 ps   0       +413.0 ps, 0  +14 ps          ``make synth-units``
+imc_memport off    22,720  5,312     0      +51.0 ps    0       +198.4 ps, 0  +31 ps          ``make synth-units SYNTH_DERATE=0``
+imc_regs    10%    30,880  6,800     0      +442.2 ps   0       +516.8 ps, 0  +92 ps          ``make synth-units``
+imc_regs    off    32,879  6,800     0      +245.0 ps   0       +514.8 ps, 0  +188 ps         ``make synth-units SYNTH_DERATE=0``
+imc_hot     10%    126,279 31,277    8      +143.7 ps   0       +603.8 ps, 0  +89 ps          ``make synth-unit UNIT=hot``
+imc_hot     off    126,736 31,277    8      +58.7 ps    0       +539.6 ps, 0  +43 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
+imc_xlat    10%    134,416 34,171    4      +164.8 ps   0       +537.0 ps, 0  +5 ps           ``make synth-units``
+imc_xlat    off    132,669 34,171    4      +49.1 ps    0       +487.2 ps, 0  +43 ps          ``make synth-units SYNTH_DERATE=0``
+imc_cold    10%    230,797 50,716    56     +130.0 ps   0       +795.1 ps, 0  +12 ps          ``make synth-units``
+imc_cold    off    230,928 50,716    56     +103.6 ps   0       +647.3 ps, 0  +69 ps          ``make synth-units SYNTH_DERATE=0``
+imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       +506.6 ps, 0  +16 ps          ``make synth-units``
+imc_ingress off    199,511 28,317    68     -119.3 ps   59      +431.5 ps, 0  +59 ps          ``make synth-units SYNTH_DERATE=0``
+imc_migrate 10%    378,293 84,757    104    +114.8 ps   0       +608.4 ps, 0  +60 ps          ``make synth-units``
+imc_migrate off    377,303 84,757    104    -92.1 ps    12      +464.2 ps, 0  +107 ps         ``make synth-units SYNTH_DERATE=0``
+imc_top     10%    914,441 194,361   184    +34.6 ps    0       +595.8 ps, 0  +126 ps         ``make synth``
+imc_top     off    914,757 194,361   184    -359.6 ps   552     +249.3 ps, 0  +175 ps         ``make synth SYNTH_DERATE=0``
+=========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 
-The rows of ``imc_memport``, ``imc_hot`` and ``imc_xlat`` were run again after those units got their
-per-class and per-tenant paths, without the derate. The rows of ``imc_alloc``, ``imc_regs``,
-``imc_cold``, ``imc_migrate`` and ``imc_top`` come from earlier trees, and ``make synth`` has not
-been run on the whole design since those paths were added.
-
-The macros are ``fakeregfile_64x64`` in ``imc_hot``, ``imc_ingress`` and ``imc_migrate``,
-``fakeram7_256x256`` in ``imc_xlat``, and 24 ``fakeregfile_128x64`` with 32 ``fakeregfile_64x64``
-in ``imc_cold``.
+The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec now appears in three
+rows. The macros are ``fakeregfile_64x64`` in ``imc_hot``, ``imc_ingress`` and ``imc_migrate``,
+``fakeram7_256x256`` in ``imc_xlat``, 24 ``fakeregfile_128x64`` with 32 ``fakeregfile_64x64`` in
+``imc_cold``, and all of them in ``imc_migrate`` and ``imc_top``.
 
 Failing paths
 -------------
 
-Each row gives the start and end of the worst path to a group of endpoints, its slack with and
-without wire loads, and the RTL it runs through. Names are the flattened instance paths of the
-netlist, with ``[*]`` for a group of bits. No path fails without wire loads, so none is too deep
-for the clock by its logic alone. Every row below fails on the fan-out wire loads of an unbuffered
-netlist. They are to be checked again after placement.
+No path fails without wire loads, so none is too deep for the clock by its logic alone. Every
+failure below comes from the fan-out wire loads of an unbuffered netlist. Every unit and the whole
+design meet the clock with the derate, and the failures are those of the runs without it.
 
-Seven paths of earlier runs were cut in the RTL, and the runs in the table above were made after
-the cuts. ``imc_regs``, ``imc_hot``, ``imc_migrate`` and the whole design now have no failing
-path. ``imc_cold`` met the clock without the derate and misses it with the derate, as listed
-below.
+**Whole design without the derate** (``make synth SYNTH_DERATE=0``)
 
-========================================= ========= ========= ==========================================
-Path                                      Before    After     Cut
-========================================= ========= ========= ==========================================
-``imc_ingress`` write mask                -310.4 ps +110.8 ps The head burst and its first address are
-(``wr_mask_r``)                                               registers, loaded as the burst becomes
-                                                              the head
-``imc_hot`` read descriptor               -115.9 ps +157.8 ps Each beat's line range is worked out as
-(``u_rd_data.head_end_r``)                                    it arrives and stored with its descriptor
-``imc_regs`` counter read                 -74.1 ps  +451.2 ps The setup phase keeps the high half and
-(``counter_high_setup_r``)                                    its carry, and the access phase adds them
-``imc_cold`` parser                       -119.5 ps +360.4 ps The window is a register, and the parse
-(``u_parser.o_chunk``)                                        step only picks between ready windows
-``imc_hot_dec`` second stage in ``u_hot`` -135.5 ps +81.7 ps  Every word has its own base register,
-(``u_rd_data.u_dec.o_line``)                                  and a 64 B slot goes through the word
-                                                              adders, so the base no longer feeds all
-                                                              adders and the output select
-Dispatch of the ingress trackers          -89.1 ps  +315.1 ps Both possible next offers are read from
-(``u_ingress.u_trackers.disp_r``)                             the table ahead, and the ready of
-                                                              ``imc_xlat`` only picks one of them
-``imc_alloc`` list counts                 -16 ps    +1,406 ps The list select is decoded into a
-(``u_alloc.u_lists.count_r``)                                 one-hot register and the selected count
-                                                              is stepped both ways a cycle ahead, so
-                                                              every list update starts from flops
-``imc_hot_enc`` first stage in            -76.9 ps  +640.0 ps Each 64-bit delta is two 32-bit subtracts
-``u_migrate`` (``u_enc.s1_wdelta_r``)                         and the borrow between them, and the
-                                                              second stage checks the widths from the
-                                                              parts
-========================================= ========= ========= ==========================================
-
-The figures are the worst slack with wire loads at those endpoints, before and after. The first
-four are from ``make synth-unit`` of their unit, the next two from ``make synth``, where they
-failed (the unit runs met them). The allocator cut took two steps, and its figure after the cut is
-from ``make synth`` without the derate; registering the select and the restore load alone left
-the increment of the count failing at -59.2 ps. The encoder failed in ``make synth``. Its figure after the cut is
-from ``make synth-unit UNIT=migrate`` without the derate, and in ``make synth`` with the derate its
-worst endpoint has +635.9 ps. The decoder cut moved the same stage in ``imc_migrate`` from -10 ps
-to +103.9 ps, and the dispatch cut moved its endpoints from +633 ps to +1,061.9 ps without wire
-loads. The worst path of ``imc_cold`` runs from the parser's token state to its count of bytes in
-hand (``avail_r``), and its compressor lanes meet with +747.9 ps, from the sequence queue into the
-encoder's stream position. The worst path of ``imc_migrate`` (+7.2 ps) is
-now the second stage of the decoder in its load step, and that of ``imc_hot`` (+30.9 ps, before the
-encoder cut) the first stage of ``imc_hot_enc``.
-
-**imc_ingress** (``make synth-unit UNIT=ingress``)
+The 552 failing endpoints all start in the write commit of ``imc_hot``, but for five from an input.
+The read pointer of a tenant's order FIFO selects its head entry, and the write rules, the update
+arbitration and the gather decision follow before the outstanding counts, the gather buffer and
+the line counts of ``imc_hot_reqs`` are written. The unit alone meets the clock without the derate
+(``make synth-unit UNIT=hot SYNTH_DERATE=0``), and the whole design meets it with the derate.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 10 10 36
+   :widths: 24 24 10 10 32
 
    * - Start
      - End
      - Slack
-     - Without wires
+     - Endpoints
      - Through
-   * - ``i_shared_trk_cap``
-     - ``u_front.g_port[*].entry_r``
-     - -121 ps
-     - +443 ps
-     - The shared tracker cap compare of ``imc_ingress_accept`` into the entry registers of ``imc_ingress_front`` (all 46 failing endpoints). The input is a flop of ``imc_regs`` at the top, where the path meets
+   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
+     - ``u_hot.u_commit.b_out_r``
+     - -359.6 ps
+     - 78
+     - Head entry, write rules and gather decision into the B counts
+   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
+     - ``u_hot.u_reqs.lines_left_r``
+     - -217.7 ps
+     - 62
+     - The same decision as ``o_commit_valid`` into the line counts
+   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
+     - ``u_hot.u_commit.gather_data_r``
+     - -195.7 ps
+     - 321
+     - The same decision into the gather buffer enables
+   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
+     - ``u_hot.u_commit.gather_next_r``, ``upd_out_r``, ``gather_strb_r``, ``u_hot.u_reqs.park_line_r``
+     - -85.7 ps
+     - 66
+     - The same decision into the gather state and the update counts
+   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
+     - ``u_ingress.u_trackers.disp_r``, ``disp_pend_r``
+     - -61.1 ps
+     - 20
+     - The commit through ``imc_hot_reqs`` into the dispatch of the ingress trackers
+   * - ``i_s_awsize``
+     - ``u_ingress.u_front.g_port[*].entry_r``
+     - -44.9 ps
+     - 5
+     - The burst size of a host port into its entry register
 
-**imc_cold** (``make synth-unit UNIT=cold``)
+We cut this path twice in this round (below) and stop here. The cut we would try next is a head
+register per tenant, loaded from the FIFO a cycle ahead, with the gather decision worked out for
+the registered head only.
 
-Without the derate the same RTL met the clock with +117.8 ps (230,749 cells, +645.1 ps without
-wires, ``make synth-unit UNIT=cold SYNTH_DERATE=0``). With the derate 7 endpoints of the
-decompressor's parser fail, and no endpoint of the compressor lanes. Both paths fan out the token
-state to the whole decode before a late choice. We made two attempts at the clock in this round
-(the encoder cut and the derate) and did not cut the parser again.
+**Units without the derate** (``make synth-units SYNTH_DERATE=0``)
+
+``imc_ingress`` misses by 119.3 ps on 59 endpoints from ``i_shared_trk_cap`` into
+``u_front.g_port[*].entry_r``. That input is a flop of ``imc_regs`` at the top, where the path has
+the whole cycle and meets. ``imc_migrate`` misses by 92.1 ps on one endpoint of its scanner
+(``u_scan.cand_word_r`` to ``u_scan.u_access.rd_stale_r``) and by 20.1 ps on 11 endpoints of the
+cold parser (``u_cold.g_lane[*].u_dec.u_parser.in_token_r`` to ``window_r``). The scanner belongs
+to the migration engine and was left to it. A cut would register the stale check of the
+candidate word and apply it a cycle later. The parser path meets in ``imc_cold`` alone and in the
+whole design, with and without the derate (+240.2 ps without it in ``make synth
+SYNTH_DERATE=0``).
+
+Cuts of this round
+~~~~~~~~~~~~~~~~~~
+
+The figures before a cut come from ``make synth`` and ``make synth-units`` on the tree at the start
+of this round, with and without the derate, and the figures after it from the runs in the table
+above. Each is the worst slack with wire loads at the endpoints named.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 10 10 36
+   :widths: 34 14 14 38
 
-   * - Start
-     - End
-     - Slack
-     - Without wires
-     - Through
-   * - ``g_lane[*].u_dec.u_parser.in_token_r``
-     - ``g_lane[*].u_dec.u_parser.avail_r``
-     - -45 ps
-     - +646 ps
-     - The step size of the decode, then the read position and the bytes in hand, two 12-bit sums
-       in a row (2 endpoints)
-   * - ``g_lane[*].u_dec.u_parser.in_token_r``
-     - ``g_lane[*].u_dec.u_parser.o_chunk``
-     - -24 ps
-     - +646 ps or more
-     - The decode decision of ``imc_cold_dec_parser`` into the offset field of the chunk register,
-       through the select nets of the chunk (5 endpoints)
+   * - Path
+     - Before
+     - After
+     - Cut
+   * - Copy stage select of the cold decompressor (``u_dec.u_copy.b_sel_r`` from ``u_parser.o_chunk``), whole design
+     - -6.7 ps, -385.8 ps off
+     - +1,170.0 ps, +707.2 ps off
+     - The repeat remainder of an offset up to 8 comes from a table instead of eight compare and subtract steps
+   * - Parser bytes in hand and window (``u_parser.avail_r``, ``window_r``, ``o_chunk``), ``imc_cold`` and ``imc_migrate``
+     - -45.1 ps, -257.9 ps off in ``imc_migrate``
+     - +130.0 ps, +103.6 ps off, -20.1 ps off in ``imc_migrate`` (``window_r``)
+     - The next window, read position and bytes in hand are worked out for each of the five step sizes from flops, and the chunk register loads its data fields in every cycle a chunk can start
+   * - Hot read scheduler, line position into credits and burst table (``u_rd_sched.credit_r``, ``bursts_r``), whole design
+     - -67.6 ps off
+     - +142.4 ps off
+     - The first free burst entry and the free request register are written in every cycle, the credits after an issue are worked out beside the credit check, and each line compares itself with the position
+   * - Write sequencer start (``u_wr_seq.cur_buf_r``, ``cur_line_r`` from ``u_wr_seq.u_arb.last_r``), whole design
+     - -253.8 ps off
+     - +505.5 ps off
+     - The round-robin arbiter searches the requests after the last winner and the rest at once, and each slot's start is picked ahead of the choice
+   * - Ingress write mask (``u_wdata.wr_mask_r``), whole design
+     - -133.5 ps off
+     - +1,359.2 ps off
+     - Each byte lane compares its index with both ends of the beat instead of two 64-bit decrements
+   * - Write commit counts (``u_commit.b_out_r``), whole design
+     - -205.9 ps, -262.4 ps off at the start of the round
+     - +115.7 ps, -359.6 ps off
+     - The counts step by one under the late issue and update decisions instead of adding them
 
-**Whole design** (``make synth``)
+Figures marked "off" are without the derate, and the others with it. The first row is from
+``make synth``, the second from ``make synth-unit UNIT=cold`` with the derate and
+``make synth-unit UNIT=migrate`` without it before the cut, and from ``make synth-units`` in the
+``imc_cold`` rows after it. The read scheduler had missed by 29.6 ps with the derate in an earlier
+run of the whole design and met it in the run at the start of this round, so its row compares the
+runs without the derate. The fifth and sixth rows are from ``make synth``. The commit row starts
+from a run of this round with the decoder and commit attempts below taken back. Without the derate
+its path misses by more than at the start of the round, as listed above. The arbiter (``imc_rr_arb``) is shared by
+``imc_hot``, ``imc_ingress``, ``imc_xlat`` and ``imc_migrate``, and its outputs are unchanged for
+every request pattern and pointer.
 
-The run before the encoder cut failed on its first stage in ``u_migrate`` (-76.9 ps, 16
-endpoints) and on the allocator's list counts (``u_alloc.u_lists.count_r``, -16.1 ps, 5
-endpoints). After the cut and without the derate it failed by 259.7 ps, with a total negative
-slack of -268,249 ps, worst on the allocator's list counts and the read scheduler of ``imc_hot``
-(``u_hot.u_rd_sched.bursts_r``). That run reached its time limit of 30 minutes on a loaded machine
-while it wrote the endpoint list, so its count of failing endpoints is not known. With the derate
-no endpoint fails. The worst paths of that run are:
+Two more cuts were tried and taken back, because the whole design with the derate missed the
+clock on their own paths after them, where it had met before. The line decoder had ORed the word
+and the half-word results, with the unused adders given zeros, to take the select flop of its
+output off 512 endpoints; its word adders then missed by 37.1 ps in ``u_hot`` (``make synth``). The
+write commit had kept each tenant's order in a queue that shifts toward a head in flops, to take
+the FIFO read select off its rule decision; its gather and count registers then missed by 87.9 ps.
+Both figures are from a run that reached the old time limit of 30 minutes while it wrote its
+netlist, so its reports were read by hand.
+
+Earlier cuts
+~~~~~~~~~~~~
+
+These cuts were made on earlier trees, and their endpoints are part of the runs above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 10 10 36
+   :widths: 40 60
 
-   * - Start
-     - End
-     - Slack
-     - Without wires
-     - Through
-   * - ``i_rst_n``
-     - ``u_migrate.g_job[*].u_job.u_load.beats_out_r``
-     - +184 ps
-     - +616 ps
-     - The reset input into the beat count of a job's load step
-   * - ``u_alloc.u_ctrl.state_r``
-     - ``u_alloc.u_lists.count_r``
-     - +206 ps
-     - +832 ps
-     - The list select and the ``count_r`` increment of ``imc_alloc_lists``
-   * - ``u_hot.u_rd_sched.cur_line_r``
-     - ``u_hot.u_rd_sched.credit_r``, ``bursts_r``
-     - +217 ps
-     - +674 ps
-     - The line position of the read scheduler into its credits and burst table (the next eight
-       worst endpoints)
-
-The worst path without wire loads (+606.9 ps) runs from the burst length of port 3 into its entry
-register in ``imc_ingress_front``.
+   * - Path
+     - Cut
+   * - ``imc_ingress`` write mask (``wr_mask_r``)
+     - The head burst and its first address are registers, loaded as the burst becomes the head
+   * - ``imc_hot`` read descriptor (``u_rd_data.head_end_r``)
+     - Each beat's line range is worked out as it arrives and stored with its descriptor
+   * - ``imc_regs`` counter read (``counter_high_setup_r``)
+     - The setup phase keeps the high half and its carry, and the access phase adds them
+   * - ``imc_cold`` parser window (``u_parser.o_chunk``)
+     - The window is a register, and the parse step only picks between ready windows
+   * - ``imc_hot_dec`` second stage (``u_rd_data.u_dec.o_line``)
+     - Every word has its own base register, and a 64 B slot goes through the word adders
+   * - Dispatch of the ingress trackers (``u_ingress.u_trackers.disp_r``)
+     - Both possible next offers are read from the table ahead, and the ready of ``imc_xlat`` only picks one of them
+   * - ``imc_alloc`` list counts (``u_alloc.u_lists.count_r``)
+     - The list select is a one-hot register, and the selected count is stepped both ways a cycle ahead
+   * - ``imc_hot_enc`` first stage (``u_enc.s1_wdelta_r``)
+     - Each 64-bit delta is two 32-bit subtracts and the borrow between them
 
 What was not run
 ----------------
 
 Synthesis does not time hold, so the minimum delays and the hold uncertainty are checked only in
 layout, which has not been run. Neither has the fast corner, equivalence of the netlists to the
-RTL, nor a simulation of the netlist. ``imc_cold`` is timed on its own only. Of the runs above,
-``imc_ingress`` and ``imc_cold`` miss their clock by the netlist figure, so they do not pass
-``make synth-unit`` yet. The units other than ``imc_migrate`` and ``imc_cold`` were not run again
-after the encoder cut, and none of them with the derate.
+RTL, nor a simulation of the netlist. After the last RTL change of this round only ``imc_hot`` and
+the whole design were synthesized again, with and without the derate. The units ``imc_alloc``,
+``imc_memport``, ``imc_regs``, ``imc_xlat``, ``imc_cold``, ``imc_ingress`` and ``imc_migrate`` do not
+contain that change and were not run again.
