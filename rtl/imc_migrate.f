@@ -26,6 +26,7 @@ rtl/migrate/imc_migrate_pack.sv
 rtl/migrate/imc_migrate_write.sv
 rtl/migrate/imc_migrate_job.sv
 rtl/migrate/imc_migrate_access.sv
+rtl/migrate/imc_migrate_hot.sv
 rtl/migrate/imc_migrate_scan.sv
 rtl/migrate/imc_migrate_release.sv
 rtl/migrate/imc_migrate.sv

@@ -47,8 +47,9 @@ package imc_pkg;
   localparam int NUM_JOBS = 2;
   localparam int JOB_W = 1;
   localparam int BG_BURST_MAX = 16;
-  localparam int LOOKUP_ID_W = 2;
-  localparam logic [LOOKUP_ID_W-1:0] LOOKUP_ID_SCAN = 2'd2;
+  localparam int LOOKUP_ID_W = 3;
+  localparam logic [LOOKUP_ID_W-1:0] LOOKUP_ID_SCAN_BASE = 3'd4;
+  localparam int SCAN_SLOTS = 4;
 
   // Memory port
   localparam int NUM_RD_SLOTS = 64;
@@ -229,7 +230,7 @@ package imc_pkg;
     logic [HPN_W-1:0] hpn;
   } demote_req_t;
 
-  // Job and scanner lookups at imc_xlat, answered by id (buffer index, or LOOKUP_ID_SCAN)
+  // Job and scanner lookups at imc_xlat, answered by id (buffer index, or the scanner's slot)
   typedef struct packed {
     logic [LOOKUP_ID_W-1:0] job;
     logic noalloc;

@@ -489,6 +489,7 @@ module imc_top
     .i_epoch_cycles   (epoch_cycles),
     .i_epoch_cmd      (epoch_cmd),
     .i_bits_unknown   (bits_unknown),
+    .i_bits_restore   (alloc_restore_start),
     .i_tenant_en      (tenant_en),
     .i_part_base      (part_base),
     .i_part_limit     (part_limit),

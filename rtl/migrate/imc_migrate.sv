@@ -51,6 +51,7 @@ module imc_migrate
     input  logic [         31:0]            i_epoch_cycles,
     input  logic                            i_epoch_cmd,
     input  logic                            i_bits_unknown,
+    input  logic                            i_bits_restore,
     input  logic [NUM_TENANTS-1:0]          i_tenant_en,
     input  logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_base,
     input  logic [NUM_TENANTS-1:0][HPN_W-1:0] i_part_limit,
@@ -144,21 +145,30 @@ module imc_migrate
   logic scan_demote_ready;
   demote_req_t scan_demote;
   logic scan_idle;
+  logic scan_sweep_busy;
   logic queue_demote_valid;
   logic queue_demote_ready;
   logic queue_demote_admit;
   logic demote_offer;
 
-  assign scan_entry_valid = i_entry_valid && (i_entry.job == LOOKUP_ID_SCAN);
+  logic [2:0] hot_set_valid;
+  logic [2:0][HPN_W-1:0] hot_set_hpn;
+  logic hot_set_ready;
+
+  assign scan_entry_valid = i_entry_valid && i_entry.job[LOOKUP_ID_W-1];
 
   imc_migrate_scan u_scan (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_mark_valid   (i_mark_valid),
       .i_mark_hpn     (i_mark_hpn),
+      .i_hot_set_valid(hot_set_valid),
+      .i_hot_set_hpn  (hot_set_hpn),
+      .o_hot_set_ready(hot_set_ready),
       .i_epoch_cycles (i_epoch_cycles),
       .i_epoch_cmd    (i_epoch_cmd),
       .i_bits_unknown (i_bits_unknown),
+      .i_bits_restore (i_bits_restore),
       .i_pause        (i_pause),
       .i_tenant_en    (i_tenant_en),
       .i_part_base    (i_part_base),
@@ -168,6 +178,7 @@ module imc_migrate
       .o_epoch_started(o_epoch_started),
       .o_epoch_skipped(o_epoch_skipped),
       .o_scan_busy    (o_scan_busy),
+      .o_sweep_busy   (scan_sweep_busy),
       .o_idle         (scan_idle),
       .o_lookup_valid (scan_lookup_valid),
       .i_lookup_ready (scan_lookup_ready),
@@ -357,6 +368,12 @@ module imc_migrate
     assign wbuf_rsp_valid[j] = i_wbuf_rsp_valid && (wbuf_order_job == JOB_W'(j));
   end
 
+  // No job starts while INIT or RESTORE writes the hot bits. The sweep would drop the hot-bit set
+  // at the job's end, and the page could then stay HOT in a region the scans skip.
+  logic queue_pause;
+
+  assign queue_pause = i_pause || scan_sweep_busy;
+
   imc_migrate_queue u_queue (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -386,9 +403,42 @@ module imc_migrate
       .i_relink_tag       (relink_tag),
       .i_relink_next      (relink_next),
       .i_relink_tail      (relink_tail),
-      .i_pause            (i_pause),
-      .o_empty            (queue_empty)
+      .i_pause            (queue_pause),
+      .o_empty            (queue_empty),
+      .o_drop_valid       (hot_set_valid[NUM_JOBS]),
+      .i_drop_ready       (hot_set_ready),
+      .o_drop_hpn         (hot_set_hpn[NUM_JOBS])
   );
+
+  // Hot-bit sets of the buffers. A job leaves its page possibly HOT unless it committed a COLD
+  // or ZERO entry, or found the page COLD or ZERO and left it so.
+  logic [NUM_JOBS-1:0] job_hot_r;
+  logic [NUM_JOBS-1:0] commit_hot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_hot_r    <= '0;
+      commit_hot_r <= '0;
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (job_start[j]) begin
+          job_hot_r[j] <= 1'b1;
+        end else if (entry_valid[j]) begin
+          job_hot_r[j] <= i_entry.err || (i_entry.entry.ptype == PAGE_HOT);
+        end else if (upd_rsp_valid[j] && !i_upd_rsp.err) begin
+          job_hot_r[j] <= commit_hot_r[j];
+        end
+        if (upd_valid[j] && upd_ready[j]) begin
+          commit_hot_r[j] <= (upd[j].entry.ptype == PAGE_HOT);
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_hot_set
+    assign hot_set_valid[j] = o_hold_release[j] && job_hot_r[j];
+    assign hot_set_hpn[j]   = lookup[j].hpn;
+  end
 
   for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job
     imc_migrate_job #(
@@ -532,29 +582,23 @@ module imc_migrate
   );
   assign o_hold_req = hold_req[hold_idx];
 
-  // Lookups of both jobs and the scanner, answered by id
-  logic [NUM_JOBS:0] lookup_any_valid;
-  logic [NUM_JOBS:0] lookup_any_ready;
-  logic [$clog2(NUM_JOBS + 1)-1:0] lookup_any_idx;
+  // Lookups of both jobs and the scanner, answered by id. The buffers go first, and the
+  // scanner's lookup is offered only in a cycle without one of theirs.
+  logic buffer_lookup_valid;
 
-  assign lookup_any_valid = {scan_lookup_valid, lookup_valid};
-  assign lookup_ready     = lookup_any_ready[NUM_JOBS-1:0];
-  assign scan_lookup_ready = lookup_any_ready[NUM_JOBS];
-
-  imc_migrate_arb #(
-      .N(NUM_JOBS + 1)
-  ) u_lookup_arb (
+  imc_migrate_arb u_lookup_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    (lookup_any_valid),
+      .i_valid    (lookup_valid),
       .i_ready    (i_lookup_ready),
-      .o_valid    (o_lookup_valid),
-      .o_grant_idx(lookup_any_idx),
-      .o_ready    (lookup_any_ready)
+      .o_valid    (buffer_lookup_valid),
+      .o_grant_idx(lookup_idx),
+      .o_ready    (lookup_ready)
   );
-  assign o_lookup = (lookup_any_idx == ($clog2(NUM_JOBS + 1))'(NUM_JOBS)) ? scan_lookup :
-                    lookup[lookup_idx];
-  assign lookup_idx = JOB_W'(lookup_any_idx);
+
+  assign o_lookup_valid    = buffer_lookup_valid || scan_lookup_valid;
+  assign o_lookup          = buffer_lookup_valid ? lookup[lookup_idx] : scan_lookup;
+  assign scan_lookup_ready = i_lookup_ready && !buffer_lookup_valid;
 
   imc_migrate_arb u_upd_arb (
       .i_clk      (i_clk),

@@ -45,7 +45,12 @@ module imc_migrate_queue
     input  logic       [NUM_JOBS-1:0]            i_relink_tail,
 
     input  logic i_pause,
-    output logic o_empty
+    output logic o_empty,
+
+    // Dropped demotions, to the scanner's hot bits
+    output logic             o_drop_valid,
+    input  logic             i_drop_ready,
+    output logic [HPN_W-1:0] o_drop_hpn
 );
 
   typedef struct packed {
@@ -151,9 +156,9 @@ module imc_migrate_queue
   logic in_ready;
   logic new_entry;
 
-  assign park_taken = park_valid_r && (demote_drop || merge_hit ||
-                                        (free_hit && (!in_demote_r || in_release_r ||
-                                                      demote_room)));
+  assign park_taken = park_valid_r && (demote_drop ? i_drop_ready :
+                                        (merge_hit || (free_hit && (!in_demote_r || in_release_r ||
+                                                                    demote_room))));
   assign new_entry = park_taken && !demote_drop && !merge_hit;
   assign in_ready = awake_r && (!park_valid_r || park_taken);
 
@@ -373,6 +378,10 @@ module imc_migrate_queue
   end
 
   assign o_empty = !park_valid_r && (valid_r == '0);
+
+  // A dropped demotion waits in the input register until its hot-bit set is taken
+  assign o_drop_valid = park_valid_r && demote_drop;
+  assign o_drop_hpn   = park_r.hpn;
 
   // Release entries, for the assertions
   logic [QUEUE_DEPTH-1:0] release_slots;

@@ -102,6 +102,7 @@ module tb_migrate;
   logic                             mark_valid = 1'b0;
   logic           [      HPN_W-1:0] mark_hpn = '0;
   logic                             epoch_cmd = 1'b0;
+  logic                             bits_unknown = 1'b0;
   logic           [NUM_TENANTS-1:0] scan_tenant_en = '0;
   logic [NUM_TENANTS-1:0][HPN_W-1:0] scan_part_base = '0;
   logic [NUM_TENANTS-1:0][HPN_W-1:0] scan_part_limit = '0;
@@ -168,7 +169,8 @@ module tb_migrate;
       .i_mark_hpn       (mark_hpn),
       .i_epoch_cycles   ('0),
       .i_epoch_cmd      (epoch_cmd),
-      .i_bits_unknown   (1'b0),
+      .i_bits_unknown   (bits_unknown),
+      .i_bits_restore   (bits_unknown),
       .i_tenant_en      (scan_tenant_en),
       .i_part_base      (scan_part_base),
       .i_part_limit     (scan_part_limit),
@@ -761,7 +763,7 @@ module tb_migrate;
       upd_rsp_valid <= 1'b0;
       if (lookup_valid && lookup_ready) begin
         job_entry_t answer;
-        if (lookup.job == LOOKUP_ID_SCAN) begin
+        if (lookup.job[LOOKUP_ID_W-1]) begin
           if (!lookup.noalloc) fail("scanner lookup that allocates");
           scan_lookups++;
         end else begin
@@ -772,9 +774,9 @@ module tb_migrate;
         end
         answer.job = lookup.job;
         answer.hit = 1'b1;
-        answer.err = lookup_err_armed && lookup.job != LOOKUP_ID_SCAN;
+        answer.err = lookup_err_armed && !lookup.job[LOOKUP_ID_W-1];
         answer.entry = entry_of(lookup.hpn);
-        if (lookup.job != LOOKUP_ID_SCAN) lookup_err_armed = 0;
+        if (!lookup.job[LOOKUP_ID_W-1]) lookup_err_armed = 0;
         lookup_q.push_back('{answer, cycle + 2 + $urandom % 6});
       end
       if (upd_valid && upd_ready) begin
@@ -2329,6 +2331,18 @@ module tb_migrate;
     scan_tenant_en     = 4'b0010;
     demote_tokens[1]   = 16'd2;
     @(posedge clk);
+
+    // RESTORE sets every hot bit, and the first scan after it only clears the access bits
+    bits_unknown <= 1'b1;
+    @(posedge clk);
+    bits_unknown <= 1'b0;
+    repeat (4100) @(posedge clk);
+    epoch_cmd <= 1'b1;
+    @(posedge clk);
+    epoch_cmd <= 1'b0;
+    repeat (4) @(posedge clk);
+    while (scan_busy) @(posedge clk);
+
     mark_valid <= 1'b1;
     mark_hpn   <= base + 24'h41;
     @(posedge clk);

@@ -1,4 +1,5 @@
-// Unit testbench of the epoch scanner with a model of the access bits and the translation cache
+// Unit testbench of the epoch scanner with models of the access bits, the hot bits and the
+// translation cache
 module tb_scan;
   import imc_pkg::*;
 
@@ -41,6 +42,10 @@ module tb_scan;
   logic [31:0] epoch_cycles = '0;
   logic epoch_cmd = 1'b0;
   logic bits_unknown = 1'b0;
+  logic bits_restore = 1'b0;
+  logic [2:0] hot_set_valid;
+  logic [2:0][HPN_W-1:0] hot_set_hpn;
+  logic hot_set_ready;
   logic pause = 1'b0;
   logic [NUM_TENANTS-1:0] tenant_en = '0;
   logic [NUM_TENANTS-1:0][HPN_W-1:0] part_base = '0;
@@ -65,9 +70,13 @@ module tb_scan;
       .i_rst_n        (rst_n),
       .i_mark_valid   (mark_valid),
       .i_mark_hpn     (mark_hpn),
+      .i_hot_set_valid(hot_set_valid),
+      .i_hot_set_hpn  (hot_set_hpn),
+      .o_hot_set_ready(hot_set_ready),
       .i_epoch_cycles (epoch_cycles),
       .i_epoch_cmd    (epoch_cmd),
       .i_bits_unknown (bits_unknown),
+      .i_bits_restore (bits_restore),
       .i_pause        (pause),
       .i_tenant_en    (tenant_en),
       .i_part_base    (part_base),
@@ -153,6 +162,54 @@ module tb_scan;
   end
 
   // ------------------------------------------------------------------------------------------
+  // Hot-bit sets. A buffer's lane carries at most one set in four cycles, as a buffer releases
+  // its holds, and the queue's lane holds its set until it is taken.
+  int set_pct = 0;
+  logic [HPN_W-1:0] set_queue[3][$];
+  int set_gap[2] = '{0, 0};
+  logic [2:0] set_valid_r = '0;
+  logic [2:0][HPN_W-1:0] set_hpn_r = '0;
+  bit set_taken = 1'b0;
+
+  assign hot_set_valid = set_valid_r;
+  assign hot_set_hpn   = set_hpn_r;
+
+  always @(negedge clk) begin
+    bit ok;
+    logic [HPN_W-1:0] hpn;
+    for (int lane = 0; lane < 2; lane++) begin
+      set_valid_r[lane] <= 1'b0;
+      if (set_gap[lane] > 0) begin
+        set_gap[lane]--;
+      end else if (rst_n && set_queue[lane].size() > 0) begin
+        set_hpn_r[lane]   <= set_queue[lane].pop_front();
+        set_valid_r[lane] <= 1'b1;
+        set_gap[lane] = 3;
+      end else if (rst_n && set_pct > 0 && chance(set_pct)) begin
+        hpn = random_page(ok);
+        set_hpn_r[lane]   <= hpn;
+        set_valid_r[lane] <= ok;
+        set_gap[lane] = 3;
+      end
+    end
+    // Lane 2 is written only when it changes, so a test may drive it in the same cycle
+    if (set_valid_r[2] && set_taken) set_valid_r[2] <= 1'b0;
+    if (!set_valid_r[2] || set_taken) begin
+      if (rst_n && set_queue[2].size() > 0) begin
+        set_hpn_r[2]   <= set_queue[2].pop_front();
+        set_valid_r[2] <= 1'b1;
+      end else if (rst_n && set_pct > 0 && chance(set_pct)) begin
+        hpn = random_page(ok);
+        if (ok) begin
+          set_hpn_r[2]   <= hpn;
+          set_valid_r[2] <= 1'b1;
+        end
+      end
+    end
+    if (!rst_n) set_valid_r <= '0;
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Translation cache: answers after a random latency, out of order
   int lookup_ready_pct = 100;
   int demote_ready_pct = 100;
@@ -164,6 +221,12 @@ module tb_scan;
   } answer_t;
 
   answer_t answers[$];
+  bit id_out[8];
+  int in_flight = 0;
+  int max_in_flight = 0;
+  int out_of_order = 0;
+  longint last_sent_order = 0;
+  longint sent_order[8];
 
   always @(negedge clk) begin
     lookup_ready <= chance(lookup_ready_pct);
@@ -180,6 +243,11 @@ module tb_scan;
       end
     end
     if (rst_n && pick >= 0) begin
+      for (int id = 4; id < 8; id++) begin
+        if (id_out[id] && sent_order[id] < sent_order[answers[pick].req.job]) out_of_order++;
+      end
+      id_out[answers[pick].req.job] = 1'b0;
+      in_flight--;
       entry_valid       <= 1'b1;
       entry             <= '0;
       entry.job         <= answers[pick].req.job;
@@ -196,7 +264,7 @@ module tb_scan;
   // word. A mark made while a scan runs may be seen by that scan or by the next one, but by one
   // of them: if the scan looked the region up, it saw the bit clear, so the next scan must see it
   // set. A mark in the last busy cycle comes after every read of the scan.
-  bit looked_up[int];
+  longint looked_up[int];
 
   // Marks of the last cycles before a scan starts may reach the bits after its first read
   localparam int MARK_SLACK = 4;
@@ -237,6 +305,54 @@ module tb_scan;
     marked_in_scan.delete();
   endtask
 
+  // Model of the hot bits. A region is SET when a set reached it or the scan could not clear it,
+  // CLEAR when a scan cleared it or INIT swept it, and MAYBE when the timing decides. A set that
+  // arrives during a scan, before the region's first lookup, may or may not be cleared by it; a
+  // later one is kept.
+  typedef enum int {
+    HOT_CLEAR,
+    HOT_MAYBE,
+    HOT_SET
+  } hot_state_e;
+
+  hot_state_e hot_state[REGIONS];
+  longint set_in_scan[int];
+  longint last_set[int];
+  bit scan_swept;
+
+  // Sets of the last cycles before a scan may reach the bits after its read of the word
+  localparam int SET_SLACK = 8;
+
+  function automatic void model_set(input int region);
+    if (in_scan) begin
+      set_in_scan[region] = cycle;
+    end else begin
+      if (hot_state[region] != HOT_SET) last_set[region] = cycle;
+      hot_state[region] = HOT_SET;
+    end
+  endfunction
+
+  // Reset leaves the hot bits undefined, and a set still in its register is lost
+  task automatic clear_hot_model();
+    for (int r = 0; r < REGIONS; r++) hot_state[r] = HOT_MAYBE;
+    set_in_scan.delete();
+    last_set.delete();
+    forget_resume();
+  endtask
+
+  // Resume points, noted when a tenant's tokens run out
+  bit note_valid[NUM_TENANTS];
+  logic [HPN_W-1:0] note_last[NUM_TENANTS];
+  bit resume_on[NUM_TENANTS];
+  logic [HPN_W-1:0] resume_last[NUM_TENANTS];
+
+  task automatic forget_resume();
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      note_valid[t] = 1'b0;
+      resume_on[t] = 1'b0;
+    end
+  endtask
+
   // The scan being checked
   bit in_scan = 1'b0;
   bit scan_only_clear;
@@ -253,6 +369,8 @@ module tb_scan;
   int total_lookups = 0;
   int total_started = 0;
   int total_skipped = 0;
+  int total_resumed = 0;
+  int total_cleared = 0;
 
   function automatic int tenant_of(input logic [HPN_W-1:0] hpn);
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -274,14 +392,43 @@ module tb_scan;
     return 1'b0;
   endfunction
 
+  // Segments of a tenant's walk: from the page after its resume point to the partition's end,
+  // then from the start up to the resume point
+  function automatic int segment_of(input int t, input longint hpn);
+    if (!resume_on[t]) return 0;
+    return (hpn > longint'(resume_last[t])) ? 0 : 1;
+  endfunction
+
+  // Position of a page in the tenant's walk
+  function automatic longint walk_pos(input int t, input longint hpn);
+    if (!resume_on[t]) return hpn - scan_base[t];
+    if (hpn > longint'(resume_last[t])) return hpn - resume_last[t] - 1;
+    return longint'(scan_limit[t]) - resume_last[t] - 1 + hpn - scan_base[t];
+  endfunction
+
+  function automatic longint walk_page(input int t, input longint pos);
+    longint first_span;
+    if (!resume_on[t]) return scan_base[t] + pos;
+    first_span = longint'(scan_limit[t]) - resume_last[t] - 1;
+    if (pos < first_span) return resume_last[t] + 1 + pos;
+    return scan_base[t] + pos - first_span;
+  endfunction
+
+  // A sweep in mid-scan overwrites the model, so that scan is checked without it
+  function automatic hot_state_e hot_at_start(input int region);
+    if (scan_swept) return HOT_MAYBE;
+    return hot_state[region];
+  endfunction
+
   // Checks one finished scan and moves the model on
   task automatic finish_scan(input longint end_cycle);
     int words[$];
     scans_done++;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       demote_req_t got[$];
-      logic [HPN_W-1:0] expected[$];
       bit has_maybe;
+      bit ran_out;
+      longint out_pos;
       int used;
       foreach (scan_demotes[i]) begin
         if (scan_demotes[i].tenant == TENANT_W'(t)) got.push_back(scan_demotes[i]);
@@ -294,45 +441,103 @@ module tb_scan;
         fail($sformatf("tenant %0d: %0d demotions for %0d tokens", t, got.size(),
                        scan_tokens[t]));
       end
-      for (int i = 1; i < got.size(); i++) begin
-        if (got[i].hpn <= got[i-1].hpn) fail($sformatf("tenant %0d: demotions out of order", t));
-      end
+      ran_out = (scan_tokens[t] != 0) && (got.size() == scan_tokens[t]);
+      note_valid[t] = ran_out && !scan_swept;
+      if (ran_out) note_last[t] = got[got.size()-1].hpn;
       if (scan_only_clear) begin
         if (got.size() != 0) fail("demotion in a scan that only clears");
         continue;
       end
       if (!scan_en[t] || scan_limit[t] <= scan_base[t]) continue;
+      for (int i = 1; i < got.size(); i++) begin
+        if (got[i].hpn < scan_base[t] || got[i].hpn >= scan_limit[t] ||
+            walk_pos(t, got[i].hpn) <= walk_pos(t, got[i-1].hpn)) begin
+          fail($sformatf("tenant %0d: demotion of %h out of walk order", t, got[i].hpn));
+        end
+      end
+      out_pos = ran_out ? walk_pos(t, got[got.size()-1].hpn) : -1;
 
-      // Pages that must be queued and pages that may be
+      // Pages that must be queued and pages that may be, in walk order
       has_maybe = 1'b0;
       begin
         int next_got;
         int queued;
+        longint span;
         next_got = 0;
         queued   = 0;
-        for (longint hpn = scan_base[t]; hpn < scan_limit[t]; hpn++) begin
+        span     = longint'(scan_limit[t]) - scan_base[t];
+        for (longint pos = 0; pos < span; pos++) begin
           region_state_e state;
+          hot_state_e hot;
           bit eligible;
-          state = region_state(int'(hpn >> 6));
+          bit must;
+          longint hpn;
+          int region;
+          hpn = walk_page(t, pos);
+          region = int'(hpn >> 6);
+          state = region_state(region);
+          hot = hot_at_start(region);
           eligible = (page_type(HPN_W'(hpn)) == PAGE_HOT) && !page_err(HPN_W'(hpn)) &&
-              (state != REGION_SET);
+              (state != REGION_SET) && (hot != HOT_CLEAR || set_in_scan.exists(region));
+          must = eligible && state == REGION_CLEAR && hot == HOT_SET;
           if (next_got < got.size() && got[next_got].hpn == HPN_W'(hpn)) begin
             if (!eligible) fail($sformatf("tenant %0d: page %h queued but not eligible", t, hpn));
             next_got++;
             queued++;
-          end else if (eligible && state == REGION_CLEAR && queued < scan_tokens[t]) begin
-            fail($sformatf("tenant %0d: page %h in a clear region not queued (%0d of %0d tokens)",
+          end else if (must && queued < scan_tokens[t]) begin
+            fail($sformatf("tenant %0d: page %h of a candidate region not queued (%0d of %0d tokens)",
                            t, hpn, queued, scan_tokens[t]));
             queued = scan_tokens[t];
           end
-          if (eligible && state == REGION_MAYBE) has_maybe = 1'b1;
+          if (eligible && !must) has_maybe = 1'b1;
         end
         if (next_got != got.size()) begin
           fail($sformatf("tenant %0d: demotion of a page outside the partition", t));
         end
       end
       if (!has_maybe) scans_checked_exact++;
+
+      // Hot bits of the regions looked up for this tenant
+      if (!scan_swept) begin
+        foreach (looked_up[region]) begin
+          longint first;
+          longint last;
+          bit complete;
+          bit failed;
+          hot_state_e next;
+          first = longint'(region) * 64;
+          last = first + 63;
+          if (tenant_of(HPN_W'(first)) != t && tenant_of(HPN_W'(last)) != t) continue;
+          complete = (first >= scan_base[t]) && (last < scan_limit[t]) &&
+              (segment_of(t, first) == segment_of(t, last));
+          failed = 1'b0;
+          for (longint hpn = first; hpn <= last; hpn++) begin
+            if (page_err(HPN_W'(hpn))) failed = 1'b1;
+          end
+          if (!complete || failed) begin
+            next = HOT_SET;
+          end else if (ran_out && walk_pos(t, first) > out_pos) begin
+            next = HOT_SET;
+          end else if (ran_out && walk_pos(t, last) >= out_pos) begin
+            next = HOT_MAYBE;
+          end else begin
+            next = HOT_CLEAR;
+          end
+          if (set_in_scan.exists(region)) begin
+            if (set_in_scan[region] >= looked_up[region]) next = HOT_SET;
+            else if (next == HOT_CLEAR) next = HOT_MAYBE;
+          end
+          if (next == HOT_CLEAR) total_cleared++;
+          hot_state[region] = next;
+        end
+      end
     end
+
+    // Sets of regions the scan did not look up are kept
+    foreach (set_in_scan[region]) begin
+      if (!looked_up.exists(region) || scan_swept) hot_state[region] = HOT_SET;
+    end
+    set_in_scan.delete();
 
     // Regions of every word the scan visited are now cleared
     for (int word = 0; word < 4096; word++) begin
@@ -362,6 +567,7 @@ module tb_scan;
   bit pause_prev = 1'b0;
   bit cmd_prev = 1'b0;
   bit unknown_prev = 1'b0;
+  bit restore_prev = 1'b0;
   logic [NUM_TENANTS-1:0][15:0] tokens_prev = '0;
   logic [NUM_TENANTS-1:0][15:0] demote_tokens_prev = '0;
   logic lookup_valid_prev = 1'b0;
@@ -386,6 +592,10 @@ module tb_scan;
       scan_demotes.delete();
       looked_up.delete();
       recent_marks.delete();
+      set_in_scan.delete();
+      last_set.delete();
+      in_flight = 0;
+      foreach (id_out[id]) id_out[id] = 1'b0;
     end else begin
       // Scan ends, before the marks of this cycle, which come after it
       if (busy_prev && !scan_busy && in_scan) begin
@@ -406,6 +616,12 @@ module tb_scan;
           set_next[region] = 1'b1;
         end
       end
+      // Sets
+      set_taken = hot_set_valid[2] && hot_set_ready;
+      for (int lane = 0; lane < 3; lane++) begin
+        if (hot_set_valid[lane] && (lane < 2 || hot_set_ready)) model_set(int'(hot_set_hpn[lane] >> 6));
+      end
+
       while (recent_marks.size() > 0 && recent_marks[0].cycle < cycle - MARK_SLACK - 2) begin
         void'(recent_marks.pop_front());
       end
@@ -467,6 +683,21 @@ module tb_scan;
           end
         end
         recent_marks.delete();
+        foreach (last_set[region]) begin
+          if (last_set[region] >= cycle - SET_SLACK) begin
+            hot_state[region] = HOT_MAYBE;
+            set_in_scan[region] = cycle;
+          end
+        end
+        last_set.delete();
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          resume_on[t] = note_valid[t] && tenant_en[t] && note_last[t] >= part_base[t] &&
+              note_last[t] + 1 < part_limit[t];
+          resume_last[t] = note_last[t];
+          note_valid[t] = 1'b0;
+          if (resume_on[t]) total_resumed++;
+        end
+        scan_swept = 1'b0;
         if (!scan_busy) fail("scan not busy after its start");
         in_scan = 1'b1;
         scan_only_clear = unknown_model || unknown_prev;
@@ -480,6 +711,13 @@ module tb_scan;
       end else if (unknown_prev) begin
         unknown_model = 1'b1;
       end
+      if (unknown_prev) begin
+        scan_swept = in_scan;
+        for (int t = 0; t < NUM_TENANTS; t++) note_valid[t] = 1'b0;
+        for (int r = 0; r < REGIONS; r++) hot_state[r] = restore_prev ? HOT_SET : HOT_CLEAR;
+        set_in_scan.delete();
+        last_set.delete();
+      end
 
       // Lookups
       if (lookup_valid && !lookup_valid_prev && pause_prev) fail("lookup raised while paused");
@@ -490,13 +728,23 @@ module tb_scan;
         t = tenant_of(lookup.hpn);
         if (!in_scan) fail("lookup outside a scan");
         if (scan_only_clear) fail("lookup in a scan that only clears");
-        if (lookup.job != LOOKUP_ID_SCAN || !lookup.noalloc) fail("lookup id or noalloc wrong");
+        if (!lookup.job[2] || !lookup.noalloc) fail("lookup id or noalloc wrong");
+        if (id_out[lookup.job]) fail($sformatf("lookup id %0d sent while still out", lookup.job));
+        id_out[lookup.job] = 1'b1;
+        sent_order[lookup.job] = ++last_sent_order;
+        in_flight++;
+        if (in_flight > max_in_flight) max_in_flight = in_flight;
+        if (in_flight > 4) fail("more than four lookups in flight");
         if (t < 0 || lookup.tenant != TENANT_W'(t)) begin
           fail($sformatf("lookup of page %h for tenant %0d", lookup.hpn, lookup.tenant));
         end
-        looked_up[int'(lookup.hpn >> 6)] = 1'b1;
+        if (!looked_up.exists(int'(lookup.hpn >> 6))) looked_up[int'(lookup.hpn >> 6)] = cycle;
         if (region_state(int'(lookup.hpn >> 6)) == REGION_SET) begin
           fail($sformatf("lookup of page %h in a region marked before the scan", lookup.hpn));
+        end
+        if (!scan_swept && hot_state[int'(lookup.hpn >> 6)] == HOT_CLEAR &&
+            !set_in_scan.exists(int'(lookup.hpn >> 6))) begin
+          fail($sformatf("lookup of page %h in a region whose hot bit is clear", lookup.hpn));
         end
         answers.push_back('{due: cycle + (chance(slow_pct) ? 60 + $urandom % 30 :
                                                              1 + $urandom % 6), req: lookup});
@@ -523,6 +771,7 @@ module tb_scan;
       pause_prev = pause;
       cmd_prev = epoch_cmd;
       unknown_prev = bits_unknown;
+      restore_prev = bits_restore;
       tokens_prev = tokens_left;
       demote_tokens_prev = demote_tokens;
       lookup_valid_prev = lookup_valid;
@@ -541,6 +790,7 @@ module tb_scan;
     answers.delete();
     tick(4);
     clear_model();
+    clear_hot_model();
     unknown_model = 1'b0;
     rst_n <= 1'b1;
   endtask
@@ -576,11 +826,26 @@ module tb_scan;
     wait_scan_done();
   endtask
 
-  task automatic forget_bits();
+  // INIT (restore = 0) or RESTORE. Sets are held back while the sweep runs, because it drops
+  // them.
+  task automatic forget_bits(input bit restore = 1'b1, input bit scan = 1'b1);
+    int saved_pct;
+    saved_pct = set_pct;
+    set_pct = 0;
+    while (set_queue[0].size() + set_queue[1].size() + set_queue[2].size() > 0 ||
+           hot_set_valid != '0) begin
+      tick();
+    end
+    tick(4);
+    bits_restore <= restore;
     bits_unknown <= 1'b1;
     tick();
     bits_unknown <= 1'b0;
-    run_scan();
+    bits_restore <= 1'b0;
+    if (scan) run_scan();
+    while (u_dut.sweep_busy) tick();
+    tick(2);
+    set_pct = saved_pct;
   endtask
 
   // Mark every region of a page list once, between scans
@@ -826,6 +1091,7 @@ module tb_scan;
     answers.delete();
     tick(3);
     clear_model();
+    clear_hot_model();
     unknown_model = 1'b0;
     mark_queue.push_back(24'h000180);
     rst_n <= 1'b1;
@@ -835,8 +1101,133 @@ module tb_scan;
     slow_pct = 20;
   endtask
 
+  // A set of a candidate region at points of its scan: at the epoch start, at its first lookup,
+  // during its lookups, at the retire of its last page, at its clear decision, after its clear
+  // is written and after the scan. From the first lookup on the set must survive, so the next
+  // scan must look the region up again.
+  task automatic wait_region_lookup(input int region);
+    while (!(lookup_valid && lookup_ready && int'(lookup.hpn >> 6) == region)) tick();
+  endtask
+
+  task automatic test_hot_set_timing();
+    localparam int REGION = 24'h000140 >> 6;
+    start_test("hot_set_timing");
+    tenant_en <= '0;
+    set_partition(0, 24'h000100, 24'h000300, 1000);
+    tick(2);
+    forget_bits(1'b1);
+    run_scan();
+    for (int point = 0; point < 7; point++) begin
+      set_queue[0].push_back(24'h000140);
+      tick(12);
+      if (hot_state[REGION] != HOT_SET) fail("model did not take the set");
+      epoch();
+      case (point)
+        0: ;
+        1: wait_region_lookup(REGION);
+        2: begin
+          wait_region_lookup(REGION);
+          tick(20);
+        end
+        3: begin
+          while (!(u_dut.retire && int'(u_dut.slot_hpn_r[u_dut.slot_retire_r]) == REGION * 64 + 63))
+            tick();
+        end
+        4: begin
+          while (!(u_dut.rec_ready && int'(u_dut.rec_region_r[u_dut.rec_head_r]) == REGION))
+            tick();
+        end
+        5: begin
+          while (!(u_dut.u_hot.clear_write && int'(u_dut.u_hot.clear_region_r) == REGION)) tick();
+          tick();
+        end
+        default: wait_scan_done();
+      endcase
+      // Driven now, so the set is seen in the cycle found above
+      if (point == 0) begin
+        set_queue[1].push_back(24'h000150);
+      end else begin
+        set_hpn_r[2]   <= 24'h000150;
+        set_valid_r[2] <= 1'b1;
+      end
+      wait_scan_done();
+      if (point > 0 && hot_state[REGION] != HOT_SET) fail($sformatf("set at point %0d not kept", point));
+      run_scan();
+      run_scan();
+    end
+  endtask
+
+  // Tokens that run out in mid-region: the next scan resumes after the last demoted page and
+  // wraps round the partition
+  task automatic test_resume();
+    int resumed;
+    start_test("resume");
+    tenant_en <= '0;
+    set_partition(0, 24'h000110, 24'h000500, 7);
+    set_partition(1, 24'h0010C0, 24'h001300, 3);
+    tick(2);
+    forget_bits(1'b1);
+    resumed = total_resumed;
+    for (int i = 0; i < 12; i++) begin
+      if (i == 6) forget_bits(1'b1);
+      run_scan();
+    end
+    if (total_resumed - resumed < 12) fail("too few scans resumed");
+  endtask
+
+  // FLUSH while the demotion queue takes nothing: the slots fill with answers, and the scanner
+  // must still be idle once paused
+  task automatic test_flush_full();
+    int held;
+    start_test("flush_full");
+    default_partitions(200);
+    forget_bits(1'b1);
+    demote_ready_pct = 0;
+    epoch();
+    tick(400);
+    pause <= 1'b1;
+    tick(150);
+    held = $countones(u_dut.slot_busy_r & u_dut.slot_answered_r);
+    if (!idle) fail("not idle while paused with the demotions held");
+    if (held != 4) fail($sformatf("%0d slots held answers at the pause, expected 4", held));
+    tick(100);
+    pause <= 1'b0;
+    demote_ready_pct = 100;
+    wait_scan_done();
+  endtask
+
+  // INIT and RESTORE in mid-scan
+  task automatic test_sweep_during_scan();
+    start_test("sweep_during_scan");
+    default_partitions(300);
+    forget_bits(1'b1);
+    slow_pct = 40;
+    for (int i = 0; i < 4; i++) begin
+      epoch();
+      tick(100 + 150 * i);
+      forget_bits(i % 2 == 1, 1'b0);
+      wait_scan_done();
+      run_scan();
+      run_scan();
+    end
+    slow_pct = 20;
+  endtask
+
+  // Sets on all lanes during scans
+  task automatic test_sets();
+    start_test("sets");
+    default_partitions(300);
+    forget_bits(1'b0);
+    set_pct = 30;
+    for (int i = 0; i < 5; i++) run_scan();
+    set_pct = 0;
+    tick(10);
+    run_scan();
+  endtask
+
   initial begin
     salt = $urandom;
+    clear_hot_model();
     tick(3);
     rst_n <= 1'b1;
     tick(2);
@@ -853,13 +1244,23 @@ module tb_scan;
     test_errors();
     test_backpressure();
     test_reset();
+    test_hot_set_timing();
+    test_resume();
+    test_flush_full();
+    test_sweep_during_scan();
+    test_sets();
     test_random();
 
     tick(20);
     if (scans_done < 20) fail($sformatf("only %0d scans checked", scans_done));
+    if (max_in_flight != 4) fail($sformatf("at most %0d lookups in flight", max_in_flight));
+    if (out_of_order == 0) fail("no answer came out of order");
+    if (total_cleared == 0) fail("no hot bit cleared");
     $display("tb_scan: %0d scans (%0d tenant checks exact), %0d started, %0d skipped, %0d lookups, %0d demotions",
              scans_done, scans_checked_exact, total_started, total_skipped, total_lookups,
              total_demotes);
+    $display("tb_scan: %0d resumed passes, %0d hot bits cleared, %0d answers out of order",
+             total_resumed, total_cleared, out_of_order);
     if (errors == 0) $display("tb_scan PASSED");
     else $display("tb_scan FAILED with %0d errors", errors);
     $finish;
