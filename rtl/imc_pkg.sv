@@ -28,9 +28,9 @@ package imc_pkg;
   localparam int CACHE_SETS = 128;
   localparam int CACHE_WAYS = 8;
   localparam int SET_W = 7;
-  localparam int NUM_MSHRS = 16;
+  localparam int NUM_MSHRS = 18;
   localparam int MSHRS_PER_TENANT = 3;
-  localparam int MSHRS_FOR_JOBS = 4;
+  localparam int MSHRS_FOR_JOBS = 6;
   localparam int ENTRY_W = 256;
   localparam int ENTRY_BYTES = ENTRY_W / 8;
 

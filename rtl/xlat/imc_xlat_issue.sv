@@ -106,6 +106,10 @@ module imc_xlat_issue
   logic issue_flush;
   logic issue_ext;
 
+  logic scan_lookup;
+  logic scan_credit;
+  logic job_taken;
+
   assign running = (mode_r == MODE_RUN);
 
   // A register is promised to every op that may miss until the op leaves S1
@@ -117,7 +121,13 @@ module imc_xlat_issue
           req_mclass(i_s1_kind, i_s1_tenant) == MCLASS_W'(mclass);
       mshr_credit[mclass] = (i_mshr_free[mclass] > CAP_W'(taken));
     end
+    job_taken = i_s1_valid && !i_s1_replay && (i_s1_kind == OP_JOB_LOOKUP);
   end
+
+  // Scanner lookups leave two job registers to the buffers, which have one lookup out each, so
+  // a buffer's lookup never waits for a register behind the scanner
+  assign scan_lookup = i_job_lookup.job[LOOKUP_ID_W-1];
+  assign scan_credit = (i_mshr_free[JOB_MCLASS] > CAP_W'(SCAN_RESERVE) + CAP_W'(job_taken));
 
   // A write in S3 takes its bank, so nothing may follow two cycles behind it in that bank
   assign source_bank[SRC_HOST]       = i_host.hpn[BANK_W-1:0];
@@ -139,7 +149,7 @@ module imc_xlat_issue
         upd_count_r[i_hot_upd.tenant] < CAP_W'(UPD_CAP) &&
         mshr_credit[MCLASS_W'(i_hot_upd.tenant)] && bank_ok[SRC_HOT_UPD];
     ext_req[SRC_JOB_LOOKUP] = running && i_job_lookup_valid && job_count_r < CAP_W'(JOB_CAP) &&
-        mshr_credit[JOB_MCLASS] && bank_ok[SRC_JOB_LOOKUP];
+        (scan_lookup ? scan_credit : mshr_credit[JOB_MCLASS]) && bank_ok[SRC_JOB_LOOKUP];
     ext_req[SRC_JOB_UPD] = (hold_r == HOLD_WAIT) && bank_ok[SRC_JOB_UPD];
   end
 

@@ -88,6 +88,7 @@ module imc_xlat_mshr
   logic [NUM_MSHRS-1:0] err_r;
   logic [NUM_MSHRS-1:0] read_out_r;
   logic [NUM_MSHRS-1:0] list_nonempty_r;
+  logic [NUM_MSHRS-1:0] buffer_wait_r;
   logic [WAY_W-1:0] way_r[NUM_MSHRS];
   logic [WB_W-1:0] wb_idx_r[NUM_MSHRS];
   logic [WAITER_W-1:0] head_r[NUM_MSHRS];
@@ -249,14 +250,27 @@ module imc_xlat_mshr
   // Every class (each tenant and the jobs) has its own read register and its own path to
   // the memory port. A fill held there, by the background limiter or by its tenant's
   // turn, never stands in front of another class's fill.
+  // The job class reads a register that a buffer's lookup waits on first, so a buffer's fill
+  // waits for at most the scanner fill already in the read register
   always_comb begin
-    class_pend     = '0;
-    class_pend_idx = '0;
+    logic buffer_pend;
+    logic [MSHR_W-1:0] buffer_pend_idx;
+    class_pend      = '0;
+    class_pend_idx  = '0;
+    buffer_pend     = 1'b0;
+    buffer_pend_idx = '0;
     for (int idx = NUM_MSHRS - 1; idx >= 0; idx--) begin
       if (state_r[idx] == M_PEND) begin
         class_pend[mshr_class(idx)]     = 1'b1;
         class_pend_idx[mshr_class(idx)] = MSHR_W'(idx);
+        if (buffer_wait_r[idx]) begin
+          buffer_pend     = 1'b1;
+          buffer_pend_idx = MSHR_W'(idx);
+        end
       end
+    end
+    if (buffer_pend) begin
+      class_pend_idx[JOB_MCLASS] = buffer_pend_idx;
     end
   end
 
@@ -439,6 +453,24 @@ module imc_xlat_mshr
       err_r           <= err_nxt;
       read_out_r      <= read_out_nxt;
       list_nonempty_r <= list_nonempty_nxt;
+    end
+  end
+
+  // Registers with a buffer's lookup on their list
+  logic append_buffer;
+
+  assign append_buffer = (i_append_req.kind == OP_JOB_LOOKUP) &&
+      !i_append_req.tag[LOOKUP_ID_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_wait_r <= '0;
+    end else begin
+      if (i_new) begin
+        buffer_wait_r[new_idx] <= append_buffer;
+      end else if (i_append && append_buffer) begin
+        buffer_wait_r[i_append_idx] <= 1'b1;
+      end
     end
   end
 

@@ -10,8 +10,8 @@ package imc_xlat_pkg;
   localparam int ROW_W = SET_W - BANK_W + WAY_W;
   localparam int PLRU_W = CACHE_WAYS - 1;
 
-  // Miss registers, grouped by class: tenant t owns 3t to 3t + 2, jobs own 12 to 15
-  localparam int MSHR_W = 4;
+  // Miss registers, grouped by class: tenant t owns 3t to 3t + 2, jobs own 12 to 17
+  localparam int MSHR_W = 5;
   localparam int NUM_MCLASSES = NUM_TENANTS + 1;
   localparam int MCLASS_W = 3;
   localparam int JOB_MCLASS = NUM_TENANTS;
@@ -20,8 +20,9 @@ package imc_xlat_pkg;
   // Outstanding limits per source
   localparam int HOST_CAP = 3;
   localparam int UPD_CAP = 2;
-  localparam int JOB_CAP = 4;
+  localparam int JOB_CAP = 6;
   localparam int CAP_W = 3;
+  localparam int SCAN_RESERVE = 2;
 
   // Requests waiting on a miss register
   localparam int NUM_WAITERS = NUM_TENANTS * (HOST_CAP + UPD_CAP) + JOB_CAP;

@@ -274,6 +274,7 @@ module tb_xlat;
   int meta_err_seen = 0;
   int reads_seen = 0;
   bit hold_job_reads = 0;
+  int job_read_tenants[$];
 
   function automatic longint table_beat(int hpn);
     return (longint'(MAP_BASE) << 6) + longint'(hpn >> 1);
@@ -319,6 +320,7 @@ module tb_xlat;
             fail($sformatf("fill of tenant %0d bg %0d on read path %0d", mem_rd[path].tenant,
                            mem_rd[path].bg, path));
           end
+          if (path == JOB_MCLASS) job_read_tenants.push_back(int'(mem_rd[path].tenant));
           read.ctx  = mem_rd[path].ctx;
           read.data = dram_read(longint'(mem_rd[path].addr >> 6));
           read.due  = int'(cycle) + read_delay_min + int'(rnd_below(read_delay_span + 1));
@@ -726,8 +728,12 @@ module tb_xlat;
   end
 
   //--------------------------------------------------------------------------------------------
-  // Job lookups and commits (one lookup in flight per job number, one commit at a time)
+  // Job lookups and commits (one lookup in flight per id, one commit at a time). The buffers use
+  // ids 0 and 1 and go first, the scanner's lookups use ids 4 to 7 and are offered only in
+  // cycles without a buffer lookup, as in the migration engine.
   //--------------------------------------------------------------------------------------------
+
+  localparam int LOOKUP_IDS = 2 ** LOOKUP_ID_W;
 
   typedef struct {
     int hpn;
@@ -736,9 +742,16 @@ module tb_xlat;
   } job_item_t;
 
   job_item_t job_queue[$];
-  bit job_pending[NUM_JOBS];
-  int job_hpn[NUM_JOBS];
-  entry_t job_expect[NUM_JOBS];
+  job_item_t scan_queue[$];
+  bit job_pending[LOOKUP_IDS];
+  int job_hpn[LOOKUP_IDS];
+  entry_t job_expect[LOOKUP_IDS];
+  bit offered_scan = 0;
+  int buffer_wait = 0;
+  int max_buffer_wait = 0;
+  int scan_answers = 0;
+  int buffer_answers = 0;
+  int scan_before_buffer = 0;
   int job_sent = 0;
   int job_done = 0;
   int job_errors_seen = 0;
@@ -752,11 +765,17 @@ module tb_xlat;
 
   always @(posedge clk) begin
     begin
+      if (job_lookup_valid && !offered_scan && !job_lookup_ready) begin
+        buffer_wait++;
+        if (buffer_wait > max_buffer_wait) max_buffer_wait = buffer_wait;
+      end else begin
+        buffer_wait = 0;
+      end
       if (job_lookup_valid && job_lookup_ready) begin
         job_item_t item;
         int job;
         job               = int'(job_lookup.job);
-        item              = job_queue.pop_front();
+        item              = offered_scan ? scan_queue.pop_front() : job_queue.pop_front();
         job_pending[job]  = 1;
         job_hpn[job]      = item.hpn;
         job_expect[job]   = model_get(item.hpn);
@@ -764,17 +783,33 @@ module tb_xlat;
         job_sent++;
       end
       job_lookup_valid <= 1'b0;
-      if (job_queue.size() != 0 && !(job_lookup_valid && job_lookup_ready && job_queue.size() == 0))
       begin
-        for (int job = 0; job < NUM_JOBS; job++) begin
-          if (!job_pending[job] && !(job_lookup_valid && job_lookup_ready &&
-              int'(job_lookup.job) == job)) begin
-            job_lookup_valid   <= 1'b1;
-            job_lookup.job     <= LOOKUP_ID_W'(job);
-            job_lookup.noalloc <= job_queue[0].noalloc;
-            job_lookup.tenant  <= TENANT_W'(job_queue[0].tenant);
-            job_lookup.hpn     <= HPN_W'(job_queue[0].hpn);
-            break;
+        bit offered;
+        offered = 0;
+        if (job_queue.size() != 0) begin
+          for (int job = 0; job < NUM_JOBS; job++) begin
+            if (!offered && !job_pending[job]) begin
+              offered = 1;
+              offered_scan <= 1'b0;
+              job_lookup_valid   <= 1'b1;
+              job_lookup.job     <= LOOKUP_ID_W'(job);
+              job_lookup.noalloc <= job_queue[0].noalloc;
+              job_lookup.tenant  <= TENANT_W'(job_queue[0].tenant);
+              job_lookup.hpn     <= HPN_W'(job_queue[0].hpn);
+            end
+          end
+        end
+        if (!offered && scan_queue.size() != 0) begin
+          for (int job = LOOKUP_ID_SCAN_BASE; job < LOOKUP_IDS; job++) begin
+            if (!offered && !job_pending[job]) begin
+              offered = 1;
+              offered_scan <= 1'b1;
+              job_lookup_valid   <= 1'b1;
+              job_lookup.job     <= LOOKUP_ID_W'(job);
+              job_lookup.noalloc <= 1'b1;
+              job_lookup.tenant  <= TENANT_W'(scan_queue[0].tenant);
+              job_lookup.hpn     <= HPN_W'(scan_queue[0].hpn);
+            end
           end
         end
       end
@@ -800,6 +835,12 @@ module tb_xlat;
           job_pending[job] = 0;
           busy_add(job_hpn[job], -1);
           job_done++;
+          if (job >= LOOKUP_ID_SCAN_BASE) begin
+            scan_answers++;
+          end else begin
+            buffer_answers++;
+            scan_before_buffer = scan_answers;
+          end
         end
       end
 
@@ -884,8 +925,9 @@ module tb_xlat;
 
   function automatic bit all_done();
     bit done;
-    done = (job_queue.size() == 0) && !job_pending[0] && !job_pending[1] &&
-        commit_queue_hpn.size() == 0 && !commit_pending;
+    done = (job_queue.size() == 0) && (scan_queue.size() == 0) && commit_queue_hpn.size() == 0 &&
+        !commit_pending;
+    for (int job = 0; job < LOOKUP_IDS; job++) done &= !job_pending[job];
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       done &= host_queue[tenant].size() == 0 && upd_queue[tenant].size() == 0;
     end
@@ -926,12 +968,13 @@ module tb_xlat;
               issued++;
             end
           end else if (kind < upd_percent + job_percent) begin
-            if (job_queue.size() < 4) begin
+            if (job_queue.size() + scan_queue.size() < 6) begin
               job_item_t item;
               item.hpn = hpn;
               item.tenant = tenant;
               item.noalloc = chance(50);
-              job_queue.push_back(item);
+              if (chance(50)) scan_queue.push_back(item);
+              else job_queue.push_back(item);
               busy_add(hpn, 1);
               issued++;
             end
@@ -1314,6 +1357,64 @@ module tb_xlat;
     check_counters("job fill held");
   endtask
 
+  // Four scanner misses held at the memory port take four job registers, and buffer lookups
+  // offered behind them are still taken at once. Once the fills flow, the buffers' fills are read
+  // before the scanner fills that the read register has not taken yet.
+  task automatic test_scan_busy();
+    int start;
+    int scan_before;
+    way_mask = '0;
+    clear_stats();
+    hold_job_reads = 1;
+    max_buffer_wait = 0;
+    for (int k = 0; k < 8; k++) begin
+      job_item_t item;
+      item.hpn = int'(part_base[2]) + 7000 + k;
+      item.tenant = 2;
+      item.noalloc = 1;
+      scan_queue.push_back(item);
+      busy_add(item.hpn, 1);
+    end
+    repeat (80) @(posedge clk);
+    if (job_pending[4] + job_pending[5] + job_pending[6] + job_pending[7] != 4) begin
+      fail("scan busy: the scanner does not have four lookups out");
+    end
+    for (int k = 0; k < 2; k++) begin
+      job_item_t item;
+      item.hpn = int'(part_base[3]) + 7100 + k;
+      item.tenant = 3;
+      item.noalloc = 0;
+      job_queue.push_back(item);
+      busy_add(item.hpn, 1);
+    end
+    start = int'(cycle);
+    while ((job_queue.size() != 0 || job_lookup_valid && !offered_scan) &&
+           int'(cycle) - start < 200) begin
+      @(posedge clk);
+    end
+    if (job_queue.size() != 0) fail("scan busy: a buffer lookup was not taken");
+    if (max_buffer_wait > 4) begin
+      fail($sformatf("scan busy: a buffer lookup waited %0d cycles", max_buffer_wait));
+    end
+    repeat (20) @(posedge clk);
+    job_read_tenants.delete();
+    hold_job_reads = 0;
+    while (job_pending[0] || job_pending[1]) @(posedge clk);
+    scan_before = 0;
+    while (job_read_tenants.size() != 0 && job_read_tenants[0] == 2) begin
+      void'(job_read_tenants.pop_front());
+      scan_before++;
+    end
+    if (scan_before > 1 || job_read_tenants.size() < 2 || job_read_tenants[0] != 3 ||
+        job_read_tenants[1] != 3) begin
+      fail($sformatf("scan busy: %0d scanner fills read before the buffers' fills", scan_before));
+    end
+    $display("scan busy: buffer lookups waited %0d cycles at most, %0d scanner fill read first",
+             max_buffer_wait, scan_before);
+    wait_quiet("scan busy");
+    check_counters("scan busy");
+  endtask
+
   // Fill errors answer every waiting request with an error and install nothing
   task automatic test_errors();
     int errors_before;
@@ -1484,6 +1585,7 @@ module tb_xlat;
     test_update_beats_fill();
     test_tenant_isolation();
     test_job_fill_held();
+    test_scan_busy();
     run_flush("flush after directed cases");
     check_dram_image("flush after directed cases");
 
@@ -1513,13 +1615,14 @@ module tb_xlat;
       upd_queue[tenant].delete();
     end
     job_queue.delete();
+    scan_queue.delete();
     commit_queue_hpn.delete();
     commit_queue_entry.delete();
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       host_out[tag].pending = 0;
       upd_out[tag].pending  = 0;
     end
-    for (int job = 0; job < NUM_JOBS; job++) begin
+    for (int job = 0; job < LOOKUP_IDS; job++) begin
       job_pending[job] = 0;
     end
     commit_pending = 0;
