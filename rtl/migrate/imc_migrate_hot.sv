@@ -168,16 +168,42 @@ module imc_migrate_hot #(
 
   assign wr_region = set_any ? set_region_r[set_idx] : clear_region_r;
 
+  // The data is the mask gated by the value, so every data bit has its own net and no single
+  // net fans out to all 64 columns of the 32 macros
+  logic wr_value;
+
   always_comb begin
-    wr_en   = sweep_busy_r || set_any || clear_valid_r;
-    wr_word = wr_region[REGION_W-1:BIT_IDX_W];
-    wr_mask = BITS_W'(1) << wr_region[BIT_IDX_W-1:0];
-    wr_data = set_any ? '1 : '0;
+    wr_en    = sweep_busy_r || set_any || clear_valid_r;
+    wr_word  = wr_region[REGION_W-1:BIT_IDX_W];
+    wr_mask  = BITS_W'(1) << wr_region[BIT_IDX_W-1:0];
+    wr_value = set_any;
     if (sweep_busy_r) begin
-      wr_word = sweep_word_r;
-      wr_mask = '1;
-      wr_data = sweep_ones_r ? '1 : '0;
+      wr_word  = sweep_word_r;
+      wr_mask  = '1;
+      wr_value = sweep_ones_r;
     end
+    wr_data = wr_mask & {BITS_W{wr_value}};
+  end
+
+  // The write is registered, so the macros' write pins are driven from flops. The walk reads a
+  // word a cycle after it passed the sweep pointer, by which time the word is written.
+  logic wr_en_r;
+  logic [WORD_W-1:0] wr_word_r;
+  logic [BITS_W-1:0] wr_data_r;
+  logic [BITS_W-1:0] wr_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_en_r <= 1'b0;
+    end else begin
+      wr_en_r <= wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_word_r <= wr_word;
+    wr_data_r <= wr_data;
+    wr_mask_r <= wr_mask;
   end
 
   imc_ram_1r1w #(
@@ -185,10 +211,10 @@ module imc_migrate_hot #(
       .WIDTH(BITS_W)
   ) u_bits (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_en),
-      .i_wr_addr(wr_word),
-      .i_wr_data(wr_data),
-      .i_wr_mask(wr_mask),
+      .i_wr_en  (wr_en_r),
+      .i_wr_addr(wr_word_r),
+      .i_wr_data(wr_data_r),
+      .i_wr_mask(wr_mask_r),
       .i_rd_en  (i_rd_en),
       .i_rd_addr(i_rd_word),
       .o_rd_data(o_rd_bits)
@@ -203,7 +229,7 @@ module imc_migrate_hot #(
     i_set_valid[1] |-> !set_valid_r[1] || set_take[1]);
   a_read_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_en && sweep_busy_r |-> i_rd_word < sweep_word_r);
+    i_rd_en && sweep_busy_r |-> i_rd_word + 1'b1 < sweep_word_r);
   a_sweep_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_sweep_start));
 

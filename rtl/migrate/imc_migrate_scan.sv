@@ -1,5 +1,5 @@
-// Epoch scanner. An epoch refills every tenant's tokens and walks each enabled partition in
-// turn, reading a word of access bits and a word of hot bits per cycle. A region whose access bit
+// Epoch scanner. An epoch refills every tenant's tokens and walks the enabled partitions in two
+// rounds, reading a word of access bits and a word of hot bits per cycle. A region whose access bit
 // stayed clear and whose hot bit is set is looked up page by page, four lookups in flight, and
 // its HOT pages are queued for demotion in page order while the tenant has tokens. A tenant that
 // ran out resumes after its last demoted page in the next scan and wraps round its partition.
@@ -210,9 +210,11 @@ module imc_migrate_scan
       if (i_bits_unknown) begin
         note_valid_r <= '0;
       end else if (epoch_start) begin
-        note_valid_r <= '0;
         for (int t = 0; t < NUM_TENANTS; t++) begin
-          resume_ok_r[t] <= note_valid_r[t] && (note_last_r[t] >= base_r[t]) &&
+          if (part_on_r[t]) begin
+            note_valid_r[t] <= 1'b0;
+          end
+          resume_ok_r[t] <= part_on_r[t] && note_valid_r[t] && (note_last_r[t] >= base_r[t]) &&
               (note_last_r[t] < last_page_r[t]);
         end
       end else if (run_out && !no_clear_r) begin
@@ -233,9 +235,10 @@ module imc_migrate_scan
     end
   end
 
-  // Walk. Each enabled partition is walked in turn, from its resume point to its end and then
-  // from its start up to the resume point, one word read per cycle. Picking the next segment
-  // takes a cycle of its own.
+  // Walk, in two rounds over the enabled partitions. The first round covers each partition from
+  // its start page (the resume point, or the partition's start) to its end, the second from the
+  // partition's start up to the page below the start page. One word is read per cycle, and
+  // picking the next range takes a cycle of its own.
   logic walk_busy_r;
   logic walk_setup_r;
   logic [TENANT_W-1:0] walk_tenant_r;
@@ -252,6 +255,7 @@ module imc_migrate_scan
   logic [WORD_W-1:0] sweep_word;
   logic sweep_clear;
   logic rd_issue;
+  logic req_valid_r;
   logic rd_valid_r;
   logic [FIFO_COUNT_W-1:0] fifo_count;
   logic fifo_room;
@@ -264,7 +268,8 @@ module imc_migrate_scan
   // A word is read only once the INIT or RESTORE sweep has written it
   assign sweep_clear = !i_bits_unknown && (!sweep_busy || (walk_word_r < sweep_word));
   assign rd_issue = walk_busy_r && !walk_setup_r && !i_pause && sweep_clear &&
-      ((fifo_count + FIFO_COUNT_W'(rd_valid_r)) < FIFO_COUNT_W'(FIFO_DEPTH));
+      ((fifo_count + FIFO_COUNT_W'(req_valid_r) + FIFO_COUNT_W'(rd_valid_r)) <
+       FIFO_COUNT_W'(FIFO_DEPTH));
   assign walk_advance = (walk_setup_r && !walk_use) || (rd_issue && (walk_word_r == walk_end_r));
 
   always_ff @(posedge i_clk) begin
@@ -282,13 +287,11 @@ module imc_migrate_scan
       walk_second_r <= 1'b0;
     end else if (walk_busy_r) begin
       if (walk_advance) begin
-        walk_setup_r <= 1'b1;
-        if (!walk_second_r && resume_ok_r[walk_tenant_r] && part_on_r[walk_tenant_r]) begin
+        walk_setup_r  <= 1'b1;
+        walk_tenant_r <= walk_tenant_r + 1'b1;
+        if (walk_tenant_r == TENANT_W'(NUM_TENANTS - 1)) begin
           walk_second_r <= 1'b1;
-        end else begin
-          walk_second_r <= 1'b0;
-          walk_tenant_r <= walk_tenant_r + 1'b1;
-          if (walk_tenant_r == TENANT_W'(NUM_TENANTS - 1)) begin
+          if (walk_second_r) begin
             walk_busy_r <= 1'b0;
           end
         end
@@ -340,7 +343,17 @@ module imc_migrate_scan
     end
   end
 
-  // Read registers
+  // Read requests. The hot bits are read from these registers, and the access bits register
+  // the same request inside their module, so no logic of the walk sits in front of the macros.
+  logic [WORD_W-1:0] req_word_r;
+  logic [TENANT_W-1:0] req_tenant_r;
+  logic [HPN_W-1:0] req_lo_r;
+  logic [HPN_W-1:0] req_hi_r;
+  logic req_hit_r;
+  logic [SAVE_W-1:0] req_hit_idx_r;
+  logic [SAVES-1:0] req_fill_r;
+
+  // Read data, with the request's fields
   logic [WORD_W-1:0] rd_word_r;
   logic [TENANT_W-1:0] rd_tenant_r;
   logic [HPN_W-1:0] rd_lo_r;
@@ -353,10 +366,12 @@ module imc_migrate_scan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      req_valid_r   <= 1'b0;
       rd_valid_r    <= 1'b0;
       save_filled_r <= '0;
     end else begin
-      rd_valid_r <= rd_issue;
+      req_valid_r <= rd_issue;
+      rd_valid_r  <= req_valid_r;
       if (epoch_start) begin
         save_filled_r <= '0;
       end else if (rd_issue) begin
@@ -367,13 +382,22 @@ module imc_migrate_scan
 
   always_ff @(posedge i_clk) begin
     if (rd_issue) begin
-      rd_word_r    <= walk_word_r;
-      rd_tenant_r  <= walk_tenant_r;
-      rd_lo_r      <= walk_lo_r;
-      rd_hi_r      <= walk_hi_r;
-      rd_hit_r     <= save_hit;
-      rd_hit_idx_r <= save_hit_idx;
-      rd_fill_r    <= save_hit ? '0 : save_match;
+      req_word_r    <= walk_word_r;
+      req_tenant_r  <= walk_tenant_r;
+      req_lo_r      <= walk_lo_r;
+      req_hi_r      <= walk_hi_r;
+      req_hit_r     <= save_hit;
+      req_hit_idx_r <= save_hit_idx;
+      req_fill_r    <= save_hit ? '0 : save_match;
+    end
+    if (req_valid_r) begin
+      rd_word_r    <= req_word_r;
+      rd_tenant_r  <= req_tenant_r;
+      rd_lo_r      <= req_lo_r;
+      rd_hi_r      <= req_hi_r;
+      rd_hit_r     <= req_hit_r;
+      rd_hit_idx_r <= req_hit_idx_r;
+      rd_fill_r    <= req_fill_r;
     end
     if (rd_valid_r) begin
       for (int s = 0; s < SAVES; s++) begin
@@ -427,8 +451,8 @@ module imc_migrate_scan
       .o_clear_ready     (clear_ready),
       .i_clear_region    (clear_region),
       .o_clear_pending   (clear_pending),
-      .i_rd_en           (rd_issue),
-      .i_rd_word         (walk_word_r),
+      .i_rd_en           (req_valid_r),
+      .i_rd_word         (req_word_r),
       .o_rd_bits         (rd_hot)
   );
 
@@ -604,7 +628,7 @@ module imc_migrate_scan
   logic demote_valid_r;
   demote_req_t demote_r;
 
-  assign out_take = out_valid_r && !i_pause && i_lookup_ready;
+  assign out_take = out_valid_r && i_lookup_ready;
   assign answer_slot = i_entry.job[SLOT_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -664,14 +688,14 @@ module imc_migrate_scan
     end
   end
 
-  // Retire, oldest slot first, so demotions and tokens go in page order. A slot holding its
-  // answer waits while paused, which lets a flush finish with the demotion queue full.
+  // Retire, oldest slot first, so demotions and tokens go in page order. Retires go on while
+  // paused as far as the demotion queue takes them.
   assign retire_tenant = slot_tenant_r[slot_retire_r];
   assign retire_demote = !slot_err_r[slot_retire_r] && slot_hot_r[slot_retire_r] &&
       has_token[retire_tenant];
   assign retire_short = slot_err_r[slot_retire_r] ||
       (slot_hot_r[slot_retire_r] && !has_token[retire_tenant]);
-  assign retire = slot_busy_r[slot_retire_r] && slot_answered_r[slot_retire_r] && !i_pause &&
+  assign retire = slot_busy_r[slot_retire_r] && slot_answered_r[slot_retire_r] &&
       (!retire_demote || !demote_valid_r || i_demote_ready);
 
   always_ff @(posedge i_clk) begin
@@ -793,7 +817,7 @@ module imc_migrate_scan
   end
 
   // Outputs
-  assign o_lookup_valid = out_valid_r && !i_pause;
+  assign o_lookup_valid = out_valid_r;
   assign o_lookup.job = LOOKUP_ID_SCAN_BASE | LOOKUP_ID_W'(out_slot_r);
   assign o_lookup.noalloc = 1'b1;
   assign o_lookup.tenant = out_tenant_r;
@@ -802,12 +826,14 @@ module imc_migrate_scan
   assign o_demote = demote_r;
 
   // End of the scan. A clear may still wait in the hot bits' register.
-  assign scan_end = scan_busy_r && !walk_busy_r && !rd_valid_r && !head_valid && !region_found &&
+  assign scan_end = scan_busy_r && !walk_busy_r && !req_valid_r && !rd_valid_r && !head_valid &&
+      !region_found &&
       !page_busy_r && (slot_busy_r == '0) && !out_valid_r && (rec_valid_r == '0) &&
       !demote_valid_r;
 
-  // Idle: no lookup sent and unanswered, and unless paused no scan running
-  assign o_idle = ((slot_busy_r & slot_sent_r & ~slot_answered_r) == '0) &&
+  // Idle: no lookup in the output register or waiting for its answer, and unless paused no scan
+  // running. A slot whose answer is in may wait behind a full demotion queue until RESUME.
+  assign o_idle = !out_valid_r && ((slot_busy_r & slot_sent_r & ~slot_answered_r) == '0) &&
       (!scan_busy_r || i_pause);
 
   // Marks and sets name a region, and the answer is used for its type and error only
@@ -822,9 +848,9 @@ module imc_migrate_scan
   // Assertions
   a_lookup_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lookup_valid && !i_lookup_ready |=> i_pause || (o_lookup_valid && $stable(
+    o_lookup_valid && !i_lookup_ready |=> o_lookup_valid && $stable(
       o_lookup
-  )));
+  ));
   a_demote_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_demote_valid && !i_demote_ready |=> o_demote_valid && $stable(

@@ -62,8 +62,8 @@ coverage-scan:
 	done
 	@verilator_coverage --write-info $(SCAN_COV)/scan.info $(SCAN_COV)/seed*.dat
 	@awk -F'[:,]' '/^SF:/ { file = $$2 } \
-	  /^DA:/ && file ~ /rtl\/migrate\/imc_migrate_(scan|access)/ { lines[file]++; if ($$3 > 0) hit[file]++ } \
-	  /^BRDA:/ && file ~ /rtl\/migrate\/imc_migrate_(scan|access)/ { branches[file]++; if ($$5 != "-" && $$5 > 0) taken[file]++ } \
+	  /^DA:/ && file ~ /rtl\/migrate\/imc_migrate_(scan|access|hot)/ { lines[file]++; if ($$3 > 0) hit[file]++ } \
+	  /^BRDA:/ && file ~ /rtl\/migrate\/imc_migrate_(scan|access|hot)/ { branches[file]++; if ($$5 != "-" && $$5 > 0) taken[file]++ } \
 	  END { for (f in lines) { printf "%-36s lines %4d/%-4d branches %4d/%d\n", f, hit[f], lines[f], \
 	    taken[f], branches[f]; all += lines[f]; allhit += hit[f]; br += branches[f]; brhit += taken[f] } \
 	    printf "%-36s lines %4d/%-4d branches %4d/%d\n", "scanner", allhit, all, brhit, br }' \

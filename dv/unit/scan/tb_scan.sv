@@ -442,8 +442,10 @@ module tb_scan;
                        scan_tokens[t]));
       end
       ran_out = (scan_tokens[t] != 0) && (got.size() == scan_tokens[t]);
-      note_valid[t] = ran_out && !scan_swept;
-      if (ran_out) note_last[t] = got[got.size()-1].hpn;
+      if (ran_out && !scan_swept) begin
+        note_valid[t] = 1'b1;
+        note_last[t] = got[got.size()-1].hpn;
+      end
       if (scan_only_clear) begin
         if (got.size() != 0) fail("demotion in a scan that only clears");
         continue;
@@ -691,10 +693,10 @@ module tb_scan;
         end
         last_set.delete();
         for (int t = 0; t < NUM_TENANTS; t++) begin
-          resume_on[t] = note_valid[t] && tenant_en[t] && note_last[t] >= part_base[t] &&
-              note_last[t] + 1 < part_limit[t];
+          resume_on[t] = note_valid[t] && tenant_en[t] && part_limit[t] > part_base[t] &&
+              note_last[t] >= part_base[t] && note_last[t] + 1 < part_limit[t];
           resume_last[t] = note_last[t];
-          note_valid[t] = 1'b0;
+          if (tenant_en[t] && part_limit[t] > part_base[t]) note_valid[t] = 1'b0;
           if (resume_on[t]) total_resumed++;
         end
         scan_swept = 1'b0;
