@@ -263,7 +263,8 @@ module imc_xlat_mshr
       if (state_r[idx] == M_PEND) begin
         class_pend[mshr_class(idx)]     = 1'b1;
         class_pend_idx[mshr_class(idx)] = MSHR_W'(idx);
-        if (buffer_wait_r[idx]) begin
+        // A buffer's lookup may also join a tenant's register, which its own class reads
+        if (buffer_wait_r[idx] && mshr_class(idx) == MCLASS_W'(JOB_MCLASS)) begin
           buffer_pend     = 1'b1;
           buffer_pend_idx = MSHR_W'(idx);
         end
