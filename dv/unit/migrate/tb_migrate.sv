@@ -301,7 +301,10 @@ module tb_migrate;
         fail("hold request dropped");
       if (pending_r.wbuf && (!wbuf_rd_valid || {wbuf_rd_tenant, wbuf_rd_idx} != pending_r.wbuf_req))
         fail("write buffer read dropped");
-      if (pending_r.lookup && (!lookup_valid || lookup != pending_r.lookup_req))
+      // A scanner lookup may give way to a buffer's, which is then held
+      if (pending_r.lookup && (!lookup_valid || lookup != pending_r.lookup_req) &&
+          !(pending_r.lookup_req.job[LOOKUP_ID_W-1] && lookup_valid &&
+            !lookup.job[LOOKUP_ID_W-1]))
         fail("lookup dropped");
       if (pending_r.upd && (!upd_valid || upd != pending_r.upd_req)) fail("update dropped");
       if (pending_r.alloc && (!alloc_valid || alloc != pending_r.alloc_req))

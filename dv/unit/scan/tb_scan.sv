@@ -165,6 +165,8 @@ module tb_scan;
   // Hot-bit sets. A buffer's lane carries at most one set in four cycles, as a buffer releases
   // its holds, and the queue's lane holds its set until it is taken.
   int set_pct = 0;
+  int set_fixed_pct = 0;
+  logic [HPN_W-1:0] set_fixed_hpn = '0;
   logic [HPN_W-1:0] set_queue[3][$];
   int set_gap[2] = '{0, 0};
   logic [2:0] set_valid_r = '0;
@@ -204,6 +206,9 @@ module tb_scan;
           set_hpn_r[2]   <= hpn;
           set_valid_r[2] <= 1'b1;
         end
+      end else if (rst_n && set_fixed_pct > 0 && chance(set_fixed_pct)) begin
+        set_hpn_r[2]   <= set_fixed_hpn;
+        set_valid_r[2] <= 1'b1;
       end
     end
     if (!rst_n) set_valid_r <= '0;
@@ -574,6 +579,7 @@ module tb_scan;
   logic [NUM_TENANTS-1:0][15:0] demote_tokens_prev = '0;
   logic lookup_valid_prev = 1'b0;
   longint timer_last_event = -1;
+  int timer_events = 0;
   longint unpaused_since = 0;
   logic [31:0] epoch_cycles_prev = '0;
   longint pause_start = 0;
@@ -641,6 +647,7 @@ module tb_scan;
           end
           timer_last_event = cycle;
           unpaused_since   = 0;
+          timer_events++;
         end
       end else if (cmd_prev) begin
         fail("epoch command without a start or a skip");
@@ -994,10 +1001,13 @@ module tb_scan;
   endtask
 
   task automatic test_timer();
+    int events;
     start_test("timer");
     default_partitions(8);
+    events = timer_events;
     epoch_cycles <= 32'd2500;
     tick(6000);
+    if (timer_events - events != 2) fail($sformatf("%0d timer epochs in 6,000 cycles", timer_events - events));
     pause <= 1'b1;
     tick(700);
     epoch();
@@ -1006,6 +1016,7 @@ module tb_scan;
     tick(6000);
     epoch_cycles <= 32'd0;
     wait_scan_done();
+    if (timer_events - events < 4) fail("the timer stopped after the pause");
   endtask
 
   task automatic test_pause();
@@ -1223,6 +1234,16 @@ module tb_scan;
     set_pct = 30;
     for (int i = 0; i < 5; i++) run_scan();
     set_pct = 0;
+    tick(10);
+    run_scan();
+
+    // Sets of a region outside every partition in about half the cycles of a scan, so that
+    // region starts meet set writes of another region, which must not keep them
+    forget_bits(1'b1);
+    set_fixed_hpn = 24'h800000;
+    set_fixed_pct = 50;
+    run_scan();
+    set_fixed_pct = 0;
     tick(10);
     run_scan();
   endtask
