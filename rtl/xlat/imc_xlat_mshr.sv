@@ -126,9 +126,12 @@ module imc_xlat_mshr
   // verilator lint_on UNUSEDSIGNAL
   logic [MSHR_W-1:0] issue_idx;
   logic [MSHR_W-1:0] append_idx;
+  logic [WAITER_W-1:0] append_tail;
   logic [NUM_MCLASSES-1:0] rd_load;
   logic [NUM_MCLASSES-1:0] class_pend;
   logic [(1<<MCLASS_W)-1:0][MSHR_W-1:0] class_pend_idx;
+  logic [NUM_MCLASSES-1:0][HPN_W-1:0] class_pend_hpn;
+  logic [NUM_MCLASSES-1:0][TENANT_W-1:0] class_pend_tenant;
   logic rd_return;
   logic [MSHR_W-1:0] rd_return_idx;
   logic rd_return_err;
@@ -157,7 +160,8 @@ module imc_xlat_mshr
     end
   end
 
-  assign o_look_err = err_r[i_look_idx];
+  // Register indices take five bits for 18 registers, so every read by index is guarded
+  assign o_look_err = (i_look_idx < MSHR_W'(NUM_MSHRS)) ? err_r[i_look_idx] : 1'b0;
 
   always_comb begin
     o_pinned = '0;
@@ -191,6 +195,7 @@ module imc_xlat_mshr
   end
 
   assign append_idx = i_new ? new_idx : i_append_idx;
+  assign append_tail = (append_idx < MSHR_W'(NUM_MSHRS)) ? tail_r[append_idx] : '0;
 
   // First free waiter slot
   always_comb begin
@@ -225,26 +230,31 @@ module imc_xlat_mshr
       .o_grant_idx(issue_idx)
   );
 
+  logic [WAITER_W-1:0] issue_head;
+  logic [TENANT_W-1:0] issue_tenant;
+
+  assign issue_head      = (issue_idx < MSHR_W'(NUM_MSHRS)) ? head_r[issue_idx] : '0;
+  assign issue_tenant    = (issue_idx < MSHR_W'(NUM_MSHRS)) ? tenant_r[issue_idx] : '0;
   assign o_issue_idx     = issue_idx;
-  assign o_issue_fill    = (state_r[issue_idx] == M_FILLED);
+  assign o_issue_fill    = (issue_idx < MSHR_W'(NUM_MSHRS)) ? (state_r[issue_idx] == M_FILLED) : 1'b0;
   assign o_issue_any_way = (mshr_class(int'(issue_idx)) == MCLASS_W'(JOB_MCLASS));
-  assign o_issue_hpn     = hpn_r[issue_idx];
+  assign o_issue_hpn     = (issue_idx < MSHR_W'(NUM_MSHRS)) ? hpn_r[issue_idx] : '0;
 
   always_comb begin
     o_issue_req = '0;
-    if (head_r[issue_idx] < WAITER_W'(NUM_WAITERS)) begin
-      o_issue_req = waiter_r[head_r[issue_idx]];
+    if (issue_head < WAITER_W'(NUM_WAITERS)) begin
+      o_issue_req = waiter_r[issue_head];
     end
     if (o_issue_fill) begin
       o_issue_req        = '0;
       o_issue_req.kind   = OP_FILL;
-      o_issue_req.tenant = tenant_r[issue_idx];
+      o_issue_req.tenant = issue_tenant;
     end
   end
 
   assign pop      = i_issue_take && o_issue_valid && !o_issue_fill;
-  assign pop_slot = head_r[issue_idx];
-  assign o_data   = data_r[i_data_idx];
+  assign pop_slot = issue_head;
+  assign o_data   = (i_data_idx < MSHR_W'(NUM_MSHRS)) ? data_r[i_data_idx] : '0;
 
   // Memory reads
   // Every class (each tenant and the jobs) has its own read register and its own path to
@@ -255,23 +265,35 @@ module imc_xlat_mshr
   always_comb begin
     logic buffer_pend;
     logic [MSHR_W-1:0] buffer_pend_idx;
-    class_pend      = '0;
-    class_pend_idx  = '0;
-    buffer_pend     = 1'b0;
-    buffer_pend_idx = '0;
+    logic [HPN_W-1:0] buffer_pend_hpn;
+    logic [TENANT_W-1:0] buffer_pend_tenant;
+    class_pend         = '0;
+    class_pend_idx     = '0;
+    class_pend_hpn     = '0;
+    class_pend_tenant  = '0;
+    buffer_pend        = 1'b0;
+    buffer_pend_idx    = '0;
+    buffer_pend_hpn    = '0;
+    buffer_pend_tenant = '0;
     for (int idx = NUM_MSHRS - 1; idx >= 0; idx--) begin
       if (state_r[idx] == M_PEND) begin
-        class_pend[mshr_class(idx)]     = 1'b1;
-        class_pend_idx[mshr_class(idx)] = MSHR_W'(idx);
+        class_pend[mshr_class(idx)]        = 1'b1;
+        class_pend_idx[mshr_class(idx)]    = MSHR_W'(idx);
+        class_pend_hpn[mshr_class(idx)]    = hpn_r[idx];
+        class_pend_tenant[mshr_class(idx)] = tenant_r[idx];
         // A buffer's lookup may also join a tenant's register, which its own class reads
         if (buffer_wait_r[idx] && mshr_class(idx) == MCLASS_W'(JOB_MCLASS)) begin
-          buffer_pend     = 1'b1;
-          buffer_pend_idx = MSHR_W'(idx);
+          buffer_pend        = 1'b1;
+          buffer_pend_idx    = MSHR_W'(idx);
+          buffer_pend_hpn    = hpn_r[idx];
+          buffer_pend_tenant = tenant_r[idx];
         end
       end
     end
     if (buffer_pend) begin
-      class_pend_idx[JOB_MCLASS] = buffer_pend_idx;
+      class_pend_idx[JOB_MCLASS]    = buffer_pend_idx;
+      class_pend_hpn[JOB_MCLASS]    = buffer_pend_hpn;
+      class_pend_tenant[JOB_MCLASS] = buffer_pend_tenant;
     end
   end
 
@@ -291,9 +313,9 @@ module imc_xlat_mshr
     always_ff @(posedge i_clk) begin
       if (rd_load[mclass]) begin
         rd_r[mclass].addr   <= {i_map_base, 12'd0} +
-            DRAM_ADDR_W'({hpn_r[class_pend_idx[mclass]][HPN_W-1:1], 6'd0});
+            DRAM_ADDR_W'({class_pend_hpn[mclass][HPN_W-1:1], 6'd0});
         rd_r[mclass].len    <= '0;
-        rd_r[mclass].tenant <= tenant_r[class_pend_idx[mclass]];
+        rd_r[mclass].tenant <= class_pend_tenant[mclass];
         rd_r[mclass].mclass <= CLASS_META;
         rd_r[mclass].bg     <= (mclass == JOB_MCLASS);
         rd_r[mclass].ctx    <= MEM_CTX_W'(class_pend_idx[mclass]);
@@ -310,9 +332,12 @@ module imc_xlat_mshr
   assign rd_return_err  = (i_mem_rdata.resp == RESP_SLVERR || i_mem_rdata.resp == RESP_DECERR);
 
   always_ff @(posedge i_clk) begin
-    if (rd_return && state_r[rd_return_idx] == M_READ) begin
-      data_r[rd_return_idx] <= hpn_r[rd_return_idx][0] ? i_mem_rdata.data[DATA_W-1:ENTRY_W] :
-          i_mem_rdata.data[ENTRY_W-1:0];
+    if (rd_return && ((rd_return_idx < MSHR_W'(NUM_MSHRS)) ?
+        (state_r[rd_return_idx] == M_READ) : 1'b0)) begin
+      data_r[rd_return_idx] <= i_mem_rdata.data[ENTRY_W-1:0];
+      if ((rd_return_idx < MSHR_W'(NUM_MSHRS)) ? hpn_r[rd_return_idx][0] : 1'b0) begin
+        data_r[rd_return_idx] <= i_mem_rdata.data[DATA_W-1:ENTRY_W];
+      end
     end
   end
 
@@ -511,9 +536,10 @@ module imc_xlat_mshr
   always_ff @(posedge i_clk) begin
     if (i_new || i_append) begin
       waiter_r[free_waiter] <= i_append_req;
-      if (list_nonempty_r[append_idx] &&
-          !(pop && issue_idx == append_idx && head_r[append_idx] == tail_r[append_idx])) begin
-        next_r[tail_r[append_idx]] <= free_waiter;
+      if ((append_idx < MSHR_W'(NUM_MSHRS)) ? (list_nonempty_r[append_idx] &&
+          !(pop && issue_idx == append_idx && head_r[append_idx] == tail_r[append_idx])) : 1'b0)
+      begin
+        next_r[append_tail] <= free_waiter;
       end
     end
   end
