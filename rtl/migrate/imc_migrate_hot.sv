@@ -71,6 +71,7 @@ module imc_migrate_hot #(
   logic [LANES-1:0] set_take;
   logic set_any;
   logic [$clog2(LANES)-1:0] set_idx;
+  logic [REGION_W-1:0] set_write_region;
   logic sweep_now;
 
   assign sweep_now = sweep_busy_r || i_sweep_start;
@@ -112,8 +113,17 @@ module imc_migrate_hot #(
     end
   end
 
-  assign o_set_write        = set_any && !sweep_busy_r;
-  assign o_set_write_region = set_region_r[set_idx];
+  assign o_set_write = set_any && !sweep_busy_r;
+  always_comb begin
+    set_write_region = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (set_grant[lane]) begin
+        set_write_region = set_region_r[lane];
+      end
+    end
+  end
+
+  assign o_set_write_region = set_write_region;
 
   // Clear register. A set of the same region that arrives, or waits in its register, drops the
   // clear, also the one being loaded.
@@ -166,7 +176,7 @@ module imc_migrate_hot #(
   logic [BITS_W-1:0] wr_mask;
   logic [REGION_W-1:0] wr_region;
 
-  assign wr_region = set_any ? set_region_r[set_idx] : clear_region_r;
+  assign wr_region = set_any ? set_write_region : clear_region_r;
 
   // The data is the mask gated by the value, so every data bit has its own net and no single
   // net fans out to all 64 columns of the 32 macros
@@ -221,6 +231,9 @@ module imc_migrate_hot #(
   );
 
   // Assertions
+  a_grant_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    set_any |-> set_grant == (LANES'(1) << set_idx));
   a_buffer_lane_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_set_valid[0] |-> !set_valid_r[0] || set_take[0]);

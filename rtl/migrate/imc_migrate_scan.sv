@@ -458,6 +458,26 @@ module imc_migrate_scan
 
   assign o_sweep_busy = sweep_busy || i_bits_unknown;
 
+  // A hot-bit word read in the cycle in which INIT or RESTORE starts takes the sweep's value, as
+  // if it were read after the sweep
+  logic rd_swept_r;
+  logic rd_swept_ones_r;
+  word_bits_t rd_hot_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_swept_r <= 1'b0;
+    end else begin
+      rd_swept_r <= req_valid_r && i_bits_unknown;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_swept_ones_r <= i_bits_restore;
+  end
+
+  assign rd_hot_word = rd_swept_r ? {REGIONS_PER_WORD{rd_swept_ones_r}} : rd_hot;
+
   // Words read, waiting for the region stage
   logic head_valid;
   logic head_pop;
@@ -479,7 +499,7 @@ module imc_migrate_scan
       .i_valid(rd_valid_r),
       .o_ready(fifo_room),
       .i_data({
-        rd_word_r, rd_tenant_r, rd_lo_r, rd_hi_r, rd_hit_r, rd_hit_idx_r, rd_access, rd_hot
+        rd_word_r, rd_tenant_r, rd_lo_r, rd_hi_r, rd_hit_r, rd_hit_idx_r, rd_access, rd_hot_word
       }),
       .o_valid(head_valid),
       .i_ready(head_pop),
@@ -493,7 +513,14 @@ module imc_migrate_scan
   word_bits_t head_access;
   word_bits_t head_cand;
 
-  assign head_access = head_hit ? save_bits_r[head_hit_idx] : head_access_read;
+  always_comb begin
+    head_access = head_access_read;
+    for (int save = 0; save < SAVES; save++) begin
+      if (head_hit && head_hit_idx == SAVE_W'(save)) begin
+        head_access = save_bits_r[save];
+      end
+    end
+  end
 
   always_comb begin
     logic [REGION_IDX_W-1:0] low;
