@@ -563,25 +563,44 @@ Verification of the scanner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_scan`` (``make test-scan``, seeds 1 to 4 in the simulator and in Verilator, and seed 5 in
-the simulator from a random start state of the unit) drives marks, epochs, pause and the
-configuration, and models the translation cache with random latencies (a fifth of the answers
-after 60 to 90 cycles), errors on chosen pages and random ready on both ports. Page types come
-from a hash of the HPN. Its model of the access bits knows, for each region, whether a mark made
-before a scan must be seen by it, and treats a mark made during a scan, or in the four cycles
-before its start, as seen by that scan or the next one. A mark in a region that the scan looked up must be seen by the next scan, and so must a
-mark in the last busy cycle. At the end of each scan it checks every demotion against the model
-(page HOT and without error, in its tenant's partition, region not marked, ascending order, no more
-than the tokens, and every page of a clear region queued while tokens were left), and that
-TOKENS_LEFT fell by the demotions queued. Every cycle it checks the epoch events against the busy
-and pause inputs, the timer period in unpaused cycles, the token refill, and that no lookup is
-raised while paused or outside a scan.
+the simulator from a random start state of the unit) drives marks, hot-bit sets on the three
+lanes, epochs, pause, INIT and RESTORE and the configuration. It models the translation cache
+with random latencies (a fifth of the answers after 60 to 90 cycles), so the four lookups come
+back in any order, with errors on chosen pages and random ready on both ports. Page types come
+from a hash of the HPN.
+
+The testbench keeps two models. Its model of the access bits knows, for each region, whether a
+mark made before a scan must be seen by it, and treats a mark made during a scan, or in the four
+cycles before its start, as seen by that scan or the next one. A mark in a region that the scan
+looked up must be seen by the next scan, and so must a mark in the last busy cycle. Its model of
+the hot bits holds each region as set, clear or undecided. INIT clears every region and RESTORE
+sets every one, and reset makes them all undecided. A set while no scan runs sets the region,
+and one in the eight cycles before a scan starts leaves the region undecided for that scan. A
+set during a scan from the region's first lookup on must leave the region set, and an earlier
+one may be cleared by the scan. After a scan the model clears a region that the tenant's pass
+looked up whole, in one of its two ranges, without an error and with its tokens lasting past the
+region. It leaves the region in which the tokens ran out undecided and every other looked-up
+region set. The model also keeps each tenant's resume point, so it knows the order of every
+pass.
+
+At the end of each scan the testbench checks every demotion (page HOT and without error, in its
+tenant's partition, region not marked and hot bit not clear, in the order of the pass, no more
+than the tokens), that every HOT page of a region whose access bit was clear and whose hot bit
+was set was queued while tokens were left, and that TOKENS_LEFT fell by the demotions queued.
+Every cycle it checks the epoch events against the busy and pause inputs, the timer period in
+unpaused cycles, the token refill, that no lookup is raised while paused or outside a scan, that
+no lookup goes to a region whose hot bit is clear, that an id is never sent twice before its
+answer, and that at most four lookups are out. At the end it requires that four lookups were
+out at once, that answers came back out of order and that some hot bits were cleared.
 
 ================== ===========================================================================
 Test               What it checks
 ================== ===========================================================================
 basic              Partitions with edges inside regions, two tenants sharing a region, one
                    spanning two words and one at the top of host space, marks between scans
-only_clear         The first scan after ``i_bits_unknown`` makes no lookup and clears the bits
+word_cross         A partition from the last region of one word into the next word
+only_clear         The first scan after ``i_bits_unknown`` makes no lookup and clears the
+                   access bits
 tokens             Tokens of 3, 1, 0 and 5 run out, TOKENS_LEFT reaches 0
 marks_every_cycle  Design review finding 12: one region marked in every cycle of a scan is
                    not demoted by the next scan, the regions of its word are, and the scan
@@ -589,47 +608,79 @@ marks_every_cycle  Design review finding 12: one region marked in every cycle of
 mark_offsets       One mark at each of 12 offsets from the epoch start on a one-word scan
 skip               Epoch commands and a 150-cycle timer during a long scan are skipped and the
                    tokens are not refilled
-timer              A 2,500-cycle timer with a pause in between and a command while paused
+timer              A 2,500-cycle timer with a pause in between and a command while paused,
+                   exactly two timer epochs in the first 6,000 cycles
 pause              Pause in mid-scan: idle, no lookup raised, a command skipped, then the scan
                    goes on; a command while paused and no scan busy is skipped
-errors             30 % of the answers with ``err``
+errors             30 % of the answers with ``err``, and the regions of failed pages keep
+                   their hot bits
 backpressure       Lookup ready 15 %, demote ready 10 %, slow answers
 reset              Reset in mid-scan, then a mark in the first cycle after it, which the next
                    scan must see
+hot_set_timing     A set of a candidate region at the epoch start, at its first lookup, 20
+                   cycles later, in the retire of its last page, in the cycle of its clear
+                   decision, in the cycle after its clear is written and after the scan: from
+                   the first lookup on, the next scan must look the region up again
+resume             Tokens of 7 and 3 that run out in mid-region for twelve scans, with a
+                   RESTORE in between: every pass resumes after its last demoted page and
+                   wraps round its partition
+flush_full         Pause while the demotion port takes nothing: all four slots hold answers,
+                   and the scanner is idle
+sweep_during_scan  INIT and RESTORE in mid-scan, two of each
+sets               Sets on all three lanes in 30 % of the cycles during five scans, then sets
+                   of a region outside every partition in half the cycles of a scan, after
+                   which the regions that scan cleared must stay clear
 random             Six rounds of random partitions, tokens, marks in every phase, timer and
                    commands
 ================== ===========================================================================
 
-As a one-off check that no make target repeats, these deliberate test bugs were each applied to
-a copy of the unit in the build folder, and the testbench caught every one: the fold of a mark
-into the read left out, the stale flag left set by a folded mark, a refill on a skipped epoch, the
-first scan after ``i_bits_unknown`` not clearing only, errors ignored, tokens ignored, an epoch
-started while paused, the pause ignored by the page stage, the stale flags reset to 0, the last
-page of a region skipped, the partition limit taken as inclusive, the region mask of a word that
-is not the partition's last, and the walk restarting at the partition's first word. Two faults
-were not caught and cannot be seen at the ports: a region started while paused (the page stage
-holds anyway) and words read while paused (a mark during a scan may count in either scan).
+The sets of the buffers and of dropped demotions reach the unit through the same three lanes, so
+``tb_scan`` covers them as sets. Which job ends send a set, and a dropped demotion's set, are
+exercised in the whole design by the top-level tests that run the scanner (``demote_tokens``,
+``marks_during_scan``, ``quota_demotion``, ``flush_cold``, ``cold_read``, ``epoch_skip``), and no
+unit test checks them one by one. ``tb_xlat`` checks the translation cache's side: four scanner
+misses held at the memory port take four job registers, buffer lookups offered behind them are
+taken in the cycle they are offered, and once the fills flow the buffers' fills are read after at
+most the one scanner fill already in the read register.
+
+Rows M039, M040, M042, M044 and M047 of the mutant table lie on the scanner's lines and run
+against ``make test-scan-sim``, and the testbench kills all five. The two timer epochs of the
+timer test and the last scan of the sets test are there for M044 (the timer counting only while
+paused) and M047 (a region start taking another region's set write for its own).
 
 Synthesis of the scanner
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYNTH_TOP=imc_migrate_scan SYNTH_TOP_LIST=rtl/imc_migrate.f`` builds the scanner
-alone at the ASAP7 slow corner with the block's constraints. The last run gave:
+``make synth SYNTH_TOP=imc_migrate_scan SYNTH_TOP_LIST=rtl/imc_migrate.f SYNTH_THREADS=4``
+builds the scanner alone at the ASAP7 slow corner with the block's constraints. The last run
+gave:
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-Cells                           25,378
-Registers                       5,242 (4,096 of them stale flags)
-Macros                          32 register files of 128 x 64
-Worst setup slack, 3,125 ps     +455.4 ps with wire loads, +787.9 ps without
+Cells                           33,314
+Registers                       7,515 (4,096 of them stale flags)
+Macros                          64 register files of 128 x 64
+Worst setup slack, 3,125 ps     +436.7 ps with wire loads, +749.7 ps without
+Layout estimate                 +433 ps
 =============================== ==========================================
 
-The worst paths run from the read word register into the stale flag select and the write mask.
+The worst path runs from the access bits' read word register through the 4,096-to-1 stale flag
+select. Both bit arrays are read and written from registers only. The access bits register the
+scanner's read request and compare it with the mark's word a cycle early, so the write mask that
+fans out to the 32 macros comes from flops, and they decode the read and write words in two
+halves of six bits for the stale flags. The hot bits register their write port, and each bit of
+the write data has its own net. Without these registers an earlier run of this version missed by
+-436.0 ps without wire loads, on the write mask of the access bits.
 
-``make coverage-scan`` runs seeds 1 to 4 in Verilator with line coverage. The last run covered
-all 214 lines and all 100 branch points of ``imc_migrate_scan`` and ``imc_migrate_access``.
-These figures are of the unit testbench alone.
+In the whole engine (``make synth-unit UNIT=migrate SYNTH_THREADS=4``: 383,299 cells, 87,032
+registers, 136 macros) the scanner's worst path is the same stale flag select, at +105.0 ps with
+wire loads. The engine's worst path is +59.7 ps, in the cold decoder's parser, and without wire
+loads the engine has +594.0 ps.
+
+``make coverage-scan`` runs seeds 1 to 4 in Verilator with line coverage of
+``imc_migrate_scan``, ``imc_migrate_access`` and ``imc_migrate_hot``. It has not been run on
+this version.
 
 Verification
 ------------
