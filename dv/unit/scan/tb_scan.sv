@@ -1226,6 +1226,30 @@ module tb_scan;
     slow_pct = 20;
   endtask
 
+  // INIT and RESTORE while the walk reads a long partition, so a read meets the start of the
+  // sweep
+  task automatic test_sweep_during_walk();
+    start_test("sweep_during_walk");
+    tenant_en <= '0;
+    set_partition(0, 24'h000000, 24'h028000, 50);
+    tick(2);
+    forget_bits(1'b1);
+    for (int i = 0; i < 4; i++) begin
+      epoch();
+      tick(3 + 5 * i);
+      bits_restore <= (i % 2 == 0);
+      bits_unknown <= 1'b1;
+      tick();
+      bits_unknown <= 1'b0;
+      bits_restore <= 1'b0;
+      wait_scan_done();
+      while (u_dut.sweep_busy) tick();
+      tick(2);
+      run_scan();
+      run_scan();
+    end
+  endtask
+
   // Sets on all lanes during scans
   task automatic test_sets();
     start_test("sets");
@@ -1271,6 +1295,7 @@ module tb_scan;
     test_resume();
     test_flush_full();
     test_sweep_during_scan();
+    test_sweep_during_walk();
     test_sets();
     test_random();
 
