@@ -603,8 +603,9 @@ wide register-file macros with a bit write mask.
      - 64 x ``fakeregfile_128x64``
    * - ``imc_migrate``, scanner
      - Per tenant a resume point (24-bit HPN and a valid flag), the start page of the running
-       scan (24 bits) and two kept masks of 64 bits with valid flags
-     - Flops, 4 x 179 bits
+       scan (24 bits), and three saved access-bit words of 64 bits for a word that the walk visits
+       twice
+     - Flops, 4 x (49 + 3 x 64) bits
    * - ``imc_cold``, per compressor lane
      - Hash table 128 x 80, two probe copies 128 x 64, line copy 16 x 512
      - 4 x ``fakeregfile_128x64`` and 8 x ``fakeregfile_64x64`` (the line copy uses 16 of their
@@ -619,14 +620,3 @@ bits (at the macro threshold), the 80 counters of 64 bits, which can all step in
 allocator's list state, and the 4,096 stale flags of the access bits. The hot bits need no such
 flags and have no reset. INIT and RESTORE write all their words in 4,096 cycles, and no scan reads
 them before, because every tenant is disabled until one of the two.
-
-Not built in this release
--------------------------
-
-* Cold pages in the top level. Promotion and demotion are built and tested in the migration
-  engine's own testbench, but no page becomes COLD in ``imc_top`` until the scanner queues
-  demotions.
-* The epoch scanner and the access bits. The EPOCH command and EPOCH_CYCLES are reserved,
-  ``imc_migrate`` ignores the access marks, and there are no token budgets. The counters of cold
-  reads, promotions and demotions stay at zero in the top level.
-* The page release command, with which software at its quota would free a page range under a hold.

@@ -472,8 +472,9 @@ An epoch that starts while a scan runs is skipped as below and changes no bit. I
 hot bit, because every page of the programmed partitions is ZERO afterwards, and RESTORE sets
 every hot bit, because the restored mapping table may hold HOT pages anywhere. Both do so by
 writing the 4,096 words in ascending order from the cycle in which they start, and a scan reads
-a word only after it has been written. Sets that arrive during these 4,096 cycles are dropped,
-and a scan that is running when INIT or RESTORE starts clears no hot bit from then on. Reset
+a word only after it has been written. No migration job starts during these 4,096 cycles, so the
+first job after INIT or RESTORE can wait up to 4,096 cycles for its start, and no set can arrive
+in them. A scan that is running when INIT or RESTORE starts clears no hot bit from then on. Reset
 leaves the hot bits undefined. After reset every tenant is disabled until INIT or RESTORE, which
 writes them before any scan can read them. So after RESTORE the second epoch's scan looks up
 every page of every region whose access bit is clear, as far as the tokens allow, and later

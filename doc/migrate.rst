@@ -336,9 +336,7 @@ partitions. Only a region whose access bit stayed clear and whose hot bit is set
 For each candidate it looks up the pages inside the tenant's partition, four lookups in flight,
 and queues the HOT ones for demotion in ascending HPN order from the tenant's resume point,
 wrapping once, within each tenant's tokens. The rules it follows are those of the interface
-specification (Access bits and epochs). This section describes the scanner with hot bits, resume
-points and four lookup slots. The RTL, and the tests and figures in the subsections below, still
-build the scanner with one lookup in flight, no hot bits and no resume points.
+specification (Access bits and epochs).
 
 =================== ===== ====================================================================
 Port                Dir   Use

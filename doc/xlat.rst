@@ -94,8 +94,8 @@ There are 18 miss registers: 0 to 2 belong to tenant 0, 3 to 5 to tenant 1, and 
 17 to the job class, which serves the two migration buffers and the epoch scanner. The register
 index takes five bits. A register holds one HPN, and every op for that HPN that arrives while the
 register is in use (hit or miss) joins its waiting list. The waiting lists are linked lists in a
-pool of 26 slots. The RTL, and the figures under Latency and throughput and Timing below, still
-have four job registers (16 in all) and a pool of 24 slots.
+pool of 26 slots. The figures under Latency and throughput and Timing below were measured with
+the earlier build of four job registers and a pool of 24 slots, and were not measured again.
 
 ============ ===================================================================================
 State        Meaning
