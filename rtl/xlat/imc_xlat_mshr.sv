@@ -79,6 +79,8 @@ module imc_xlat_mshr
     output logic o_busy
 );
 
+  localparam int ENTRY_HALF_W = ENTRY_W / 2;
+
   // Register state
   mshr_state_e state_r[NUM_MSHRS];
   logic [HPN_W-1:0] hpn_r[NUM_MSHRS];
@@ -94,7 +96,11 @@ module imc_xlat_mshr
   logic [WAITER_W-1:0] head_r[NUM_MSHRS];
   logic [WAITER_W-1:0] tail_r[NUM_MSHRS];
   logic [INFLIGHT_W-1:0] inflight_r[NUM_MSHRS];
-  entry_t data_r[NUM_MSHRS];
+  // The fill data is kept in flops as two arrays of half an entry, because synthesis takes one
+  // array over 4,096 bits for a memory, and the lookup reads it in the cycle it asks
+  logic [ENTRY_HALF_W-1:0] data_low_r[NUM_MSHRS];
+  logic [ENTRY_HALF_W-1:0] data_high_r[NUM_MSHRS];
+  logic [ENTRY_W-1:0] fill_entry;
 
   mshr_state_e state_nxt[NUM_MSHRS];
   logic [NUM_MSHRS-1:0] alloc_nxt;
@@ -254,7 +260,8 @@ module imc_xlat_mshr
 
   assign pop      = i_issue_take && o_issue_valid && !o_issue_fill;
   assign pop_slot = issue_head;
-  assign o_data   = (i_data_idx < MSHR_W'(NUM_MSHRS)) ? data_r[i_data_idx] : '0;
+  assign o_data   = (i_data_idx < MSHR_W'(NUM_MSHRS)) ?
+      entry_t'({data_high_r[i_data_idx], data_low_r[i_data_idx]}) : '0;
 
   // Memory reads
   // Every class (each tenant and the jobs) has its own read register and its own path to
@@ -331,13 +338,14 @@ module imc_xlat_mshr
   assign rd_return_idx  = i_mem_rdata.ctx[MSHR_W-1:0];
   assign rd_return_err  = (i_mem_rdata.resp == RESP_SLVERR || i_mem_rdata.resp == RESP_DECERR);
 
+  assign fill_entry = ((rd_return_idx < MSHR_W'(NUM_MSHRS)) ? hpn_r[rd_return_idx][0] : 1'b0) ?
+      i_mem_rdata.data[DATA_W-1:ENTRY_W] : i_mem_rdata.data[ENTRY_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (rd_return && ((rd_return_idx < MSHR_W'(NUM_MSHRS)) ?
         (state_r[rd_return_idx] == M_READ) : 1'b0)) begin
-      data_r[rd_return_idx] <= i_mem_rdata.data[ENTRY_W-1:0];
-      if ((rd_return_idx < MSHR_W'(NUM_MSHRS)) ? hpn_r[rd_return_idx][0] : 1'b0) begin
-        data_r[rd_return_idx] <= i_mem_rdata.data[DATA_W-1:ENTRY_W];
-      end
+      data_low_r[rd_return_idx]  <= fill_entry[ENTRY_HALF_W-1:0];
+      data_high_r[rd_return_idx] <= fill_entry[ENTRY_W-1:ENTRY_HALF_W];
     end
   end
 

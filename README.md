@@ -39,8 +39,8 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
 - 96 trackers (16 per tenant, a programmed cap on the shared 32), the page lock table with
   line-range conflicts, holds and the acceptance bypass, requests still in a port queue counted
   as waiting, and 64-line read and write buffers per tenant.
-- The translation cache: 8 ways, 1,024 entries, per-tenant way masks, pseudo-LRU, 16 miss
-  registers (3 per tenant, 4 for jobs), a fill path per tenant and one for jobs, write-back
+- The translation cache: 8 ways, 1,024 entries, per-tenant way masks, pseudo-LRU, 18 miss
+  registers (3 per tenant, 6 for the jobs and the epoch scanner), a fill path per tenant and one for jobs, write-back
   ordering, atomic field updates answered per tenant, flush and table initialization.
 - HOT pages: the base-plus-delta line codec at one line per cycle, coalesced slot reads, masked
   slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow
@@ -51,10 +51,13 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   commits, merges the parked writes and lays the page out HOT. A promotion refused by the quota
   leaves the page COLD, with its reads answered and its writes SLVERR.
 - Demotion: at each epoch (a programmed cycle count or CTRL.EPOCH) the scanner reads and clears
-  the access bits of every 256 KB region in 32 register-file macros, looks up the pages of clear
-  regions without filling the cache, and queues demotions of HOT pages within each tenant's
-  token budget. A demotion compresses the page into four LZ4 blocks (no chunk for a zero block,
-  raw above 512 B) and gives up if it saves no space or a request waits on the page.
+  the access bits of every 256 KB region and reads its hot bit, which the jobs set when a page
+  may have become HOT. Only regions whose access bit stayed clear and whose hot bit is set are
+  looked up, with four lookups in flight and without filling the cache, and demotions of HOT
+  pages are queued within each tenant's token budget from a per-tenant resume point. A demotion
+  compresses the page into four LZ4 blocks (no chunk for a zero block, raw above 512 B) and gives
+  up if it saves no space or a request on the page is outstanding in its stop window, which
+  closes at the last B of its chunk writes.
 - Rewrite jobs (overflow relayout, first nonzero write to a ZERO page, promotion) and demotions on
   two 4 KB buffers under the page hold, started round robin over tenants, committed after every
   B, and aborted cleanly on any error response or a malformed block, with MIG_ERR, JOB_ERRORS and
@@ -64,19 +67,25 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   give storage back.
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting and
   coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks and
-  the low-space interrupt, flush to the control block and RESTORE. A metadata error leaves every
-  chunk on a list or with its owner, with free bytes and charges exact.
+  the low-space interrupt, flush to the control block and RESTORE. A metadata read error leaves
+  every chunk on a list or with its owner, with free bytes and charges exact, and answers the
+  job's allocation with an error flag. A metadata write error fences the allocator (no
+  allocation or merge, STATUS.ALLOC_FENCED and its interrupt) until INIT.
 - The memory port: 64 read and 32 write slots with class reservations, one path per traffic
   class, one deficit round robin over tenants for every class with a stated grant bound,
-  foreground before background within a tenant, and the background limiter counted at R and W,
-  admitting a read and a write every cycle.
-- APB registers, commands (INIT, FLUSH with quiescing, RESTORE, RESUME, EPOCH, RELEASE), 22
+  foreground before background within a tenant except for one grant cycle in four while the
+  tenant's background waits, and the background limiter counted at R and W, with claims per
+  background path, admitting a read and a write every cycle.
+- APB registers, commands (INIT, FLUSH and RESTORE, each quiescing the jobs first, RESUME,
+  EPOCH, RELEASE), 22
   counters of 64 bits per tenant that count every event even when two units report one in the
   same cycle, the interrupt, and the C header `sw/include/imc_regs.h`.
 
 Place and route runs unit by unit at the slow and fast corners (`make pnr`, doc/synthesis.rst,
-Layout). Not built yet: the layout of `imc_xlat`, `imc_hot` and `imc_migrate`, the equivalence
-check of the routed netlists and the simulation of the synthesized netlist.
+Layout), the routed and synthesized netlists are proved equal to their RTL (`make equiv`), and
+the synthesized whole design runs top-level tests in the simulator (`make gate-test`). Not built
+yet: the layout of `imc_xlat`, `imc_hot` and `imc_migrate`, which have no size parameters, and a
+routed `imc_cold`.
 
 ## Measured results
 
