@@ -429,7 +429,10 @@ demote_window_close        Four rounds, each from its own INIT with one token. T
                            window the demotion must give up with nothing promoted.
                            After it the demotion must commit and the request be served
                            by one promotion. The handshake cycle is checked against
-                           the B, and the page must read back and end HOT.
+                           the held write's own B, because a promotion's chunk B comes
+                           later. Chunk B responses stay held until the demotion ends,
+                           so a chunk write after the one aimed at stalls the round and
+                           fails it. The page must read back and end HOT.
 demote_window_open         Two rounds from INIT. Tenant 1 reads 2,048 other pages after Stop
                            the clearing epoch, so tenant 0's page is not cached and the window,
                            scanner reads its entry from DRAM. At that read a write is   opening

@@ -12,6 +12,7 @@ package tb_dram_pkg;
     longint ready_at;
     int beat;
     bit error;
+    bit held;
     bit [DATA_W-1:0] data[$];
     bit [STRB_W-1:0] strb[$];
     longint w_cycles[$];
@@ -62,11 +63,13 @@ package tb_dram_pkg;
     longint armed_hit = -1;
     bit armed_hit_write;
 
-    // B of background migration writes held back until released, and the cycle of the last
-    // such B handshake
+    // B of background migration writes held back until released. The cycle of the last B
+    // handshake of a held write is kept with the migration writes issued by then, because the
+    // writes of a later job would otherwise hide it.
     localparam longint HELD = 64'h7fff_ffff_ffff_ffff;
     bit hold_migr_b;
-    longint migr_b_at = -1;
+    longint held_b_at = -1;
+    longint unsigned held_b_writes;
 
     // Every accepted AR, for monitors in the tests
     bit log_ar;
@@ -458,8 +461,10 @@ package tb_dram_pkg;
         void'(writes_waiting_data.pop_front());
         check_write_overlap(burst);
         burst.ready_at = tb_cycle + write_latency + rng.range(0, write_extra);
-        if (hold_migr_b && burst.background() && burst.user[4:3] == CLASS_MIGR)
+        if (hold_migr_b && burst.background() && burst.user[4:3] == CLASS_MIGR) begin
           burst.ready_at = HELD;
+          burst.held = 1'b1;
+        end
         writes_waiting_b.push_back(burst);
       end
       return 1'b1;
@@ -583,7 +588,10 @@ package tb_dram_pkg;
         @(posedge vif.clk);
         if (vif.rst_n && vif.bvalid && vif.bready) begin
           if (b_current.background()) bg_b_done[b_current.user[4:3]]++;
-          if (b_current.background() && b_current.user[4:3] == CLASS_MIGR) migr_b_at = tb_cycle;
+          if (b_current.held) begin
+            held_b_at = tb_cycle;
+            held_b_writes = bg_bursts[1][CLASS_MIGR];
+          end
           if (tb_cycle - b_current.t_accept > max_write_latency[b_current.tenant()])
             max_write_latency[b_current.tenant()] = tb_cycle - b_current.t_accept;
           if (!b_current.error)

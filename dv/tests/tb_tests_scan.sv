@@ -789,12 +789,15 @@ package tb_tests_scan_pkg;
   task automatic test_demote_window_close(tb_env env);
     for (int round = 0; round < CLOSE_ROUNDS; round++) begin
       longint unsigned hpn;
+      longint unsigned writes;
       bit in_window = round % 2 == 0;
       job_counts_t earlier;
       job_counts_t later;
       axi_txn request;
       bit ok;
       bit seen;
+      bit ended;
+      int held;
       string what = $sformatf("demote_window_close, %s", CLOSE_NAME[round]);
 
       // A fresh INIT per round, so no earlier page and no resume point competes for the token
@@ -813,27 +816,50 @@ package tb_tests_scan_pkg;
         env.dram.release_migr_b();
         return;
       end
-      env.dram.hold_migr_b = 1'b0;
       env.dram.release_migr_b(1);
       env.cycles(200);
       if (env.dram.held_migr_b() != 1)
         tb_error($sformatf("%s: %0d chunk writes still held, expected 1", what,
                            env.dram.held_migr_b()));
+      writes = env.dram.bg_bursts[1][CLASS_MIGR];
+      env.dram.held_b_at = -1;
 
+      // Request aimed at the held B
       request = round < 2 ? random_line_write(env, 0, hpn, 21) :
           env.new_txn(0, 1'b0, hpn, 64 * 21, 0);
       env.dram.release_migr_b();
       if (!in_window) env.cycles(1);
       env.master[0].push(request);
+
+      // The hold stays on until the demotion ends, so a chunk write after the B aimed at stays
+      // held and is caught. The promotion that may follow writes only after that end.
+      ended = 1'b0;
+      begin
+        longint start = tb_cycle;
+        while (!ended && tb_cycle - start < cold_wait_cycles) begin
+          job_counts(env, 0, later);
+          ended = later.demotions != earlier.demotions || later.abandoned != earlier.abandoned;
+          if (!ended && env.dram.held_migr_b() > 0) break;
+        end
+      end
+      held = env.dram.held_migr_b();
+      env.dram.hold_migr_b = 1'b0;
+      env.dram.release_migr_b();
       wait_quiet(env, what);
       job_counts(env, 0, later);
       $display("%s: B at %0d, handshake at %0d: %0d demoted, %0d gave up, %0d promoted, %s",
-               what, env.dram.migr_b_at, request.t_accept, later.demotions - earlier.demotions,
+               what, env.dram.held_b_at, request.t_accept, later.demotions - earlier.demotions,
                later.abandoned - earlier.abandoned, later.promotions - earlier.promotions,
                request.resp_seen == RESP_OKAY ? "OKAY" : "SLVERR");
-      if (request.t_accept != env.dram.migr_b_at + (in_window ? 0 : 1)) begin
+      if (!ended) begin
+        tb_error($sformatf("%s: the demotion did not end, with %0d chunk writes held after the B aimed at",
+                           what, held));
+      end else if (env.dram.held_b_writes != writes) begin
+        tb_error($sformatf("%s: %0d migration writes issued between the settle and the B aimed at",
+                           what, env.dram.held_b_writes - writes));
+      end else if (request.t_accept != env.dram.held_b_at + (in_window ? 0 : 1)) begin
         tb_error($sformatf("%s: handshake %0d cycles after the last chunk B, not the cycle aimed at",
-                           what, request.t_accept - env.dram.migr_b_at));
+                           what, request.t_accept - env.dram.held_b_at));
       end else if (in_window) begin
         cover_hit("request in the cycle of a demotion's last chunk B");
         if (later.abandoned - earlier.abandoned != 1 || later.demotions != earlier.demotions ||
