@@ -302,16 +302,19 @@ cold_job_error             An error response on a scanner lookup (no tokens, so 
                            (the first metadata read, the first and third block reads,
                            the first chunk write, the first metadata write, the third
                            metadata read), in a promotion with a read and a parked
-                           write and
-                           then in a demotion. When the error lands, JOB_ERRORS must
-                           rise by 1, STATUS.MIG_ERR must be set, a demotion must not
-                           commit, a failed write must leave its old data, and
-                           ERR_MEMORY must rise by the SLVERR responses. An error on a
-                           metadata write of a job that committed may have hit a free
-                           after the commit, which is not specified, and is only
-                           reported. Errors on metadata in a demotion are armed after
-                           the scan, so the scanner's lookups never draw them, and a
-                           spot the job never reaches is reported. Then block 0
+                           write and then in a demotion. When the error lands,
+                           JOB_ERRORS must rise by 1, STATUS.MIG_ERR must be set, a
+                           demotion must not commit, a failed write must leave its old
+                           data, and ERR_MEMORY must rise by the SLVERR responses. An
+                           error on a metadata write of a job that committed may have
+                           hit a free after the commit, which is not specified, and is
+                           only reported. A case whose error fenced the allocator must
+                           show ALLOC_FENCED with META_ERR and both interrupts, and
+                           INIT with the COLD pages set up again then runs before the
+                           next case. Block errors in a demotion are armed before its
+                           epoch and metadata errors after the scan, so the scanner's
+                           lookups never draw them, and a case whose error never fires
+                           fails. Then block 0
                            of a COLD page is overwritten with 0xFF bytes in the DRAM
                            model: a read of it must get SLVERR and count in JOB_ERRORS,
                            and after the block is put back the page reads right.

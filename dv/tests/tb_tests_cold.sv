@@ -912,7 +912,10 @@ package tb_tests_cold_pkg;
     if (later.err_memory - earlier.err_memory != host_errors)
       tb_error($sformatf("%s: ERR_MEMORY rose by %0d for %0d SLVERR responses", what,
                          later.err_memory - earlier.err_memory, host_errors));
-    if (fired == 0) return;
+    if (fired == 0) begin
+      tb_error($sformatf("%s: the armed error never fired, so the case tested nothing", what));
+      return;
+    end
     if (after_commit_allowed && host_errors == 0 && later.job_errors == earlier.job_errors &&
         later.demotions + later.promotions > earlier.demotions + earlier.promotions) begin
       $display("job error %s: landed after the commit, not checked", what);
@@ -924,6 +927,45 @@ package tb_tests_cold_pkg;
                          later.job_errors - earlier.job_errors));
     env.read_reg(REG_STATUS, status);
     if (!status[ST_MIG_ERR]) tb_error($sformatf("%s: STATUS.MIG_ERR clear", what));
+  endtask
+
+  // Fence bits of STATUS and IRQ_STATUS
+  localparam int ST_ALLOC_FENCED = 13;
+  localparam int IRQ_ALLOC_FENCE = 8;
+
+  // INIT, then COLD pages in region 7, one per spot and one for the malformed block. INIT keeps
+  // DEMOTE_TOKENS, so tenant 0 gets its reset value of 16 back for the seven demotions.
+  task automatic job_error_pages(tb_env env);
+    bit ok;
+    setup_cold(env, 8);
+    set_tokens(env, 0, 16);
+    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    for (int i = 0; i <= NUM_SPOTS; i++)
+      env.issue(candidate_page(env, 0, env.page_of(0, 7 * 64 + i), candidate_e'(i % 3)));
+    demote_pages(env, 0, NUM_SPOTS + 1, "cold_job_error", ok);
+  endtask
+
+  // A metadata write error can land on an allocator write and fence the allocator, and every
+  // later case would then fail on the fence instead of its own error. A fenced case must show
+  // the fence in STATUS and IRQ_STATUS, and we start over from INIT before the next one.
+  task automatic after_fence(tb_env env, string what, error_spot_t spot);
+    bit [31:0] status;
+    bit [31:0] pending;
+    env.read_reg(REG_STATUS, status);
+    if (!status[ST_ALLOC_FENCED]) return;
+    env.read_reg(REG_IRQ_STATUS, pending);
+    $display("job error %s: fenced the allocator, STATUS %08h, IRQ_STATUS %08h, INIT again",
+             what, status, pending);
+    if (!(spot.write && spot.mclass == CLASS_META))
+      tb_error($sformatf("%s: the allocator fenced without an error on a metadata write", what));
+    if (!status[ST_META_ERR] || !pending[IRQ_META_ERR] || !pending[IRQ_ALLOC_FENCE])
+      tb_error($sformatf("%s: fenced with STATUS %08h and IRQ_STATUS %08h", what, status,
+                         pending));
+    env.write_reg(REG_IRQ_STATUS, '1);
+    job_error_pages(env);
+    env.read_reg(REG_STATUS, status);
+    if (status[ST_ALLOC_FENCED])
+      tb_error($sformatf("%s: STATUS %08h still fenced after INIT", what, status));
   endtask
 
   // One error spot per COLD page from page first on, each with a read and a write behind it
@@ -959,6 +1001,7 @@ package tb_tests_cold_pkg;
                     error_spot(i).mclass == CLASS_META);
       foreach (round[k])
         if (round[k].resp_seen != RESP_OKAY) $display("  SLVERR: %s", round[k].describe());
+      after_fence(env, {"promotion, ", spot_name(error_spot(i))}, error_spot(i));
       env.read_back(0, hpn, 1);
       wait_quiet(env, "cold_job_error");
     end
@@ -1011,14 +1054,9 @@ package tb_tests_cold_pkg;
     int unsigned fired;
     bit ok;
     env.model.errors_expected = 1'b1;
-    setup_cold(env, 8);
-    for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
 
     // Promotions: cold pages in region 7, one per spot and one for the malformed block
-    for (int i = 0; i <= NUM_SPOTS; i++)
-      env.issue(candidate_page(env, 0, env.page_of(0, 7 * 64 + i), candidate_e'(i % 3)));
-    demote_pages(env, 0, NUM_SPOTS + 1, "cold_job_error", ok);
-    if (!ok) return;
+    job_error_pages(env);
 
     // A scanner lookup that draws the error sets META_ERR only, and the scan ends
     begin
@@ -1045,25 +1083,34 @@ package tb_tests_cold_pkg;
 
     promotion_errors(env, 7 * 64);
 
-    // Demotions: one page per spot, in regions 5 down to 0, one token an epoch
+    // Demotions: one page per spot, in regions 5 down to 0, one token an epoch. Migration errors
+    // are armed before the epoch, because the demotion may read its page before the scan ends.
+    // Metadata errors are armed after the scan, so the scanner's lookups never draw them.
     for (int i = 0; i < NUM_SPOTS; i++) begin
+      error_spot_t spot = error_spot(i);
+      string what = {"demotion, ", spot_name(spot)};
       hpn = env.page_of(0, 64 * (NUM_SPOTS - 1 - i));
       env.issue(candidate_page(env, 0, hpn, CANDIDATE_PLAIN));
       env.wait_idle();
       job_counts(env, 0, earlier);
       fired = env.dram.bg_error_fired;
-      one_demotion_epochs(env, "cold_job_error", ok);
+      set_tokens(env, 0, 0);
+      epoch(env);
       wait_scan(env, "cold_job_error", ok);
-      arm_error(env, error_spot(i));
+      set_tokens(env, 0, 1);
+      if (spot.mclass == CLASS_MIGR) arm_error(env, spot);
+      epoch(env);
+      wait_scan(env, "cold_job_error", ok);
+      if (spot.mclass != CLASS_MIGR) arm_error(env, spot);
       wait_quiet(env, "cold_job_error");
       env.dram.bg_error_class = -1;
       job_counts(env, 0, later);
-      check_aborted(env, {"demotion, ", spot_name(error_spot(i))}, earlier, later,
-                    env.dram.bg_error_fired - fired, 0, error_spot(i).mclass == CLASS_META);
+      check_aborted(env, what, earlier, later, env.dram.bg_error_fired - fired, 0,
+                    spot.mclass == CLASS_META);
       if (env.dram.bg_error_fired != fired && later.demotions != earlier.demotions &&
           later.job_errors != earlier.job_errors)
-        tb_error($sformatf("demotion, %s: committed after an error response",
-                           spot_name(error_spot(i))));
+        tb_error($sformatf("%s: committed after an error response", what));
+      after_fence(env, what, spot);
     end
 
     malformed_block(env, env.page_of(0, 7 * 64 + NUM_SPOTS));
