@@ -296,28 +296,32 @@ flush_cold                 FLUSH while two promotions run, with that image check
                            structure, RESUME, then FLUSH while four demotions run with
                            the ports idle. Reset, RESTORE, and every page must read
                            back the model's data.
-cold_job_error             An error response on a scanner lookup (no tokens, so no      Finding 4
-                           demotion) must set STATUS.META_ERR only, and the scan must
-                           end. Then one error response, on a chosen background burst
-                           (the first metadata read, the first and third block reads,
-                           the first chunk write, the first metadata write, the third
-                           metadata read), in a promotion with a read and a parked
-                           write and then in a demotion. When the error lands,
-                           JOB_ERRORS must rise by 1, STATUS.MIG_ERR must be set, a
-                           demotion must not commit, a failed write must leave its old
-                           data, and ERR_MEMORY must rise by the SLVERR responses. An
-                           error on a metadata write of a job that committed may have
-                           hit a free after the commit, which is not specified, and is
-                           only reported. A case whose error fenced the allocator must
-                           show ALLOC_FENCED with META_ERR and both interrupts, and
-                           INIT with the COLD pages set up again then runs before the
-                           next case. Block errors in a demotion are armed before its
-                           epoch and metadata errors after the scan, so the scanner's
-                           lookups never draw them, and a case whose error never fires
-                           fails. Then block 0
-                           of a COLD page is overwritten with 0xFF bytes in the DRAM
-                           model: a read of it must get SLVERR and count in JOB_ERRORS,
-                           and after the block is put back the page reads right.
+cold_job_error             A HOT page whose region has its hot bit set and its access   Finding 4
+                           bit clear, with its entry evicted by tenant 1's reads, is
+                           looked up by a scan with one token while every read of its
+                           entry's beat gets an error response. The scan must end with
+                           STATUS.META_ERR and its interrupt set, MIG_ERR clear,
+                           JOB_ERRORS unchanged, nothing queued (the token left) and the
+                           page still HOT. Then one error response, on a chosen
+                           background burst (the first metadata read, the first and
+                           third block reads, the first chunk write, the first
+                           metadata write, the third metadata read), in a promotion
+                           with a read and a parked write and then in a demotion. When
+                           the error lands, JOB_ERRORS must rise by 1, STATUS.MIG_ERR
+                           must be set, a demotion must not commit, a failed write must
+                           leave its old data, and ERR_MEMORY must rise by the SLVERR
+                           responses. An error on a metadata write of a job that
+                           committed may have hit a free after the commit, which is not
+                           specified, and is only reported. A case whose error fenced
+                           the allocator must show ALLOC_FENCED with META_ERR and both
+                           interrupts, and INIT with the COLD pages set up again then
+                           runs before the next case. Block errors in a demotion are
+                           armed before its epoch and metadata errors after the scan,
+                           so the scanner's lookups never draw them, and a case whose
+                           error never fires fails. Then block 0 of a COLD page is
+                           overwritten with 0xFF bytes in the DRAM model: a read of it
+                           must get SLVERR and count in JOB_ERRORS, and after the block
+                           is put back the page reads right.
 marks_during_scan          Single-line reads of a ZERO page in region 1, one per        Finding 12
                            cycle, from before the second epoch until its scan ends.
                            Only region 2 may be demoted. The third epoch must demote

@@ -1047,6 +1047,98 @@ package tb_tests_cold_pkg;
     env.wait_idle();
   endtask
 
+  // A scanner lookup that draws an error response. Page 4 of tenant 0 is HOT in a region whose
+  // hot bit is set, and its entry is evicted by tenant 1's reads, so the lookup of the next
+  // epoch reads it from DRAM with a token available. Every read of the entry's beat fails during
+  // that scan, because the lookup of page 5 may read the same beat first.
+  task automatic scanner_lookup_error(tb_env env);
+    string what = "cold_job_error, scanner lookup";
+    job_counts_t earlier;
+    job_counts_t later;
+    longint unsigned hpn;
+    longint unsigned entry_index;
+    bit [DATA_W-1:0] beat;
+    bit [31:0] status;
+    bit [31:0] pending;
+    longint unsigned injected;
+    int entry_reads = 0;
+    int tokens;
+    int outstanding = env.max_outstanding;
+    bit ok;
+    env.program_tenants(64, 16'h100);
+    env.set_partition(0, 16'h1000, 16'h1000 + 64);
+    env.set_partition(1, 16'h4000, 16'h4000 + 2048);
+    env.init_block();
+    env.enable_tenants('1);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    hpn = env.page_of(0, 4);
+    entry_index = ((longint'(env.map_base) << 12) + 32 * hpn) >> 6;
+    env.issue(candidate_page(env, 0, hpn, CANDIDATE_PLAIN));
+    env.wait_idle();
+
+    // Clearing epoch without tokens, so no lookup
+    epoch(env);
+    wait_scan(env, {what, ", clearing epoch"}, ok);
+    if (!ok) return;
+
+    // Eviction of the entry
+    env.max_outstanding = 32;
+    for (int i = 0; i < 2048; i++)
+      env.issue(env.new_txn(1, 1'b0, env.page_of(1, i), 64 * (i % 64), 0));
+    env.max_outstanding = outstanding;
+    wait_quiet(env, what);
+
+    // Scan with one token and the entry's beat failing
+    job_counts(env, 0, earlier);
+    env.write_reg(REG_IRQ_STATUS, '1);
+    set_tokens(env, 0, 1);
+    injected = env.dram.errors_injected;
+    env.dram.add_error_range(entry_index << 6, (entry_index + 1) << 6, 1'b1, 1'b0);
+    env.dram.log_ar = 1'b1;
+    env.dram.ar_log.delete();
+    epoch(env);
+    wait_scan(env, what, ok);
+    wait_quiet(env, what);
+    void'(env.dram.error_low.pop_back());
+    void'(env.dram.error_high.pop_back());
+    void'(env.dram.error_on_read.pop_back());
+    void'(env.dram.error_on_write.pop_back());
+    env.dram.log_ar = 1'b0;
+    foreach (env.dram.ar_log[i])
+      if (longint'(env.dram.ar_log[i].addr) >> 6 == entry_index) entry_reads++;
+    env.dram.ar_log.delete();
+    job_counts(env, 0, later);
+    tokens_left(env, 0, tokens);
+    env.read_reg(REG_STATUS, status);
+    env.read_reg(REG_IRQ_STATUS, pending);
+    $display("job error scanner lookup: %0d reads of the entry failed, STATUS %08h, IRQ_STATUS %08h, %0d token left",
+             entry_reads, status, pending, tokens);
+    if (entry_reads == 0 || env.dram.errors_injected == injected) begin
+      tb_error($sformatf("%s: no scanner read of page %0h's entry reached the DRAM", what, hpn));
+      return;
+    end
+    if (!status[ST_META_ERR] || !pending[IRQ_META_ERR] || status[ST_MIG_ERR])
+      tb_error($sformatf("%s: STATUS %08h and IRQ_STATUS %08h, expected META_ERR and no MIG_ERR",
+                         what, status, pending));
+    if (later.job_errors != earlier.job_errors)
+      tb_error($sformatf("%s: JOB_ERRORS rose by %0d", what, later.job_errors - earlier.job_errors));
+    if (later.demotions != earlier.demotions || later.abandoned != earlier.abandoned ||
+        tokens != 1)
+      tb_error($sformatf("%s: a demotion was queued (DEMOTIONS +%0d, DEMO_ABANDONED +%0d, %0d token left)",
+                         what, later.demotions - earlier.demotions,
+                         later.abandoned - earlier.abandoned, tokens));
+
+    // Page still HOT, and its data right
+    env.flush_block();
+    env.resume_jobs();
+    beat = env.dram.peek(entry_index);
+    if (beat[256*int'(hpn%2)+:2] != 2'd1)
+      tb_error($sformatf("%s: page %0h is type %0d, expected HOT", what, hpn,
+                         beat[256*int'(hpn%2)+:2]));
+    env.read_back(0, hpn, 1);
+    env.wait_idle();
+  endtask
+
   task automatic test_cold_job_error(tb_env env);
     job_counts_t earlier;
     job_counts_t later;
@@ -1055,32 +1147,10 @@ package tb_tests_cold_pkg;
     bit ok;
     env.model.errors_expected = 1'b1;
 
-    // Promotions: cold pages in region 7, one per spot and one for the malformed block
+    scanner_lookup_error(env);
+
+    // Promotions of the COLD pages in region 7
     job_error_pages(env);
-
-    // A scanner lookup that draws the error sets META_ERR only, and the scan ends
-    begin
-      bit [31:0] status;
-      for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
-      job_counts(env, 0, earlier);
-      fired = env.dram.bg_error_fired;
-      arm_error(env, error_spot(0));
-      epoch(env);
-      wait_scan(env, "cold_job_error, lookup error", ok);
-      env.dram.bg_error_class = -1;
-      wait_quiet(env, "cold_job_error, lookup error");
-      job_counts(env, 0, later);
-      env.read_reg(REG_STATUS, status);
-      $display("job error scanner lookup: %0d fired, STATUS %08h", env.dram.bg_error_fired - fired,
-               status);
-      if (env.dram.bg_error_fired == fired)
-        tb_error("cold_job_error: no scanner lookup reached the DRAM");
-      else if (!status[ST_META_ERR] || status[ST_MIG_ERR] || later.job_errors != earlier.job_errors)
-        tb_error($sformatf("cold_job_error: a lookup error left STATUS %08h and JOB_ERRORS +%0d",
-                           status, later.job_errors - earlier.job_errors));
-      set_tokens(env, 0, 16);
-    end
-
     promotion_errors(env, 7 * 64);
 
     // Demotions: one page per spot, in regions 5 down to 0, one token an epoch. Migration errors
