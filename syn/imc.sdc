@@ -25,15 +25,23 @@ set input_min 30
 # slow corner, so our outputs must not change earlier than that.
 set output_min -20
 
+# Clock of the neighbours
+# The registers on the other side of a port sit on the same clock tree as ours, so every port
+# delay counts from the clock's arrival at one of our registers (the first by name). Counted from
+# the ideal edge, every input would miss hold by the whole insertion delay once the tree is
+# built. Before the tree the two are the same.
+set reference [lindex [lsort [lmap pin [all_registers -clock_pins] { get_full_name $pin }]] 0]
+set neighbour [list -clock core_clock -reference_pin [get_pins $reference]]
+
 # Inputs, reset included
 # i_rst_n is synchronous. It reaches data pins only and is timed as one more data input.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
+set_input_delay -max $io_max {*}$neighbour $data_inputs
+set_input_delay -min $input_min {*}$neighbour $data_inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # Outputs
 # Each output is taken to drive about three flop inputs over a short wire (2 fF).
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_output_delay -max $io_max {*}$neighbour [all_outputs]
+set_output_delay -min $output_min {*}$neighbour [all_outputs]
 set_load 2.0 [all_outputs]
