@@ -94,7 +94,7 @@ routed `imc_cold`.
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.95, 24.93, 25.15, 24.97 % | 25 % +/- 3 % each | `make measure-share` |
 | Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 28.35, 27.64, 27.15 % (tenant 0 16.86 %, 652 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
-| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_24.95, 24.93, 25.15, 24.97 %, no host traffic | 417 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
+| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 417 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
