@@ -452,9 +452,14 @@ layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``
 and of the whole block has not been run, nor has any netlist simulation with timing. After the
 last RTL change of the timing round only ``imc_hot`` and the whole design were synthesized again,
 with and without the derate. The other unit rows come from the tree before that change, which
-they do not contain. The scanner, memory port and allocator changes that were merged after these
-runs have been synthesized only as units (``make synth-unit``), and the whole design has not been
-synthesized again with them.
+they do not contain. After the scanner, memory port and allocator changes were merged, the whole
+design was synthesized again. With the derate it meets the clock with +28.7 ps (912,805 cells, 216
+macros, no endpoint of 225,071 failing, +561.1 ps without wire loads, ``make synth``), and its
+worst paths run from the background limiter's ``wr_admit_r`` into the read slot pool. Without the
+derate it gives SYNTH0_DOC (``make synth SYNTH_DERATE=0``). The units changed by those merges were
+synthesized on their own branches only: ``imc_migrate`` with the new scanner met with +59.7 ps,
+``imc_memport`` with +226.1 ps and ``imc_alloc`` with +292.4 ps, all with the derate
+(``make synth-unit``).
 
 Checks after synthesis and layout
 ---------------------------------

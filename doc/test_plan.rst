@@ -301,8 +301,8 @@ cold_job_error             A HOT page whose region has its hot bit set and its a
                            looked up by a scan with one token while every read of its
                            entry's beat gets an error response. The scan must end with
                            STATUS.META_ERR and its interrupt set, MIG_ERR clear,
-                           JOB_ERRORS unchanged, nothing queued (the token left) and the
-                           page still HOT. Then one error response, on a chosen
+                           JOB_ERRORS unchanged, nothing queued (the token left) and
+                           the page still HOT. Then one error response, on a chosen
                            background burst (the first metadata read, the first and
                            third block reads, the first chunk write, the first
                            metadata write, the third metadata read), in a promotion
@@ -617,8 +617,9 @@ fg_behind_bg           BG_SHARE of 16, and the DRAM model answers migration read
                        2,500 cycles with a single random line, which keeps both job
                        buffers busy with relayouts, while every tenant reads single
                        lines at random over 8,192 pages (tenant 0 not its twelve),
-                       three reads in flight each (one per miss register). Over 32,000 cycles each tenant must
-                       get 25% +/- 5% of the port's beats, the fairness target
+                       three reads in flight each (one per miss register). Over
+                       32,000 cycles each tenant must get 25% +/- 5% of the
+                       port's beats, the fairness target
                        while one tenant churns. A fill is matched to its read by
                        tenant and mapping-table beat, and every fill of tenants 1
                        to 3 must reach AR within F\ :sub:`t` + R of the read's AR.
@@ -650,8 +651,9 @@ alloc_error_exact      Three jobs of tenant 0, each started from INIT: a first  
                        must set ALLOC_FENCED and change no figure of the clean
                        run, except that USAGE may stay up to 4 KB higher when
                        the job's free ran under the fence. A failed read in
-                       a free may leave USAGE up to 4 KB higher. After each failed read the flushed
-                       image must account for every chunk, with the unmerged
+                       a free may leave USAGE up to 4 KB higher. After each
+                       failed read the flushed image must account for every
+                       chunk, with the unmerged
                        chunks that the allocator specification allows.
 quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frames   Finding 8
                        and two 1 KB pages in one frame. Both pages get nine random
@@ -999,43 +1001,25 @@ Earlier builds showed three faults that the later ones no longer have: FLUSH sta
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
 and CHUNK_BYTES read 0 (every image check).
 
-The scanner and stop-window tests and the two new measurements ran in the simulator on seed 1
-against this tree, whose scanner keeps one lookup in flight and has no hot bits or resume points
-(``make -j2 test-top`` with ``DV_REGRESSION`` set to those 14 runs). scan_hot_during_scan,
-scan_marks_every_cycle, scan_tokens_mid_region, scan_abandoned_candidate, scan_failed_candidate
-and demote_window_open pass with their image checks. demote_window_close passes its two rounds in
-the window and fails both rounds one cycle after it, where the demotion gives up instead of
-committing. scan_resume_point fails because the page that gives up for size takes the token in
-every epoch. scan_flush_resume, scan_init_restore, scan_reset and scan_epoch_mid_scan fail at a
-60,000-cycle wait for a scan of 16 regions, and measure_scan at the same wait for its second
-epoch after INIT. These eight are listed in ``dv/tests/known_issues.txt`` with their reasons. The
-four new cover points were reached. The tests have not run in Verilator, and none has run
-against RTL with the hot bits. To check measure_scan's own flow, a copy reduced to partitions
-of 256 pages, outside the project, ran through its calibration and all three scans on this
-tree: D came out at 1,130 cycles, and the scans took 18,579 to 71,778 cycles against formula
-figures of 3,389 to 21,384, because this tree's scanner looks up every clear region.
+With the scanner of hot bits, four lookups and resume points, the allocator fence and the
+background turn merged, the whole regression ran in the simulator (``make -j6 test-top``; the
+runs that a source change in mid-run broke were run again). Every test passes apart from the
+listed known issues, including epoch_skip, relayout_behind_demotion, cold_job_error, every
+scan_* test and both demote_window_* tests. demote_window_close saw the last held chunk B at cycle
+15,069 with the handshake at 15,070 (the demotion commits) and the same B with the handshake in
+its own cycle (the demotion gives up). measure_scan ran over four 16 GiB partitions: the walk
+with no candidate region took 4,108 cycles, and the scans with 256 candidate regions took
+306,885 cycles with the HOT entries cached and 314,904 without, above the formula (a listed
+known issue). The Verilator runs of this tree are those of ``make test-top-verilator`` in CI.
 
 Not covered yet
 ---------------
 
-* Cold pages, promotion and demotion have their tests (above), but the block does not promote or
-  demote yet, so every one of them fails and is a listed known issue. They ran on seed 1 in the
-  simulator on the tree without cold pages, and each failed at its first wait for a demotion, a
-  scan or a promotion. Three of them also ran in Verilator with the same outcome, and the whole
-  list has not run there. ``make measure-churn-share`` has no figure for the same reason.
 * A malformed block is made by overwriting a stored stream in the DRAM model, because no host
   stimulus can make one.
 * marks_during_scan keeps marking until the scan has ended, so a mark lost between the
   scanner's read and clear of a region would be masked by the marks after it. From the ports we
   cannot place the last mark in that gap.
-* Space coming free again after exhaustion. Zeros written to a hot page only set its zero bits,
-  and the page release command is not built, so no host stimulus can hand a frame back.
-  space_exhausted checks that a zero write frees nothing.
-* Page release (second review of the plan, case 16), planned as ``page_release``: a tenant at its
-  quota releases a range of hot and cold pages, every page then reads zero, its chunks are back
-  on the lists, the charge drops, and a refused write succeeds afterwards. It needs the release
-  command, which is not built.
-* Cases 3 and 4 of the page lock models, which need a COLD page.
 * SHARED_TRK_CAP other than its reset value, weights other than 1, and WAY_MASK other than in
   update_hol.
 * The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
@@ -1061,8 +1045,8 @@ Known weaknesses
   rounds of cold_job_error) assume that every pass starts at the partition's start. With the
   specification's resume points, an earlier round's HOT page above the resume point can take the
   token, unless a scan with DEMOTE_TOKENS of 0 counts as passing over the tenant, which the
-  specification leaves open. We found this by reasoning, and those tests have not run against
-  RTL with resume points.
+  specification leaves open. We found this by reasoning. On the merged tree with resume points
+  all four pass.
 
 * The DRAM model flags two writes in flight to the same bytes, but not a read that overlaps a
   write in flight. Such a read is caught only when it returns stale data to a host.

@@ -94,13 +94,16 @@ routed `imc_cold`.
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.95, 24.93, 25.15, 24.97 % | 25 % +/- 3 % each | `make measure-share` |
 | Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 28.35, 27.64, 27.15 % (tenant 0 16.86 %, 652 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
+| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | CHURN_ROW | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
+| Epoch scan of four 16 GiB partitions (one page short in the last, from the width of PART_LIMIT) | walk with no candidate region 4,108 cycles; 8 candidate regions, entries cached, 4,539; 256 candidate regions with 256 demotions, 306,885 cached and 314,904 not cached | the specification's formula (4,768; 294,752; 299,040) | `make measure-scan` |
 | Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 417 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (915,343 cells, 184 macros) | -29.6 ps (30 of 217,391 endpoints) | 0 | `make synth` |
-| The same without wire loads | +602.6 ps (none failing) | 0 | `make synth` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (912,805 cells, 216 macros) | +28.7 ps (none of 225,071 endpoints failing) | 0 | `make synth` |
+| The same without wire loads | +561.1 ps (none failing) | 0 | `make synth` |
+| The same with estimated wire loads and no derate | SYNTH0_ROW | 0 | `make synth SYNTH_DERATE=0` |
 | Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +307.6 / +653.9 ps, hold +8.1 / +3.7 ps, 0, 0 (29,222 cells, 3,718 um2, 52.3 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=memport` |
 | The same, `imc_regs` at its shipped size | setup +439.5 / +726.3 ps, hold +22.5 / +10.8 ps, 0, 0 (33,385 cells, 4,467 um2, 47.7 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=regs` |
 | The same, `imc_alloc` at its shipped size | setup +601.4 / +879.4 ps, hold +14.4 / +3.8 ps, 0, 0 (34,098 cells, 4,763 um2, 48.9 %, 16 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=alloc` |
@@ -113,11 +116,12 @@ routed `imc_cold`.
 | Top-level test `cold_read` on the same netlist | from x failed, no demotion counted within 60,000 cycles (9 min 50 s). From known values it passed, 18,586 cycles as in RTL (2 min 1 s) | passes from x | `make gate-test` |
 | Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known (2 min 30 s) | every one known | `make gate-reset` |
 
-The synthesis figures are from one run on this tree before its last fix, which only changed how a
-release job starts its park list. All 30 failing endpoints run from the hot read scheduler's line
-position (`u_hot.u_rd_sched.cur_line_r`) into its burst table (`bursts_r`). doc/synthesis.rst
-describes the flow and the derate; its unit tables come from earlier trees. The layout rows give
-WC before BC, and the wall clock of each run on a machine shared with other work. Units past
+The whole-design synthesis figures are from one run of each target on this tree. Its worst paths
+run from the memory port's background limiter (`u_memport.u_limiter.wr_admit_r`) into the read
+slot pool. The unit tables of doc/synthesis.rst come from the tree before the scanner, memory port
+and allocator changes, and doc/synthesis.rst says which units were synthesized again after them.
+The layout rows come from that tree too, so `imc_memport`, `imc_alloc` and `imc_regs` were not laid
+out again with those changes. The layout rows give WC before BC, and the wall clock of each run on a machine shared with other work. Units past
 40,000 cells are laid out at the reduced sizes named, and doc/synthesis.rst (Layout) gives the
 reasons.
 
@@ -130,39 +134,33 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 
 | Issue | Reason or figure |
 | --- | --- |
-| Top-level tests `demote_write_phase` and `relayout_behind_demotion` fail | A write accepted early in a demotion (at its first line read, or at the EPOCH write) did not stop it, so the demotion committed COLD and the write parked for a promotion. The data stays correct, but the specification says such a write makes the demotion give up; not yet told apart from the last-cycles window the specification allows |
-| Top-level test `epoch_skip` fails | STATUS.SCAN_BUSY stays set for over 60,000 cycles in both of its epochs; the cause is not found yet |
-| Top-level test `cold_job_error` fails | An error on a promotion's allocator read counts ERR_SPACE instead of JOB_ERRORS and ERR_MEMORY, because the allocator's answer carries only `ok`; and the test's scanner error case saw no scanner lookup reach the DRAM |
-| Top-level test `bg_window_cold` fails | Only 8 of 14 promotions of tenant 0 finished within the test's 60,000 cycles at its background share; not yet told whether the test waits too little or the jobs run too slowly |
 | The chunk-ownership proof in `make formal` is bounded at 20 cycles from reset, which holds one allocation, and its deliberate test bug F5 (a merge of a held buddy) is not caught there | The step tasks that carry the proof over allocations and frees at one frame take about 50 minutes each, so they ran by hand only, and their induction misses an operation that starts before the previous one's last B; `step_free` caught F5 by hand (doc/formal.rst) |
 | The responses and page-lock proofs run on port 0 with two IDs, two pages and three trackers; the grant bound is proved for weights that stay unchanged during a wait | The sizes at which the inductions close in minutes (`make formal`) |
 | The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 111 cycles against 91,941), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
 | The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
 | The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
-| Whole-design timing with estimated wire loads misses by 29.6 ps | 30 endpoints of the hot read scheduler, from its line position into its burst table (`make synth`, with the 10 % derate); the same paths met with +216.5 ps on an earlier tree with the derate and miss since the hot unit's per-tenant paths and the cold-page logic joined; every path meets without wire loads, and none is checked after placement because `imc_hot` is not laid out |
 | The cold codec at one lane does not route | 478 DRC violations on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, so nets stay unrouted and `make pnr` fails; a second attempt with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
 | `imc_xlat`, `imc_hot` and `imc_migrate` are not placed and routed | Each is past 40,000 cells and its top has no size parameter; their sizes are package constants that set widths across the unit, and `imc_migrate` holds a whole cold codec of four lanes |
 | `imc_ingress` and `imc_cold` are laid out above 40,000 cells | With 8 trackers `imc_ingress` has 42,780 cells, because its port fronts and buffers are about 38,000 cells alone; one lane, the smallest build of `imc_cold`, has 58,267 |
 | The layout of each unit counts its port delays from the clock at one of its registers | The skew between that register and the others counts against every port path (309 ps of tree skew in `imc_ingress`, whose hold repair added 5,446 buffers); the whole block has not been laid out |
-| Without the derate the whole design missed by 259.7 ps on an earlier tree | On the allocator's list counts and the hot read scheduler (`make synth SYNTH_DERATE=0`); the allocator's paths were cut since, and the run was not repeated on this tree |
-| The cold codec alone misses the clock with the derate | -45.1 ps on 7 endpoints of the decompressor's parser (`make synth-unit UNIT=cold`, on an earlier tree); it met with +117.8 ps without the derate, and after two attempts the parser was not cut again |
-| The migration engine with its scanner and codec misses the clock as a unit | -735.0 ps in the scanner's access bits and -262.4 ps on the line encoder's first stage (`make synth-unit UNIT=migrate`, on the engine's own tree before the merge, without the derate); the scanner alone met with +455.4 ps |
 | Cold compression one page at a time, start after the done pulses, takes up to 1,028 cycles per generated page | The drain of the last sequence adds to each page; with the early start of doc/cold_codec.rst the rate is 1,024 (`make test-cold`) |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
-| An allocator write answered with an error is not sent again, so if it did not land, a later pop or merge can follow a stale header or record | Found by reasoning; the allocator's DRAM model lands every write whose B it fails, so no test shows it |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
-| A job whose allocation fails on an allocator read error counts ERR_SPACE (and PROMO_SKIPPED for a COLD page), not ERR_MEMORY or JOB_ERRORS | The allocator's answer carries only `ok` |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
-| A request accepted in the last cycles before a demotion's commit can miss the waiting check | It then parks for a promotion; the data it reads or writes is the same either way |
 | The hot unit has one read and one write path to the memory port for all tenants | A burst waiting for its tenant's turn delays other tenants' bursts behind it, within the grant bound; the specification's write bound counts it |
 | The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
 | The top-level test `fg_behind_bg` does not fail on the memory port from before the per-class paths | Its stimulus never made a job's fill wait at the limiter; the fault is shown by the translation cache's unit test `test_job_fill_held` |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
-| The epoch scanner keeps one lookup in flight, so a page it looks up costs a lookup's round trip | Answers carry no page number and the scanner has one lookup id (doc/migrate.rst, Epoch scanner) |
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
-| A tenant's own foreground reads hold back its rewrite jobs | With a 4-cycle DRAM and 16 reads in flight on one port, a failed job's parked write waited about 20,000 cycles, until the reads stopped (found while building `err_memory_two_paths`); not measured at the normal DRAM latency |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
 | Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. No x reaches the memory or tenant ports, but APB read data carries x from cycle 10,182, while the test polls the demotion count, which the testbench then reads as 0. The flop that holds the x is not found |
+| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (PROMO_FIGURES), tenants 1 to 3 get CHURN_FIGURES of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
+| Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
+| The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 307,520,788 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
+| The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
+| Without the derate the whole design misses the clock | SYNTH0_FIGURE; with the derate it meets with +28.7 ps (`make synth`) |
+| `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`, on the tree before the scanner, memory port and allocator merges) |
+| Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
 
