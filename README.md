@@ -94,7 +94,7 @@ routed `imc_cold`.
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.95, 24.93, 25.15, 24.97 % | 25 % +/- 3 % each | `make measure-share` |
 | Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 28.35, 27.64, 27.15 % (tenant 0 16.86 %, 652 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
-| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | CHURN_ROW | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
+| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 17.55, 17.74, 17.16 % (tenant 0 47.54 %, of which 10,213 background beats; 25 promotions, 31 demotions, 43 promotions skipped); tenants 1 to 3 moved 5,007 to 5,176 beats each, as many as in `make measure-share`, on a port carrying 0.29 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
 | Epoch scan of four 16 GiB partitions (one page short in the last, from the width of PART_LIMIT) | walk with no candidate region 4,108 cycles; 8 candidate regions, entries cached, 4,539; 256 candidate regions with 256 demotions, 306,885 cached and 314,904 not cached | the specification's formula (4,768; 294,752; 299,040) | `make measure-scan` |
 | Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 417 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
@@ -154,7 +154,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
 | Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. No x reaches the memory or tenant ports, but APB read data carries x from cycle 10,182, while the test polls the demotion count, which the testbench then reads as 0. The flop that holds the x is not found |
-| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (PROMO_FIGURES), tenants 1 to 3 get CHURN_FIGURES of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
+| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 43 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.55, 17.74 and 17.16 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 307,520,788 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
