@@ -1186,10 +1186,36 @@ package tb_tests_cold_pkg;
     malformed_block(env, env.page_of(0, 7 * 64 + NUM_SPOTS));
   endtask
 
+  // Single-line reads of one page as fast as the port takes them, from before an epoch until its
+  // scan has ended
+  task automatic reads_through_scan(tb_env env, longint unsigned hpn, string what, output bit ok);
+    bit stop = 1'b0;
+    fork
+      begin
+        int line = 0;
+        while (!stop) begin
+          env.issue(env.new_txn(0, 1'b0, hpn, 64 * line, 0));
+          line = (line + 1) % 64;
+        end
+      end
+      begin
+        int unsigned reads_before;
+        longint start;
+        env.cycles(100);
+        reads_before = env.model.accepted_reads;
+        start = tb_cycle;
+        epoch(env);
+        wait_scan(env, what, ok);
+        stop = 1'b1;
+        $display("%s: %0d reads accepted in the %0d cycles of the scan", what,
+                 env.model.accepted_reads - reads_before, tb_cycle - start);
+      end
+    join
+  endtask
+
   // Marks on every cycle during a scan are kept for the next epoch
   task automatic test_marks_during_scan(tb_env env);
     bit ok;
-    bit stop = 1'b0;
     setup_cold(env, 4);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     env.max_outstanding = 32;
@@ -1203,27 +1229,7 @@ package tb_tests_cold_pkg;
     if (!ok) return;
 
     // Single-line reads of a ZERO page in region 1, one a cycle, across the whole second scan
-    fork
-      begin
-        int line = 0;
-        while (!stop) begin
-          env.issue(env.new_txn(0, 1'b0, env.page_of(0, 66), 64 * line, 0));
-          line = (line + 1) % 64;
-        end
-      end
-      begin
-        int unsigned reads_before;
-        longint start;
-        env.cycles(100);
-        reads_before = env.model.accepted_reads;
-        start = tb_cycle;
-        epoch(env);
-        wait_scan(env, "marks_during_scan, second epoch", ok);
-        stop = 1'b1;
-        $display("marks_during_scan: %0d reads accepted in the %0d cycles of the scan",
-                 env.model.accepted_reads - reads_before, tb_cycle - start);
-      end
-    join
+    reads_through_scan(env, env.page_of(0, 66), "marks_during_scan, second epoch", ok);
     env.wait_idle();
     wait_count(env, 0, CNT_DEMOTIONS, 2, "marks_during_scan", ok);
     if (!ok) return;

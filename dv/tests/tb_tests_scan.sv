@@ -358,7 +358,6 @@ package tb_tests_scan_pkg;
     longint unsigned busy_pages[$];
     longint unsigned idle_pages[$];
     bit ok;
-    bit stop = 1'b0;
     setup_cold(env, 3);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     for (int i = 0; i < 2; i++) begin
@@ -371,27 +370,8 @@ package tb_tests_scan_pkg;
     clearing_epoch(env, "scan_marks_every_cycle", ok);
     if (!ok) return;
 
-    fork
-      begin
-        int line = 0;
-        while (!stop) begin
-          env.issue(env.new_txn(0, 1'b0, env.page_of(0, region_page(1, 10)), 64 * line, 0));
-          line = (line + 1) % 64;
-        end
-      end
-      begin
-        int unsigned reads_before;
-        longint start;
-        env.cycles(100);
-        reads_before = env.model.accepted_reads;
-        start = tb_cycle;
-        epoch(env);
-        wait_scan(env, "scan_marks_every_cycle, marked epoch", ok);
-        stop = 1'b1;
-        $display("scan_marks_every_cycle: %0d reads of region 1 accepted in the %0d cycles of the scan",
-                 env.model.accepted_reads - reads_before, tb_cycle - start);
-      end
-    join
+    reads_through_scan(env, env.page_of(0, region_page(1, 10)), "scan_marks_every_cycle, marked epoch",
+                       ok);
     env.wait_idle();
     wait_quiet(env, "scan_marks_every_cycle");
     expect_count(env, 0, CNT_DEMOTIONS, 2, "scan_marks_every_cycle, region 2 only");
