@@ -201,7 +201,7 @@ Python 3 with the `lz4` package.
 | `make pnr`, `make pnr-unit UNIT=name` | Place and route of the units at the slow and fast corners, two at a time (outside CI) |
 | `make equiv UNIT=name NETLIST=path [PARAMS=...]`, `make equiv-units` | Equivalence of a netlist to the unit's RTL (outside CI) |
 | `make gate-test`, `make gate-reset` | Top-level tests on the synthesized netlist, and its control outputs after reset from x (outside CI) |
-| `make measure-latency`, `make measure-share`, `make measure-churn-share`, `make measure-job-rate` | The latency, fairness and job rate figures above |
+| `make measure-latency`, `make measure-share`, `make measure-churn-share`, `make measure-churn-promote`, `make measure-job-rate`, `make measure-scan` | The latency, fairness, job rate and scan time figures above |
 
 ### CI
 
