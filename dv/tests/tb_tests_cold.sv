@@ -935,20 +935,22 @@ package tb_tests_cold_pkg;
 
   // INIT, then COLD pages in region 7, one per spot and one for the malformed block. INIT keeps
   // DEMOTE_TOKENS, so tenant 0 gets its reset value of 16 back for the seven demotions.
-  task automatic job_error_pages(tb_env env);
+  task automatic job_error_pages(tb_env env, int first);
     bit ok;
     setup_cold(env, 8);
     set_tokens(env, 0, 16);
     for (int t = 1; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
     for (int i = 0; i <= NUM_SPOTS; i++)
-      env.issue(candidate_page(env, 0, env.page_of(0, 7 * 64 + i), candidate_e'(i % 3)));
+      env.issue(candidate_page(env, 0, env.page_of(0, first + i), candidate_e'(i % 3)));
     demote_pages(env, 0, NUM_SPOTS + 1, "cold_job_error", ok);
   endtask
 
   // A metadata write error can land on an allocator write and fence the allocator, and every
   // later case would then fail on the fence instead of its own error. A fenced case must show
-  // the fence in STATUS and IRQ_STATUS, and we start over from INIT before the next one.
-  task automatic after_fence(tb_env env, string what, error_spot_t spot);
+  // the fence in STATUS and IRQ_STATUS, and we start over from INIT before the next one, with
+  // the COLD pages made again from page first on, or preloaded again by RESTORE.
+  task automatic after_fence(tb_env env, string what, error_spot_t spot, int first,
+                             bit preloaded = 1'b0);
     bit [31:0] status;
     bit [31:0] pending;
     env.read_reg(REG_STATUS, status);
@@ -962,14 +964,20 @@ package tb_tests_cold_pkg;
       tb_error($sformatf("%s: fenced with STATUS %08h and IRQ_STATUS %08h", what, status,
                          pending));
     env.write_reg(REG_IRQ_STATUS, '1);
-    job_error_pages(env);
+    if (preloaded) begin
+      env.init_block();
+      preload_cold(env);
+      for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+    end else begin
+      job_error_pages(env, first);
+    end
     env.read_reg(REG_STATUS, status);
     if (status[ST_ALLOC_FENCED])
       tb_error($sformatf("%s: STATUS %08h still fenced after INIT", what, status));
   endtask
 
   // One error spot per COLD page from page first on, each with a read and a write behind it
-  task automatic promotion_errors(tb_env env, int first);
+  task automatic promotion_errors(tb_env env, int first, bit preloaded = 1'b0);
     job_counts_t earlier;
     job_counts_t later;
     longint unsigned hpn;
@@ -1001,7 +1009,7 @@ package tb_tests_cold_pkg;
                     error_spot(i).mclass == CLASS_META);
       foreach (round[k])
         if (round[k].resp_seen != RESP_OKAY) $display("  SLVERR: %s", round[k].describe());
-      after_fence(env, {"promotion, ", spot_name(error_spot(i))}, error_spot(i));
+      after_fence(env, {"promotion, ", spot_name(error_spot(i))}, error_spot(i), first, preloaded);
       env.read_back(0, hpn, 1);
       wait_quiet(env, "cold_job_error");
     end
@@ -1150,7 +1158,7 @@ package tb_tests_cold_pkg;
     scanner_lookup_error(env);
 
     // Promotions of the COLD pages in region 7
-    job_error_pages(env);
+    job_error_pages(env, 7 * 64);
     promotion_errors(env, 7 * 64);
 
     // Demotions: one page per spot, in regions 5 down to 0, one token an epoch. Migration errors
@@ -1180,7 +1188,7 @@ package tb_tests_cold_pkg;
       if (env.dram.bg_error_fired != fired && later.demotions != earlier.demotions &&
           later.job_errors != earlier.job_errors)
         tb_error($sformatf("%s: committed after an error response", what));
-      after_fence(env, what, spot);
+      after_fence(env, what, spot, 7 * 64);
     end
 
     malformed_block(env, env.page_of(0, 7 * 64 + NUM_SPOTS));
@@ -1585,7 +1593,7 @@ package tb_tests_cold_pkg;
 
     // Errors and a malformed block
     env.model.errors_expected = 1'b1;
-    promotion_errors(env, 7);
+    promotion_errors(env, 7, 1'b1);
     malformed_block(env, page[13]);
     env.read_back(0, page[7], 7);
     env.wait_idle();
