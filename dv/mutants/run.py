@@ -17,7 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 from jobslots import JobSlots, start_all  # noqa: E402
 
-COPIED = ["Makefile", "tools", "rtl", "dv", "sw"]
+COPIED = ["Makefile", "tools", "syn", "rtl", "dv", "sw"]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "target", "waiver"]
 WAIVER_LIMIT = 2
 BASELINE_LIMIT = 1800
