@@ -456,7 +456,8 @@ they do not contain. After the scanner, memory port and allocator changes were m
 design was synthesized again. With the derate it meets the clock with +28.7 ps (912,805 cells, 216
 macros, no endpoint of 225,071 failing, +561.1 ps without wire loads, ``make synth``), and its
 worst paths run from the background limiter's ``wr_admit_r`` into the read slot pool. Without the
-derate it gives SYNTH0_DOC (``make synth SYNTH_DERATE=0``). The units changed by those merges were
+derate it misses by 395.7 ps on 1,053 endpoints (``make synth SYNTH_DERATE=0``), worst from a
+migration job's load count through the memory port's read issue into its slot table. The units changed by those merges were
 synthesized on their own branches only: ``imc_migrate`` with the new scanner met with +59.7 ps,
 ``imc_memport`` with +226.1 ps and ``imc_alloc`` with +292.4 ps, all with the derate
 (``make synth-unit``).

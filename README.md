@@ -103,7 +103,7 @@ routed `imc_cold`.
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (912,805 cells, 216 macros) | +28.7 ps (none of 225,071 endpoints failing) | 0 | `make synth` |
 | The same without wire loads | +561.1 ps (none failing) | 0 | `make synth` |
-| The same with estimated wire loads and no derate | SYNTH0_ROW | 0 | `make synth SYNTH_DERATE=0` |
+| The same with estimated wire loads and no derate | -395.7 ps (1,053 of 225,071 endpoints) | 0 | `make synth SYNTH_DERATE=0` |
 | Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +307.6 / +653.9 ps, hold +8.1 / +3.7 ps, 0, 0 (29,222 cells, 3,718 um2, 52.3 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=memport` |
 | The same, `imc_regs` at its shipped size | setup +439.5 / +726.3 ps, hold +22.5 / +10.8 ps, 0, 0 (33,385 cells, 4,467 um2, 47.7 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=regs` |
 | The same, `imc_alloc` at its shipped size | setup +601.4 / +879.4 ps, hold +14.4 / +3.8 ps, 0, 0 (34,098 cells, 4,763 um2, 48.9 %, 16 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=alloc` |
@@ -158,7 +158,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 307,520,788 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
-| Without the derate the whole design misses the clock | SYNTH0_FIGURE; with the derate it meets with +28.7 ps (`make synth`) |
+| Without the derate the whole design misses the clock | -395.7 ps on 1,053 endpoints (`make synth SYNTH_DERATE=0`), worst from a migration job's load count (`u_migrate.g_job[0].u_job.u_load.count_r`) through the memory port's read issue into its slot table and read pool; with the derate it meets with +28.7 ps (`make synth`), and without wire loads with +434.5 ps. On the tree before the merges of this round the same run missed by 359.6 ps in the hot unit's write commit, which was cut twice |
 | `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`, on the tree before the scanner, memory port and allocator merges) |
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
