@@ -160,6 +160,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
 | Without the derate the whole design misses the clock | -395.7 ps on 1,053 endpoints (`make synth SYNTH_DERATE=0`), worst from a migration job's load count (`u_migrate.g_job[0].u_job.u_load.count_r`) through the memory port's read issue into its slot table and read pool; with the derate it meets with +28.7 ps (`make synth`), and without wire loads with +434.5 ps. On the tree before the merges of this round the same run missed by 359.6 ps in the hot unit's write commit, which was cut twice |
 | `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`, on the tree before the scanner, memory port and allocator merges) |
+| The bound checker's background bounds have no deliberate test bug that fires in a top-level test | With the turn removed on a copy, the top-level tests still passed, because no top-level load holds a job back (as for `job_starve_other`); the turn's removal is caught by `tb_memport` and by the grant proof's F6 (`make formal`) |
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
