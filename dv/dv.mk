@@ -121,9 +121,15 @@ DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 DV_VERILATOR_DIR := $(DV_BUILD)/verilator
 DV_VERILATOR_JOBS ?= $(shell awk -v cores=$$(nproc) '/^MemTotal/ { jobs = int($$2 / 3145728); \
   if (jobs > cores) jobs = cores; print (jobs > 0 ? jobs : 1) }' /proc/meminfo)
-DV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -j $(DV_VERILATOR_JOBS)
+DV_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+  -Wno-style --x-initial unique --x-assign unique -j $(DV_VERILATOR_JOBS)
 DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
+
+# The first part of the root holds the initial blocks with every test inlined into one coroutine
+# of about 12 MB of C++. It is compiled without optimization, and without the precompiled header,
+# whose flags must match, because gcc needs over 45 minutes of CPU time for it at -Os. Everything
+# else, the design included, is compiled at the default level.
+DV_VERILATOR_TESTS_OBJ := Vtb_top___024root__0.o
 
 .PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
   measure-churn-promote measure-scan measure-job-rate test-dv-selftest lint-dv
@@ -134,7 +140,11 @@ test-top:
 
 $(DV_VERILATOR_BIN): $(DV_FILES) $(wildcard dv/tb/*.sv dv/tests/*.sv rtl/*.f rtl/*.sv rtl/*/*.sv)
 	mkdir -p $(DV_VERILATOR_DIR)
-	setsid --wait env -u MAKEFLAGS $(VERILATOR) $(DV_VERILATOR_FLAGS) --top-module tb_top -f $(DV_FILES) -Mdir $(DV_VERILATOR_DIR) \
+	setsid --wait env -u MAKEFLAGS sh -c '$(VERILATOR) $(DV_VERILATOR_FLAGS) --top-module tb_top -f $(DV_FILES) \
+	  -Mdir $(DV_VERILATOR_DIR) && \
+	  $(MAKE) -C $(DV_VERILATOR_DIR) -f Vtb_top.mk Vtb_top__pch.h.fast.gch && \
+	  $(MAKE) -C $(DV_VERILATOR_DIR) -f Vtb_top.mk OPT_FAST=-O0 VK_PCH_I_FAST= $(DV_VERILATOR_TESTS_OBJ) && \
+	  $(MAKE) -C $(DV_VERILATOR_DIR) -f Vtb_top.mk -j $(DV_VERILATOR_JOBS) Vtb_top' \
 	  > $(DV_VERILATOR_DIR)/build.log 2>&1 || (tail -40 $(DV_VERILATOR_DIR)/build.log; exit 1)
 
 test-top-verilator: $(DV_VERILATOR_BIN)
