@@ -218,11 +218,11 @@ The longest chain is the top-level testbench's Verilator build, its runs and the
 before it shares them between processes. The proofs start next, the longest limit first, then
 the top-level runs in the simulator and the mutants, those of the slowest unit targets first.
 
-The largest file of that build holds the testbench's test list as one coroutine. In the
-`.ci/run` builds gcc took about 17 minutes of CPU time on it at `-Os`, and compiled by hand at
-`-O0` it took about 70 s. That one file sets the shortest CI time there can be. Its optimization
-level is the next thing to weigh against the slower top-level runs that `-O0` would give, which
-were not measured.
+The largest file of that build holds the testbench's initial blocks, with every test inlined
+into one coroutine of about 12 MB of C++. With the scanner, job and fence tests added, gcc took
+over 45 minutes of CPU time on it at `-Os`, so `dv/dv.mk` now compiles that one file at `-O0`
+without the precompiled header and everything else at the default level. The whole build then
+took 5 minutes here, and six top-level tests in Verilator took between 2 and 37 s each.
 
 | Run | Wall clock | Load average (1 min) at start | Result |
 | --- | --- | --- | --- |
