@@ -1437,6 +1437,23 @@ package tb_tests_cold_pkg;
     env.expect_layout(0, env.page_of(0, 5), "zero");
   endtask
 
+  // Each tenant's share of the port's beats. Tenants 1 to 3 must stay within 5 % of 25 %, above
+  // it only by what tenant 0 left unused.
+  function automatic bit churn_shares(tb_env env, string name, output real share[NUM_TENANTS]);
+    bit in_band = 1'b1;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      share[t] = env.dram.beats_total == 0 ? 0.0 :
+          100.0 * real'(env.dram.beats_by_tenant[t]) / real'(env.dram.beats_total);
+      $display("%s: tenant %0d %0d beats, %.2f%%", name, t, env.dram.beats_by_tenant[t],
+               share[t]);
+    end
+    for (int t = 1; t < NUM_TENANTS; t++) begin
+      real ceiling = 25.0 * 1.05 + (share[0] < 25.0 ? 25.0 - share[0] : 0.0);
+      if (share[t] < 25.0 * 0.95 || share[t] > ceiling) in_band = 1'b0;
+    end
+    return in_band;
+  endfunction
+
   // Share of the other tenants while tenant 0 churns promotions at its quota
   task automatic test_measure_churn_share(tb_env env);
     real share[NUM_TENANTS];
@@ -1474,16 +1491,7 @@ package tb_tests_cold_pkg;
     env.read_counter(0, CNT_PROMOTIONS, promoted);
     // Above the band only by what tenant 0 left unused
     pass = env.dram.beats_total > 0 && skipped > 0;
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      share[t] = env.dram.beats_total == 0 ? 0.0 :
-          100.0 * real'(env.dram.beats_by_tenant[t]) / real'(env.dram.beats_total);
-      $display("measure-churn-share: tenant %0d %0d beats, %.2f%%", t,
-               env.dram.beats_by_tenant[t], share[t]);
-    end
-    for (int t = 1; t < NUM_TENANTS; t++) begin
-      real ceiling = 25.0 * 1.05 + (share[0] < 25.0 ? 25.0 - share[0] : 0.0);
-      if (share[t] < 25.0 * 0.95 || share[t] > ceiling) pass = 1'b0;
-    end
+    if (!churn_shares(env, "measure-churn-share", share)) pass = 1'b0;
     $display("measure-churn-share: tenant 0 %0d promotions, %0d skipped at its quota", promoted,
              skipped);
     $display(

@@ -110,16 +110,7 @@ package tb_tests_scan_pkg;
     promotions = last.promotions - first.promotions;
     demotions = last.demotions - first.demotions;
     pass = env.dram.beats_total > 0 && promotions > 0 && demotions > 0;
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      share[t] = env.dram.beats_total == 0 ? 0.0 :
-          100.0 * real'(env.dram.beats_by_tenant[t]) / real'(env.dram.beats_total);
-      $display("measure-churn-promote: tenant %0d %0d beats, %.2f%%", t,
-               env.dram.beats_by_tenant[t], share[t]);
-    end
-    for (int t = 1; t < NUM_TENANTS; t++) begin
-      real ceiling = 25.0 * 1.05 + (share[0] < 25.0 ? 25.0 - share[0] : 0.0);
-      if (share[t] < 25.0 * 0.95 || share[t] > ceiling) pass = 1'b0;
-    end
+    if (!churn_shares(env, "measure-churn-promote", share)) pass = 1'b0;
     $display("measure-churn-promote: in the window tenant 0 had %0d promotions, %0d demotions, %0d promotions skipped, %0d demotions given up, %0d job errors",
              promotions, demotions, last.skipped - first.skipped, last.abandoned - first.abandoned,
              last.job_errors - first.job_errors);
