@@ -69,8 +69,8 @@ Units
        buffer, the table initialization
      - All features
    * - ``imc_hot``
-     - A 16-slot request table, the read address generator, a 64-beat buffer, the line encoder
-       and decoder, the write sequencer and the commit stage
+     - A 16-slot request table, a read address generator per tenant, a 128-beat buffer, the line
+       encoder and decoder, the write sequencer and the commit stage
      - All features
    * - ``imc_migrate``
      - An 8-entry park queue and two job engines, each with a 64-line buffer
@@ -370,19 +370,23 @@ Hot unit
 --------
 
 A looked-up request takes a slot of the request table in ``imc_hot``, which counts its beats, B
-responses and update responses until it is finished. Reads go through the address generator, which
-walks one request's line range at a time. A zero line goes to a zero-line queue, an exception
+responses and update responses until it is finished. Reads go through their tenant's address
+generator, which walks one request's line range at a time. A zero line goes to a zero-line queue, an exception
 becomes a one-beat read, and a run of stored slots becomes one burst of up to 16 beats, ending
-before the next zero line or exception. Reads are issued only with room for all their beats in the
-64-beat buffer, so R data needs no backpressure. A beat that finds the buffer empty goes straight
-to the head register, the slot is shifted out and decoded in two stages, and the line is written
+before the next zero line or exception. Each tenant has its own read and write path to the memory
+port, so a burst that waits for its tenant's turn there holds up no other tenant. Reads are issued
+only with room for all their beats in the 128-beat buffer, so R data needs no backpressure, and
+every tenant with nothing in use keeps room for one burst of its own. A beat that finds the buffer
+empty goes straight to the head register, the slot is shifted out and decoded in two stages, and the line is written
 into the read buffer.
 
 Writes go through the write sequencer, one request at a time, which holds its lines in a pool of
 eight entries while partial lines wait for their old contents. Encoded lines enter an eight-entry
 commit queue against credits, so the three-stage encoder does not need to stall. The commit stage
 gathers slot writes of one request that land in the same or the next beat into bursts of up to four
-beats. A line that needs an exception claim waits until its request has no other update
+beats, each in a write burst entry of its tenant. The entries are sent on the tenant's write
+path, and their beats go out in the order in which the port granted them. A line that needs an
+exception claim waits until its request has no other update
 outstanding, so the next response carrying that tag is the claim's. The encoding and the codec
 stages are in the Hot line codec document.
 
@@ -449,8 +453,11 @@ will use.
 Memory port
 -----------
 
-``imc_memport`` has four requesters (``SRC_XLAT``, ``SRC_ALLOC``, ``SRC_HOT``, ``SRC_MIGR``), four
-more read-only paths for the translation fills of each tenant, and 64 read and 32 write slots.
+``imc_memport`` serves four units (``SRC_XLAT``, ``SRC_ALLOC``, ``SRC_MIGR``, ``SRC_HOT``) on eleven
+read and seven write paths, and has 64 read and 32 write slots. The allocator and the migration
+engine have one read and one write path each. The translation cache has a read path for job fills,
+one for the fills of each tenant and a write path, and the hot unit has a read and a write path for
+each tenant, so the round robin always sees every tenant's data and fills side by side.
 Every path carries one traffic class, so a background burst held by the limiter never stands in
 front of a foreground request. The slot index is the AXI ID, so a returning beat or response finds its
 requester and context by ID alone. Slots are grouped by class: metadata slots for each tenant, job

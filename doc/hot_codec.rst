@@ -91,10 +91,29 @@ Port                    Dir     Meaning
 Use in the hot unit
 -------------------
 
-On the read side, an R beat that finds the beat buffer empty goes straight into the head
+The hot unit has its own read path and write path to the memory port for every tenant, so the
+port's round robin chooses between the tenants' data bursts, and a burst that waits for its
+tenant's turn holds up no other tenant's. Each tenant has an address generator that walks one of
+its requests at a time and owns the request register of its read path. An old line for a partial
+write waits in its tenant's old-line register and goes out on that tenant's path ahead of the
+tenant's next host burst. The write sequencer asks for an old line only when its tenant's
+old-line register is free, so its one request register never waits on a busy path. A new read
+that finds its tenant's generator idle is loaded in its acceptance cycle, as before, so an idle
+read reaches the memory port no later than with one generator.
+
+The generators share the beat buffer (128 beats) and 64 burst records, and one burst is issued
+per cycle, the generators taking turns. A burst is issued only when the buffer has room for all
+its beats, so R data needs no backpressure. A tenant with nothing in use may always issue. A
+tenant with beats or bursts in use takes more only while what is left still covers a 16-beat
+burst and one record for every other tenant with nothing in use. So a tenant's burst that waits
+at the port, or its beats at the DRAM, never keep another tenant from issuing, and a busy tenant
+can still keep a burst waiting at its path while earlier ones are in flight. That is what the
+round robin needs to apply the weights, because a tenant that drops its request loses its turn.
+
+An R beat that finds the beat buffer empty goes straight into the head
 register. The slot extract is a byte shift of the head beat by ``(i * S) mod 64`` and feeds the
 decoder directly, and the decoder output is the read buffer write. A beat behind others waits
-in the 64-beat buffer (a register-file macro), and the head then reads it one cycle ahead. Zero
+in the beat buffer (a register-file macro), and the head then reads it one cycle ahead. Zero
 lines wait in a four-entry queue and go through the decoder as 64 B slots of zeros in cycles
 with no beat. The lines a beat holds (from the first line of its burst or its slot boundary, up
 to the next boundary or the last line) are worked out as the beat arrives and kept with it, so
@@ -112,6 +131,15 @@ cycle ahead into a register, which keeps the arbiter off the path from the head 
 rules into the gather buffer. A head stays ready until it is applied, so the choice is still
 valid when it is used.
 
+Slot writes are gathered straight into a write burst entry, which holds up to four beats with
+their strobes. A tenant takes an entry when its first line opens a burst, so the choice among the
+tenant heads only names a tenant that can get an entry, and a gathered burst never waits for room.
+The oldest entry of each tenant drives the request register of the tenant's write path. When the
+port grants a path, the entry joins a grant-order queue, and the write data stream sends the beats
+of the entry at its head. The port takes write beats in grant order, so the two orders agree, and a
+burst that waits for its tenant's turn holds no other tenant's beats. An entry is freed by its last
+W beat.
+
 One tenant whose updates are held up must not take the resources that the others need, so the
 shared ones are split:
 
@@ -125,6 +153,9 @@ Write pool line entries (8)     One per tenant, the rest shared
 Commit credits (8)              One per tenant, the rest shared
 Write sequencer                 A request that has waited 16 cycles for a pool entry steps aside
                                 for another tenant's request and later resumes from its next line
+Beat buffer (128 beats)         16 beats for every tenant with nothing in use, the rest shared
+Burst records (64)              One for every tenant with nothing in use, the rest shared
+Write bursts (5)                One per tenant, one shared
 =============================== ==================================================================
 
 A tenant with one entry or credit in use takes another only while more are free than the tenants
@@ -173,9 +204,6 @@ Known limits
   outstanding. Later lines of the same tenant wait behind it for that time. Claims are rare (at
   most eight per page between relayouts), so we accepted the stall to avoid matching responses
   by line.
-- The hot unit has one read and one write path to the memory port for all tenants. A burst held
-  there for its tenant's turn in the port's round robin delays other tenants' bursts behind it.
-  The interface specification (Tenant isolation) counts this in its bounds.
 - The rule that a 16 B slot holding a 32 B header is a decode fault is not yet in the interface
   specification.
 - ``make test-hot`` runs the testbench from reset only. A run with the unit starting from a

@@ -819,17 +819,18 @@ request in the block, and let every other tenant either have its field updates h
 miss registers or have at most one request in the block. Its B follows the handshake that
 completes it (its AW or its last W beat, whichever is later) within
 
-  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1) + 8(2N\ :sub:`o` + 1) + W
+  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before, and N\ :sub:`o` is the largest grant bound of the other tenants. With all
-weights at 1 and no zero line this is 106,227 + R + W cycles. The fills cover the lookup and each
-field update whose entry was evicted in between. The hot unit sends the slot data of 16 lines in
-at most four bursts, and each can find up to two other tenants' bursts ahead of it on the hot
-unit's one write path to the memory port. Each of these bursts can also find one background grant
-cycle of its own tenant ahead of it, which is the factor of two. The constant covers the stages
-that all tenants share
-one line per cycle (the write sequencer and the encoder) and the pipelines. A write that overflows
+was a zero line before. With all weights at 1 and no zero line this is 46,699 + R + W cycles. The
+fills cover the lookup and each field update whose entry was evicted in between. The hot unit
+sends the slot data of 16 lines in at most four bursts on the write path of *t*, which carries
+no other tenant's bursts, and each burst can find one background grant cycle of its own tenant
+ahead of it, which is the factor of two. The hot unit holds a write buffer entry for every
+tenant, and the data of the bursts granted before it are already buffered, so another tenant's
+burst waiting for its own turn never holds up the bursts of *t*. The constant covers the stages
+that all tenants share one line per cycle (the write sequencer and the encoder) and the
+pipelines. A write that overflows
 its page and parks is not covered here, because it completes with its rewrite job, whose bound
 follows.
 

@@ -2,12 +2,15 @@ Memory port
 ===========
 
 The memory port (``imc_memport``) is the block's one AXI4 master towards the DRAM controller.
-Four requesters share it: the translation cache (``SRC_XLAT``), the allocator (``SRC_ALLOC``),
-the hot codec (``SRC_HOT``) and the migration engine (``SRC_MIGR``). Each has a read request
-channel, a write request channel, a write data stream, and read beats and write responses coming
-back without backpressure. The translation cache also has four read-only paths for the fills of
-each tenant (``SRC_FILL + t``), so the read channel has eight requesters and the write channel
-four. The port keeps 64 read slots and 32 write slots, and the slot index is
+Four units share it: the translation cache (``SRC_XLAT``), the allocator (``SRC_ALLOC``), the
+migration engine (``SRC_MIGR``) and the hot unit (``SRC_HOT``). A unit hands its requests over on
+one or more paths, each a requester of one channel with its own request signals. The allocator and
+the migration engine have one read and one write path each. The translation cache has a read path
+for job fills, a read path for the fills of each tenant (``SRC_FILL + t``) and a write path. The
+hot unit has a read path (``SRC_HOT_RD + t``) and a write path (``SRC_HOT_WR + t``) for each
+tenant. So the read channel has eleven requesters and the write channel seven. Each unit has one
+write data stream, and read beats and write responses come back without backpressure. The port
+keeps 64 read slots and 32 write slots, and the slot index is
 the AXI ID, so a returning beat or response finds its requester and context by ID alone. A request
 is issued only when a slot of its class (or a shared slot) is free, its tenant may spend in the
 deficit round robin, and, for background traffic, the limiter has room for its beats. At most one
@@ -31,8 +34,22 @@ Module                       Job
 Requester interface
 -------------------
 
-All requesters use the same signals, indexed by ``mem_src_e`` and, on the read channel only, by
-``SRC_FILL + t`` for the fill path of tenant *t*. The request payload is
+All requesters use the same signals, indexed by path. The write data streams are indexed by unit
+(``mem_src_e``). The paths are numbered as follows, with *t* the tenant:
+
+========================== ============ ============
+Path                       Read index   Write index
+========================== ============ ============
+Translation cache          0            0
+Allocator                  1            1
+Migration engine           2            2
+Fills of tenant *t*        3 + *t*
+Hot unit, tenant *t*       7 + *t*      3 + *t*
+========================== ============ ============
+
+The unit indices are ``SRC_XLAT`` = 0, ``SRC_ALLOC`` = 1, ``SRC_MIGR`` = 2 and ``SRC_HOT`` = 3, so
+the first three paths of each channel carry their unit's index, ``SRC_FILL`` is 3, ``SRC_HOT_RD``
+is 7 and ``SRC_HOT_WR`` is 3. The request payload is
 ``mem_req_t`` (address, ``len`` = beats - 1, tenant, class, background flag and a 16-bit context
 that comes back with every beat and response).
 
@@ -47,9 +64,9 @@ o_rdata           out   ``mem_rdata_t`` Context, beat number within the burst, l
 i_wr_valid[s]     in    1               Raised only when every beat can follow at once
 o_wr_ready[s]     out   1
 i_wr[s]           in    ``mem_req_t``
-i_wdata_valid[s]  in    1
-o_wdata_ready[s]  out   1               Asserted only for the burst at the head of AW order
-i_wdata[s]        in    ``mem_wdata_t`` Data, strobes, last
+i_wdata_valid[u]  in    1               Write data stream of unit u
+o_wdata_ready[u]  out   1               Asserted only for the burst at the head of AW order
+i_wdata[u]        in    ``mem_wdata_t`` Data, strobes, last
 o_b_valid[s]      out   1               No ready
 o_b               out   ``mem_bresp_t`` Context and resp
 i_weight[t]       in    4               DRR weight, where 0 counts as 1
@@ -60,9 +77,12 @@ o_cnt_wr_beats[t] out   1               One pulse per W beat of tenant t
 ================= ===== =============== ===========================================================
 
 Every burst is at most 16 beats (``MEM_BURST_MAX``), which an assertion checks at the request
-inputs. After a write is granted, the port takes exactly ``len + 1`` beats from that requester's
-data stream, in grant order across all writes. The requester's ``last`` flag must agree with that
-count (an assertion checks it). The AXI signals are listed in the interface specification.
+inputs. After a write is granted, the port takes exactly ``len + 1`` beats from the data stream
+of the path's unit, in grant order across all writes. The unit's ``last`` flag must agree with that
+count (an assertion checks it). The hot unit's four write paths share the stream ``SRC_HOT``, so
+the hot unit sends the beats of its bursts in the order in which the port granted its write paths.
+Every burst it offers already has all its beats in a buffer, so they are ready when the port
+asks for them. The AXI signals are listed in the interface specification.
 
 Slots and classes
 -----------------
@@ -123,8 +143,20 @@ for long.
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
 
-The choice is a tree of pairwise compares over the eight read requesters, which is shorter than
-a chain because every rank is unique.
+The choice is made in two levels, so that eleven read requesters need no deeper logic than
+eight did. The per-tenant paths (the fill path and the hot read path of each tenant on the read
+channel, the hot write path of each tenant on the write channel) belong to one tenant each and
+carry foreground requests only. Between two of them rules 1 and 2 alone decide, and within one
+tenant the fill path comes first by rule 4. So the first level picks one per-tenant candidate in
+a fixed order of the tenants that depends only on flops: the positive-deficit flags and the turn.
+The second level is a tree of pairwise compares over that winner and the paths of ``SRC_XLAT``,
+``SRC_ALLOC`` and ``SRC_MIGR``, which can carry requests of any tenant, so the tree has four
+leaves on either channel. Every rank is unique and the first level orders its paths as the full
+rank does, so the result is the one a single tree over all paths would give.
+
+For example, with tenant 2 at its turn and tenants 0 and 3 also in credit, the first level looks
+at the per-tenant candidates in the order 2, 3, 0, 1. If tenant 2 has only a hot read and tenant 3
+a fill ready, tenant 2's hot read goes on to meet the shared paths' candidates in the tree.
 
 Background turn
 ~~~~~~~~~~~~~~~
@@ -390,7 +422,7 @@ One room serves the background of all paths, so the bursts that happen to fit fi
 the room opens could keep another burst out for good. That holds within one tenant too: a stream
 of one-beat scanner lookups on the job-fill path can keep the room from ever draining far enough
 for the same tenant's 16-beat migration read. We therefore hand the room round the background
-paths when it runs short. A path is one requester on one channel, twelve in all, and only the
+paths when it runs short. A path is one requester on one channel, eighteen in all, and only the
 five background paths ever claim:
 
 * Path *p* becomes waiting (``wait_r[p]``) in a cycle in which it has a background request valid
@@ -428,12 +460,17 @@ Translation cache       Tenant fills, job fills (bg),      Each tenant's fills o
                         writes                             alone on ``SRC_XLAT``'s read path,
                                                            writes always foreground
 Allocator               List and record accesses for jobs  Background only
-Hot unit                Tenant data                        Foreground only
+Hot unit                Tenant data                        Foreground only, each tenant's reads
+                                                           and writes on their own paths
+                                                           (``SRC_HOT_RD + t``,
+                                                           ``SRC_HOT_WR + t``)
 Migration engine        Job data                           Background only
 ======================= ================================== =====================================
 
-The fill paths per tenant also keep one tenant's fill, waiting for its tenant's turn, from
-standing in front of another tenant's fill. Within the port the rank puts a tenant's foreground
+The per-tenant paths also keep one tenant's fill or data burst, waiting for its tenant's turn,
+from standing in front of another tenant's. They are also what lets the weights act on tenant
+data at all, because the round robin can only choose between requests that are offered at the
+same time. Within the port the rank puts a tenant's foreground
 requests before its background ones, except for one grant cycle in every K while its background
 turn is due (see `Background turn`_). So a foreground request of a tenant waits behind at most one
 background grant cycle of its own tenant, and a job's request behind at most K foreground grant
