@@ -60,8 +60,10 @@ package imc_pkg;
   localparam int MEM_USER_W = 5;
   localparam int NUM_MEM_SRC = 4;
   localparam int MEM_SRC_W = 2;
-  localparam int NUM_MEM_RD_SRC = NUM_MEM_SRC + NUM_TENANTS;
-  localparam int MEM_RD_SRC_W = 3;
+  localparam int NUM_MEM_RD_SRC = 3 + 2 * NUM_TENANTS;
+  localparam int MEM_RD_SRC_W = 4;
+  localparam int NUM_MEM_WR_SRC = 3 + NUM_TENANTS;
+  localparam int MEM_WR_SRC_W = 3;
   localparam int MEM_BURST_MAX = 16;
   localparam int BG_WINDOW = 4096;
   localparam int BG_SUBWINDOW = 256;
@@ -74,17 +76,22 @@ package imc_pkg;
   localparam int COUNTER_W = 64;
   localparam int USAGE_W = 36;
 
-  // Memory port requesters
+  // Memory port units, which also index the write data streams
   typedef enum logic [MEM_SRC_W-1:0] {
     SRC_XLAT  = 2'd0,
     SRC_ALLOC = 2'd1,
-    SRC_HOT   = 2'd2,
-    SRC_MIGR  = 2'd3
+    SRC_MIGR  = 2'd2,
+    SRC_HOT   = 2'd3
   } mem_src_e;
 
-  // Read-only requesters after mem_src_e: the translation fills of tenant t at
-  // SRC_FILL + t. The translation cache's own read path (SRC_XLAT) carries job fills only.
-  localparam int SRC_FILL = NUM_MEM_SRC;
+  // Request paths. The first three are the units other than the hot unit. Read paths then
+  // hold the translation fills of tenant t at SRC_FILL + t (SRC_XLAT carries job fills only)
+  // and the hot unit's reads of tenant t at SRC_HOT_RD + t, and write paths hold the hot
+  // unit's writes of tenant t at SRC_HOT_WR + t. Every hot write path sends its beats on the
+  // SRC_HOT stream.
+  localparam int SRC_FILL = 3;
+  localparam int SRC_HOT_RD = SRC_FILL + NUM_TENANTS;
+  localparam int SRC_HOT_WR = 3;
 
   typedef enum logic [1:0] {
     RESP_OKAY   = 2'd0,
