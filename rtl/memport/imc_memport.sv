@@ -1,4 +1,4 @@
-// Memory port: the AXI4 master to the DRAM controller. Eight read and four write
+// Memory port: the AXI4 master to the DRAM controller. Eleven read and seven write
 // requesters share 64 read and 32 write slots, split into reserved classes and a shared
 // pool, and the slot index is the AXI ID. One deficit round robin over tenants gates every
 // request on both channels, and a background limiter holds back bursts flagged bg beyond
@@ -11,20 +11,20 @@ module imc_memport
   input  logic i_clk,
   input  logic i_rst_n,
 
-  // Requesters, indexed by mem_src_e, and the fill paths from SRC_FILL on for reads
+  // Request paths, and the write data streams indexed by mem_src_e
   input  logic       [NUM_MEM_RD_SRC-1:0] i_rd_valid,
   output logic       [NUM_MEM_RD_SRC-1:0] o_rd_ready,
   input  mem_req_t   [NUM_MEM_RD_SRC-1:0] i_rd,
   output logic       [NUM_MEM_RD_SRC-1:0] o_rdata_valid,   // no ready; payload shared
   output mem_rdata_t                      o_rdata,
-  input  logic       [NUM_MEM_SRC-1:0] i_wr_valid,      // only when every beat can follow at once
-  output logic       [NUM_MEM_SRC-1:0] o_wr_ready,
-  input  mem_req_t   [NUM_MEM_SRC-1:0] i_wr,
-  input  logic       [NUM_MEM_SRC-1:0] i_wdata_valid,
-  output logic       [NUM_MEM_SRC-1:0] o_wdata_ready,
-  input  mem_wdata_t [NUM_MEM_SRC-1:0] i_wdata,
-  output logic       [NUM_MEM_SRC-1:0] o_b_valid,       // no ready; payload shared
-  output mem_bresp_t                   o_b,
+  input  logic       [NUM_MEM_WR_SRC-1:0] i_wr_valid,      // only when every beat can follow at once
+  output logic       [NUM_MEM_WR_SRC-1:0] o_wr_ready,
+  input  mem_req_t   [NUM_MEM_WR_SRC-1:0] i_wr,
+  input  logic       [   NUM_MEM_SRC-1:0] i_wdata_valid,
+  output logic       [   NUM_MEM_SRC-1:0] o_wdata_ready,
+  input  mem_wdata_t [   NUM_MEM_SRC-1:0] i_wdata,
+  output logic       [NUM_MEM_WR_SRC-1:0] o_b_valid,       // no ready; payload shared
+  output mem_bresp_t                      o_b,
 
   // AXI4 master
   output logic                   o_m_awvalid,
@@ -95,7 +95,7 @@ module imc_memport
   logic [NUM_TENANTS-1:0] rd_pending;
   logic [NUM_TENANTS-1:0] rd_issuable;
   logic wr_grant_valid;
-  logic [MEM_SRC_W-1:0] wr_grant_src;
+  logic [MEM_WR_SRC_W-1:0] wr_grant_src;
   logic [WR_SLOT_W-1:0] wr_grant_slot;
   mem_req_t wr_grant_req;
   logic [NUM_TENANTS-1:0] wr_pending;
@@ -109,11 +109,11 @@ module imc_memport
   logic [BG_USED_W-1:0] bg_room_all;
   logic claim_valid;
   logic [NUM_MEM_RD_SRC-1:0] rd_claim;
-  logic [NUM_MEM_SRC-1:0] wr_claim;
+  logic [NUM_MEM_WR_SRC-1:0] wr_claim;
 
   logic [NUM_TENANTS-1:0] bg_first;
   logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] rd_served;
-  logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0] wr_served;
+  logic [NUM_TENANTS-1:0][NUM_MEM_WR_SRC-1:0] wr_served;
   logic [NUM_TENANTS-1:0] fg_hold;
   logic [NUM_TENANTS-1:0] served_hold;
   logic [NUM_TENANTS-1:0] rd_bg_valid;
@@ -126,8 +126,8 @@ module imc_memport
   logic [NUM_TENANTS-1:0] wr_held_unserved;
   logic [NUM_MEM_RD_SRC-1:0] rd_path_bg;
   logic [NUM_MEM_RD_SRC-1:0] rd_path_wait;
-  logic [NUM_MEM_SRC-1:0] wr_path_bg;
-  logic [NUM_MEM_SRC-1:0] wr_path_wait;
+  logic [NUM_MEM_WR_SRC-1:0] wr_path_bg;
+  logic [NUM_MEM_WR_SRC-1:0] wr_path_wait;
 
   logic ar_ready;
   logic aw_ready;
@@ -228,7 +228,7 @@ module imc_memport
 
   imc_memport_issue #(
       .WRITE  (1'b1),
-      .NUM_SRC(NUM_MEM_SRC)
+      .NUM_SRC(NUM_MEM_WR_SRC)
   ) u_wr_issue (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -466,7 +466,7 @@ module imc_memport
     ));
   end
 
-  for (genvar src = 0; src < NUM_MEM_SRC; src++) begin : g_assert_wr
+  for (genvar src = 0; src < NUM_MEM_WR_SRC; src++) begin : g_assert_wr
     a_wr_burst :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid[src] |-> i_wr[src].len < MEM_LEN_W'(MEM_BURST_MAX));

@@ -29,7 +29,7 @@ module imc_memport_drr
 
   input  logic [MEM_RD_SRC_W-1:0] i_rd_src,
   input  logic                    i_rd_bg,
-  input  logic [MEM_SRC_W-1:0]    i_wr_src,
+  input  logic [MEM_WR_SRC_W-1:0] i_wr_src,
   input  logic                    i_wr_bg,
   input  logic [NUM_TENANTS-1:0]  i_bg_valid,
   input  logic [NUM_TENANTS-1:0]  i_unserved_valid,
@@ -40,7 +40,7 @@ module imc_memport_drr
 
   output logic [NUM_TENANTS-1:0]                     o_bg_first,
   output logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] o_rd_served,
-  output logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0]    o_wr_served
+  output logic [NUM_TENANTS-1:0][NUM_MEM_WR_SRC-1:0] o_wr_served
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
@@ -62,13 +62,13 @@ module imc_memport_drr
   logic advance;
   logic [MEM_RD_SRC_W-1:0] rd_src_r;
   logic rd_bg_r;
-  logic [MEM_SRC_W-1:0] wr_src_r;
+  logic [MEM_WR_SRC_W-1:0] wr_src_r;
   logic wr_bg_r;
   logic [NUM_TENANTS-1:0] bg_valid_r;
   logic [NUM_TENANTS-1:0][STREAK_W-1:0] streak_r;
   logic [NUM_TENANTS-1:0][STREAK_W-1:0] streak_nxt;
   logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] rd_served_r;
-  logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0] wr_served_r;
+  logic [NUM_TENANTS-1:0][NUM_MEM_WR_SRC-1:0] wr_served_r;
   logic [NUM_TENANTS-1:0] fg_cycle;
   logic [NUM_TENANTS-1:0] bg_cycle;
 

@@ -3,14 +3,17 @@
 // path holds the claim, and its tenant has deficit left or may still borrow. Tenants with
 // deficit left win over borrowers, then the turn tenant and the others in round robin
 // order, then foreground before background (turned round while the tenant's background
-// turn is due), unserved background paths before served ones, and metadata first.
+// turn is due), unserved background paths before served ones, and metadata first. The
+// per-tenant paths are ranked first among themselves in a tenant order taken from flops, and
+// their winner meets the shared paths in a four-leaf tree of pairwise compares.
 module imc_memport_issue
   import imc_pkg::*;
   import imc_memport_pkg::*;
 #(
     parameter bit WRITE = 1'b0,
-    parameter int NUM_SRC = NUM_MEM_SRC,
+    parameter int NUM_SRC = NUM_MEM_WR_SRC,
     localparam int SRC_W = $clog2(NUM_SRC),
+    localparam int PER_TENANT = (NUM_SRC - NUM_SHARED_PATHS) / NUM_TENANTS,
     localparam int NUM_SLOTS = WRITE ? NUM_WR_SLOTS : NUM_RD_SLOTS,
     localparam int SLOT_W = $clog2(NUM_SLOTS)
 ) (
@@ -55,6 +58,10 @@ module imc_memport_issue
 );
 
   localparam int RANK_W = 1 + TENANT_W + 3 + SRC_W;
+
+  if (NUM_SRC != NUM_SHARED_PATHS + PER_TENANT * NUM_TENANTS) begin : g_bad_paths
+    $error("paths after the shared ones must split evenly over the tenants");
+  end
 
   logic [NUM_SRC-1:0] slot_ok;
   logic [NUM_SRC-1:0] limit_ok;
@@ -118,6 +125,17 @@ module imc_memport_issue
   end
 
   // Per requester checks
+  // A per-tenant path takes its tenant from its index, which keeps the tenant field of the
+  // request off the candidate check. An assertion holds the field to the index.
+  logic [NUM_SRC-1:0][TENANT_W-1:0] path_tenant;
+
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      path_tenant[src] = (src < NUM_SHARED_PATHS) ? i_req[src].tenant :
+          TENANT_W'((src - NUM_SHARED_PATHS) % NUM_TENANTS);
+    end
+  end
+
   always_comb begin
     o_pending = '0;
     o_issuable = '0;
@@ -128,7 +146,7 @@ module imc_memport_issue
       logic [TENANT_W-1:0] distance;
       logic [TENANT_W-1:0] tenant;
       logic first;
-      tenant = i_req[src].tenant;
+      tenant = path_tenant[src];
       group = reserved_group(i_req[src].mclass, i_req[src].bg, tenant);
       slot_ok[src] = i_group_free[group] || i_group_free[GROUP_SHARED];
       slot[src] = i_group_free[group] ? i_group_slot[group] : i_group_slot[GROUP_SHARED];
@@ -162,24 +180,104 @@ module imc_memport_issue
     end
   end
 
-  // Lowest rank wins, in a tree of pairwise compares
-  // NUM_SRC must be a power of two. The ranks are unique because they end in the requester
-  // index, so the tree picks the same request as a linear search.
-  logic [NUM_SRC-1:0] node_valid[SRC_W+1];
-  logic [NUM_SRC-1:0][RANK_W-1:0] node_rank[SRC_W+1];
-  logic [NUM_SRC-1:0][SRC_W-1:0] node_src[SRC_W+1];
+  // Tenant order
+  // Per-tenant paths carry foreground only, so between two tenants the deficit flag and the
+  // distance from the turn decide, and both come from flops. ahead[t][u] is set when tenant u
+  // ranks before tenant t.
+  logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] ahead;
 
   always_comb begin
-    node_valid[0] = candidate;
-    node_rank[0]  = rank;
-    for (int src = 0; src < NUM_SRC; src++) begin
-      node_src[0][src] = SRC_W'(src);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      for (int u = 0; u < NUM_TENANTS; u++) begin
+        logic [TENANT_W:0] key_u;
+        logic [TENANT_W:0] key_t;
+        key_u = {!i_allow[u], TENANT_W'(u) - i_turn};
+        key_t = {!i_allow[t], TENANT_W'(t) - i_turn};
+        ahead[t][u] = key_u < key_t;
+      end
     end
-    for (int level = 1; level <= SRC_W; level++) begin
+  end
+
+  // First level, over the per-tenant paths
+  localparam int LOCAL_W = 1 + $clog2(PER_TENANT + 1);
+
+  logic [NUM_TENANTS-1:0] tenant_candidate;
+  logic [NUM_SRC-1:0] local_pick;
+  logic [NUM_SRC-1:0] local_grant;
+  logic local_valid;
+  logic [RANK_W-1:0] local_rank;
+  logic [SRC_W-1:0] local_src;
+
+  always_comb begin
+    tenant_candidate = '0;
+    local_pick = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      for (int j = 0; j < PER_TENANT; j++) begin
+        int src;
+        logic beaten;
+        logic [LOCAL_W-1:0] key_j;
+        src = NUM_SHARED_PATHS + j * NUM_TENANTS + t;
+        key_j = {i_req[src].mclass != CLASS_META, (LOCAL_W - 1)'(j)};
+        beaten = 1'b0;
+        for (int k = 0; k < PER_TENANT; k++) begin
+          int other;
+          logic [LOCAL_W-1:0] key_k;
+          other = NUM_SHARED_PATHS + k * NUM_TENANTS + t;
+          key_k = {i_req[other].mclass != CLASS_META, (LOCAL_W - 1)'(k)};
+          if (k != j && candidate[other] && key_k < key_j) begin
+            beaten = 1'b1;
+          end
+        end
+        local_pick[src] = candidate[src] && !beaten;
+        if (candidate[src]) begin
+          tenant_candidate[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    local_grant = '0;
+    local_rank = '0;
+    local_src = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      for (int j = 0; j < PER_TENANT; j++) begin
+        int src;
+        src = NUM_SHARED_PATHS + j * NUM_TENANTS + t;
+        local_grant[src] = local_pick[src] && tenant_candidate[t] &&
+            ((tenant_candidate & ahead[t]) == '0);
+        local_rank = local_rank | (local_grant[src] ? rank[src] : '0);
+        local_src = local_src | (local_grant[src] ? SRC_W'(src) : '0);
+      end
+    end
+  end
+
+  assign local_valid = tenant_candidate != '0;
+
+  // Second level, a tree over the shared paths and the first level's winner
+  // The ranks are unique because they end in the requester index, so the tree picks the same
+  // request as a linear search.
+  localparam int LEAVES = NUM_SHARED_PATHS + 1;
+  localparam int LEAF_W = $clog2(LEAVES);
+
+  logic [LEAVES-1:0] node_valid[LEAF_W+1];
+  logic [LEAVES-1:0][RANK_W-1:0] node_rank[LEAF_W+1];
+  logic [LEAVES-1:0][SRC_W-1:0] node_src[LEAF_W+1];
+
+  always_comb begin
+    for (int leaf = 0; leaf < NUM_SHARED_PATHS; leaf++) begin
+      node_valid[0][leaf] = candidate[leaf];
+      node_rank[0][leaf] = rank[leaf];
+      node_src[0][leaf] = SRC_W'(leaf);
+    end
+    node_valid[0][LEAVES-1] = local_valid;
+    node_rank[0][LEAVES-1] = local_rank;
+    node_src[0][LEAVES-1] = local_src;
+    for (int level = 1; level <= LEAF_W; level++) begin
       node_valid[level] = '0;
       node_rank[level]  = '0;
       node_src[level]   = '0;
-      for (int node = 0; node < (NUM_SRC >> level); node++) begin
+      for (int node = 0; node < (LEAVES >> level); node++) begin
         logic take_right;
         take_right = node_valid[level-1][2*node+1] && (!node_valid[level-1][2*node] ||
             node_rank[level-1][2*node+1] < node_rank[level-1][2*node]);
@@ -192,14 +290,55 @@ module imc_memport_issue
     end
   end
 
-  assign o_grant_valid = node_valid[SRC_W][0];
-  assign o_grant_src = node_src[SRC_W][0];
+  assign o_grant_valid = node_valid[LEAF_W][0];
+  assign o_grant_src = node_src[LEAF_W][0];
   assign o_grant = o_grant_valid ? NUM_SRC'(1) << o_grant_src : '0;
 
   assign o_grant_slot = slot[o_grant_src];
   assign o_grant_req = i_req[o_grant_src];
 
+  // Reference choice for the assertion below, a linear search over every candidate with the
+  // rank rebuilt from the request fields
+  function automatic logic [SRC_W:0] flat_choice(
+      input logic [NUM_SRC-1:0] valid, input mem_req_t [NUM_SRC-1:0] req,
+      input logic [NUM_TENANTS-1:0] allow, input logic [TENANT_W-1:0] turn,
+      input logic [NUM_TENANTS-1:0] bg_first,
+      input logic [NUM_TENANTS-1:0][NUM_SRC-1:0] served_set);
+    logic found;
+    logic [RANK_W-1:0] best_rank;
+    logic [SRC_W-1:0] best_src;
+    found = 1'b0;
+    best_rank = '0;
+    best_src = '0;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      logic [RANK_W-1:0] value;
+      logic [TENANT_W-1:0] tenant;
+      tenant = req[src].tenant;
+      value = {
+        !allow[tenant], tenant - turn, req[src].bg ^ bg_first[tenant],
+        req[src].bg && served_set[tenant][src], req[src].mclass != CLASS_META, SRC_W'(src)
+      };
+      if (valid[src] && (!found || value < best_rank)) begin
+        found = 1'b1;
+        best_rank = value;
+        best_src = SRC_W'(src);
+      end
+    end
+    return {found, best_src};
+  endfunction
+
   // Assertions
+  a_two_level_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    {o_grant_valid, o_grant_valid ? o_grant_src : SRC_W'(0)} ==
+      flat_choice(candidate, i_req, i_allow, i_turn, i_bg_first, i_served));
+
+  for (genvar src = NUM_SHARED_PATHS; src < NUM_SRC; src++) begin : g_assert_own
+    a_path_tenant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid[src] |-> i_req[src].tenant == path_tenant[src] && !i_req[src].bg);
+  end
+
   // A held copy that checks ready matches the request at the input, which stays unchanged
   // until it is granted.
   for (genvar src = 0; src < NUM_SRC; src++) begin : g_assert

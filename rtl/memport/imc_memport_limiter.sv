@@ -19,7 +19,7 @@ module imc_memport_limiter
     input logic [MEM_RD_SRC_W-1:0] i_rd_admit_src,
     input logic                    i_wr_admit,
     input logic [BEATS_W-1:0]      i_wr_admit_beats,
-    input logic [MEM_SRC_W-1:0]    i_wr_admit_src,
+    input logic [MEM_WR_SRC_W-1:0] i_wr_admit_src,
     input logic                    i_rd_beat,
     input logic                    i_wr_beat,
 
@@ -33,7 +33,7 @@ module imc_memport_limiter
 
     output logic                      o_claim_valid,
     output logic [NUM_MEM_RD_SRC-1:0] o_rd_claim,
-    output logic [NUM_MEM_SRC-1:0]    o_wr_claim
+    output logic [NUM_MEM_WR_SRC-1:0] o_wr_claim
 );
 
   localparam int ROOM_W = BG_USED_W + 1;
@@ -61,7 +61,7 @@ module imc_memport_limiter
   logic [BG_USED_W-1:0] room_all;
   logic [BG_USED_W-1:0] room_part;
   logic [MEM_RD_SRC_W-1:0] rd_admit_src_r;
-  logic [MEM_SRC_W-1:0] wr_admit_src_r;
+  logic [MEM_WR_SRC_W-1:0] wr_admit_src_r;
   logic [NUM_PATHS-1:0] admitted_path;
   logic [NUM_PATHS-1:0] wait_r;
   logic [NUM_PATHS-1:0] eligible;

@@ -40,8 +40,16 @@ package imc_memport_pkg;
   localparam int STREAK_W = $clog2(BG_EVERY);
 
   // Claim paths: the read requesters, then the write requesters
-  localparam int NUM_PATHS = NUM_MEM_RD_SRC + NUM_MEM_SRC;
+  localparam int NUM_PATHS = NUM_MEM_RD_SRC + NUM_MEM_WR_SRC;
   localparam int PATH_W = $clog2(NUM_PATHS);
+
+  // Paths of the units other than the hot unit, which any tenant may use. The paths after
+  // them belong to one tenant each, path NUM_SHARED_PATHS + j * NUM_TENANTS + t to tenant t.
+  localparam int NUM_SHARED_PATHS = 3;
+
+  function automatic logic [MEM_SRC_W-1:0] wr_stream(input logic [MEM_WR_SRC_W-1:0] path);
+    return (path < MEM_WR_SRC_W'(SRC_HOT_WR)) ? MEM_SRC_W'(path) : SRC_HOT;
+  endfunction
 
   function automatic int group_first(input bit write, input int group);
     int per_tenant;

@@ -1,7 +1,7 @@
 // W and B channels. Granted writes queue in AW order, and each one takes exactly
-// len+1 beats from its requester. W beats may go out ahead of their AW, as AXI4
+// len+1 beats from the data stream of its path's unit. W beats may go out ahead of their AW, as AXI4
 // allows, because a slave can wait for WVALID before it raises AWREADY. B responses are
-// looked up by BID and handed to the requester that owns the slot, which the B frees.
+// looked up by BID and handed to the path that owns the slot, which the B frees.
 module imc_memport_wr_path
   import imc_pkg::*;
   import imc_memport_pkg::*;
@@ -11,7 +11,7 @@ module imc_memport_wr_path
 
   input  logic                 i_alloc,
   input  logic [WR_SLOT_W-1:0] i_alloc_slot,
-  input  logic [MEM_SRC_W-1:0] i_alloc_src,
+  input  logic [MEM_WR_SRC_W-1:0] i_alloc_src,
   // verilator lint_off UNUSEDSIGNAL
   // The address and class are not needed once the request is granted.
   input  mem_req_t             i_alloc_req,
@@ -33,8 +33,8 @@ module imc_memport_wr_path
   input  logic [MEM_ID_W-1:0] i_m_bid,
   input  logic [1:0]          i_m_bresp,
 
-  output logic [NUM_MEM_SRC-1:0] o_b_valid,
-  output mem_bresp_t             o_b,
+  output logic [NUM_MEM_WR_SRC-1:0] o_b_valid,
+  output mem_bresp_t                o_b,
 
   output logic                 o_release,
   output logic [WR_SLOT_W-1:0] o_release_slot,
@@ -47,8 +47,9 @@ module imc_memport_wr_path
   localparam int ORDER_DEPTH = NUM_WR_SLOTS;
 
   typedef struct packed {
-    logic [MEM_SRC_W-1:0] src;
-    logic [MEM_LEN_W-1:0] len;
+    logic [MEM_SRC_W-1:0]    stream;
+    logic [MEM_WR_SRC_W-1:0] path;
+    logic [MEM_LEN_W-1:0]    len;
     logic [TENANT_W-1:0]  tenant;
     logic                 bg;
   } order_t;
@@ -62,8 +63,8 @@ module imc_memport_wr_path
   } wbeat_t;
 
   typedef struct packed {
-    logic [MEM_SRC_W-1:0] src;
-    logic [MEM_CTX_W-1:0] ctx;
+    logic [MEM_WR_SRC_W-1:0] path;
+    logic [MEM_CTX_W-1:0]    ctx;
   } wr_slot_t;
 
   order_t order_in;
@@ -93,7 +94,8 @@ module imc_memport_wr_path
 
   // AW order queue
   assign order_in = '{
-          src: i_alloc_src,
+          stream: wr_stream(i_alloc_src),
+          path: i_alloc_src,
           len: i_alloc_req.len,
           tenant: i_alloc_req.tenant,
           bg: i_alloc_req.bg
@@ -120,7 +122,7 @@ module imc_memport_wr_path
   always_comb begin
     o_wdata_ready = '0;
     if (order_valid && out_ready) begin
-      o_wdata_ready[order_head.src] = 1'b1;
+      o_wdata_ready[order_head.stream] = 1'b1;
     end
   end
 
@@ -140,8 +142,8 @@ module imc_memport_wr_path
           tenant: order_head.tenant,
           bg: order_head.bg,
           last: head_last,
-          strb: i_wdata[order_head.src].strb,
-          data: i_wdata[order_head.src].data
+          strb: i_wdata[order_head.stream].strb,
+          data: i_wdata[order_head.stream].data
       };
 
   imc_fifo #(
@@ -181,7 +183,7 @@ module imc_memport_wr_path
   // B channel
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      slot_r[i_alloc_slot] <= '{src: i_alloc_src, ctx: i_alloc_req.ctx};
+      slot_r[i_alloc_slot] <= '{path: i_alloc_src, ctx: i_alloc_req.ctx};
     end
   end
 
@@ -207,7 +209,7 @@ module imc_memport_wr_path
     if (!i_rst_n) begin
       o_b_valid <= '0;
     end else begin
-      o_b_valid <= bvalid_r ? NUM_MEM_SRC'(1) << slot.src : '0;
+      o_b_valid <= bvalid_r ? NUM_MEM_WR_SRC'(1) << slot.path : '0;
     end
   end
 
@@ -223,7 +225,10 @@ module imc_memport_wr_path
   // Assertions
   a_last_matches:
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> i_wdata[order_head.src].last == head_last);
+    take |-> i_wdata[order_head.stream].last == head_last);
+  a_head_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    order_valid |-> order_head.stream == wr_stream(order_head.path));
   a_bid_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_m_bvalid && ready_r |-> i_m_bid < MEM_ID_W'(NUM_WR_SLOTS));
