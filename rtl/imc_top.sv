@@ -231,21 +231,23 @@ module imc_top
   logic             resv_end_valid;
   logic [JOB_W-1:0] resv_end_job;
 
-  // Memory port requesters, indexed by mem_src_e, and the fill paths for reads
+  // Memory port request paths, and the write data streams indexed by mem_src_e
   logic       [NUM_MEM_RD_SRC-1:0] mem_rd_valid;
   logic       [NUM_MEM_RD_SRC-1:0] mem_rd_ready;
   mem_req_t   [NUM_MEM_RD_SRC-1:0] mem_rd;
   logic       [NUM_MEM_RD_SRC-1:0] mem_rdata_valid;
   mem_rdata_t                      mem_rdata;
   logic                            xlat_rdata_valid;
-  logic       [NUM_MEM_SRC-1:0] mem_wr_valid;
-  logic       [NUM_MEM_SRC-1:0] mem_wr_ready;
-  mem_req_t   [NUM_MEM_SRC-1:0] mem_wr;
-  logic       [NUM_MEM_SRC-1:0] mem_wdata_valid;
-  logic       [NUM_MEM_SRC-1:0] mem_wdata_ready;
-  mem_wdata_t [NUM_MEM_SRC-1:0] mem_wdata;
-  logic       [NUM_MEM_SRC-1:0] mem_b_valid;
-  mem_bresp_t                   mem_b;
+  logic                            hot_rdata_valid;
+  logic       [NUM_MEM_WR_SRC-1:0] mem_wr_valid;
+  logic       [NUM_MEM_WR_SRC-1:0] mem_wr_ready;
+  mem_req_t   [NUM_MEM_WR_SRC-1:0] mem_wr;
+  logic       [   NUM_MEM_SRC-1:0] mem_wdata_valid;
+  logic       [   NUM_MEM_SRC-1:0] mem_wdata_ready;
+  mem_wdata_t [   NUM_MEM_SRC-1:0] mem_wdata;
+  logic       [NUM_MEM_WR_SRC-1:0] mem_b_valid;
+  mem_bresp_t                      mem_b;
+  logic                            hot_b_valid;
 
   // Counter events
   logic [NUM_TENANTS-1:0] cnt_host_rd;
@@ -358,6 +360,8 @@ module imc_top
   // Translation
   assign xlat_rdata_valid = mem_rdata_valid[MEM_RD_SRC_W'(SRC_XLAT)] ||
       mem_rdata_valid[SRC_FILL+:NUM_TENANTS] != '0;
+  assign hot_rdata_valid = mem_rdata_valid[SRC_HOT_RD+:NUM_TENANTS] != '0;
+  assign hot_b_valid = mem_b_valid[SRC_HOT_WR+:NUM_TENANTS] != '0;
 
   imc_xlat u_xlat (
     .i_clk              (i_clk),
@@ -388,13 +392,13 @@ module imc_top
     .o_mem_rd           ({mem_rd[MEM_RD_SRC_W'(SRC_XLAT)], mem_rd[SRC_FILL+:NUM_TENANTS]}),
     .i_mem_rdata_valid  (xlat_rdata_valid),
     .i_mem_rdata        (mem_rdata),
-    .o_mem_wr_valid     (mem_wr_valid[SRC_XLAT]),
-    .i_mem_wr_ready     (mem_wr_ready[SRC_XLAT]),
-    .o_mem_wr           (mem_wr[SRC_XLAT]),
+    .o_mem_wr_valid     (mem_wr_valid[MEM_WR_SRC_W'(SRC_XLAT)]),
+    .i_mem_wr_ready     (mem_wr_ready[MEM_WR_SRC_W'(SRC_XLAT)]),
+    .o_mem_wr           (mem_wr[MEM_WR_SRC_W'(SRC_XLAT)]),
     .o_mem_wdata_valid  (mem_wdata_valid[SRC_XLAT]),
     .i_mem_wdata_ready  (mem_wdata_ready[SRC_XLAT]),
     .o_mem_wdata        (mem_wdata[SRC_XLAT]),
-    .i_mem_b_valid      (mem_b_valid[SRC_XLAT]),
+    .i_mem_b_valid      (mem_b_valid[MEM_WR_SRC_W'(SRC_XLAT)]),
     .i_mem_b            (mem_b),
     .i_way_mask         (way_mask),
     .i_map_base         (map_base),
@@ -435,18 +439,18 @@ module imc_top
     .o_rbuf_wr_tenant  (rbuf_wr_tenant[0]),
     .o_rbuf_wr_idx     (rbuf_wr_idx[0]),
     .o_rbuf_wr_data    (rbuf_wr_data[0]),
-    .o_mem_rd_valid    (mem_rd_valid[MEM_RD_SRC_W'(SRC_HOT)]),
-    .i_mem_rd_ready    (mem_rd_ready[MEM_RD_SRC_W'(SRC_HOT)]),
-    .o_mem_rd          (mem_rd[MEM_RD_SRC_W'(SRC_HOT)]),
-    .i_mem_rdata_valid (mem_rdata_valid[MEM_RD_SRC_W'(SRC_HOT)]),
+    .o_mem_rd_valid    (mem_rd_valid[SRC_HOT_RD+:NUM_TENANTS]),
+    .i_mem_rd_ready    (mem_rd_ready[SRC_HOT_RD+:NUM_TENANTS]),
+    .o_mem_rd          (mem_rd[SRC_HOT_RD+:NUM_TENANTS]),
+    .i_mem_rdata_valid (hot_rdata_valid),
     .i_mem_rdata       (mem_rdata),
-    .o_mem_wr_valid    (mem_wr_valid[SRC_HOT]),
-    .i_mem_wr_ready    (mem_wr_ready[SRC_HOT]),
-    .o_mem_wr          (mem_wr[SRC_HOT]),
+    .o_mem_wr_valid    (mem_wr_valid[SRC_HOT_WR+:NUM_TENANTS]),
+    .i_mem_wr_ready    (mem_wr_ready[SRC_HOT_WR+:NUM_TENANTS]),
+    .o_mem_wr          (mem_wr[SRC_HOT_WR+:NUM_TENANTS]),
     .o_mem_wdata_valid (mem_wdata_valid[SRC_HOT]),
     .i_mem_wdata_ready (mem_wdata_ready[SRC_HOT]),
     .o_mem_wdata       (mem_wdata[SRC_HOT]),
-    .i_mem_b_valid     (mem_b_valid[SRC_HOT]),
+    .i_mem_b_valid     (hot_b_valid),
     .i_mem_b           (mem_b),
     .o_idle            (hot_idle),
     .o_cnt_hot_line_rd (cnt_hot_line_rd),
@@ -541,13 +545,13 @@ module imc_top
     .o_mem_rd         (mem_rd[MEM_RD_SRC_W'(SRC_MIGR)]),
     .i_mem_rdata_valid(mem_rdata_valid[MEM_RD_SRC_W'(SRC_MIGR)]),
     .i_mem_rdata      (mem_rdata),
-    .o_mem_wr_valid   (mem_wr_valid[SRC_MIGR]),
-    .i_mem_wr_ready   (mem_wr_ready[SRC_MIGR]),
-    .o_mem_wr         (mem_wr[SRC_MIGR]),
+    .o_mem_wr_valid   (mem_wr_valid[MEM_WR_SRC_W'(SRC_MIGR)]),
+    .i_mem_wr_ready   (mem_wr_ready[MEM_WR_SRC_W'(SRC_MIGR)]),
+    .o_mem_wr         (mem_wr[MEM_WR_SRC_W'(SRC_MIGR)]),
     .o_mem_wdata_valid(mem_wdata_valid[SRC_MIGR]),
     .i_mem_wdata_ready(mem_wdata_ready[SRC_MIGR]),
     .o_mem_wdata      (mem_wdata[SRC_MIGR]),
-    .i_mem_b_valid    (mem_b_valid[SRC_MIGR]),
+    .i_mem_b_valid    (mem_b_valid[MEM_WR_SRC_W'(SRC_MIGR)]),
     .i_mem_b          (mem_b),
     .i_pause          (job_pause),
     .o_idle           (migrate_idle),
@@ -588,13 +592,13 @@ module imc_top
     .o_mem_rd           (mem_rd[MEM_RD_SRC_W'(SRC_ALLOC)]),
     .i_mem_rdata_valid  (mem_rdata_valid[MEM_RD_SRC_W'(SRC_ALLOC)]),
     .i_mem_rdata        (mem_rdata),
-    .o_mem_wr_valid     (mem_wr_valid[SRC_ALLOC]),
-    .i_mem_wr_ready     (mem_wr_ready[SRC_ALLOC]),
-    .o_mem_wr           (mem_wr[SRC_ALLOC]),
+    .o_mem_wr_valid     (mem_wr_valid[MEM_WR_SRC_W'(SRC_ALLOC)]),
+    .i_mem_wr_ready     (mem_wr_ready[MEM_WR_SRC_W'(SRC_ALLOC)]),
+    .o_mem_wr           (mem_wr[MEM_WR_SRC_W'(SRC_ALLOC)]),
     .o_mem_wdata_valid  (mem_wdata_valid[SRC_ALLOC]),
     .i_mem_wdata_ready  (mem_wdata_ready[SRC_ALLOC]),
     .o_mem_wdata        (mem_wdata[SRC_ALLOC]),
-    .i_mem_b_valid      (mem_b_valid[SRC_ALLOC]),
+    .i_mem_b_valid      (mem_b_valid[MEM_WR_SRC_W'(SRC_ALLOC)]),
     .i_mem_b            (mem_b),
     .i_rec_base         (rec_base),
     .i_ctrl_base        (ctrl_base),
