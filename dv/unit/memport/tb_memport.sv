@@ -2,8 +2,11 @@
 module tb_memport;
   import imc_pkg::*;
 
-  // Requesters 0 to 3 have both channels, the fill paths from SRC_FILL on read only
+  // Paths are indexed as at the port. Read and write path 3 + t both belong to tenant t (a
+  // fill and a hot write), and write paths stop at NUM_WR.
   localparam int NUM_SRC = NUM_MEM_RD_SRC;
+  localparam int NUM_WR = NUM_MEM_WR_SRC;
+  localparam int NUM_SHARED = imc_memport_pkg::NUM_SHARED_PATHS;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam logic [DRAM_ADDR_W-1:0] ERR_BIT = DRAM_ADDR_W'(1) << (DRAM_ADDR_W - 1);
 
@@ -20,9 +23,9 @@ module tb_memport;
   logic       [NUM_SRC-1:0] wr_valid;
   logic       [NUM_SRC-1:0] wr_ready;
   mem_req_t   [NUM_SRC-1:0] wr_req;
-  logic       [NUM_SRC-1:0] wdata_valid;
-  logic       [NUM_SRC-1:0] wdata_ready;
-  mem_wdata_t [NUM_SRC-1:0] wdata;
+  logic       [NUM_MEM_SRC-1:0] wdata_valid;
+  logic       [NUM_MEM_SRC-1:0] wdata_ready;
+  mem_wdata_t [NUM_MEM_SRC-1:0] wdata;
   logic       [NUM_SRC-1:0] b_valid;
   mem_bresp_t               bresp;
 
@@ -72,13 +75,13 @@ module tb_memport;
     .i_rd          (rd_req),
     .o_rdata_valid (rdata_valid),
     .o_rdata       (rdata),
-    .i_wr_valid    (wr_valid[NUM_MEM_SRC-1:0]),
-    .o_wr_ready    (wr_ready[NUM_MEM_SRC-1:0]),
-    .i_wr          (wr_req[NUM_MEM_SRC-1:0]),
-    .i_wdata_valid (wdata_valid[NUM_MEM_SRC-1:0]),
-    .o_wdata_ready (wdata_ready[NUM_MEM_SRC-1:0]),
-    .i_wdata       (wdata[NUM_MEM_SRC-1:0]),
-    .o_b_valid     (b_valid[NUM_MEM_SRC-1:0]),
+    .i_wr_valid    (wr_valid[NUM_WR-1:0]),
+    .o_wr_ready    (wr_ready[NUM_WR-1:0]),
+    .i_wr          (wr_req[NUM_WR-1:0]),
+    .i_wdata_valid (wdata_valid),
+    .o_wdata_ready (wdata_ready),
+    .i_wdata       (wdata),
+    .o_b_valid     (b_valid[NUM_WR-1:0]),
     .o_b           (bresp),
     .o_m_awvalid   (awvalid),
     .i_m_awready   (awready),
@@ -124,6 +127,9 @@ module tb_memport;
   int cfg_tenant[NUM_SRC];       // fixed tenant, or -1 for random
   int cfg_wr_tenant[NUM_SRC];    // tenant of writes when not -2, as cfg_tenant
   mem_class_e cfg_class[NUM_SRC];
+  mem_class_e cfg_wr_class[NUM_SRC];
+  int cfg_wr_len_max[NUM_SRC];   // length range of writes when above 0, else as reads
+  int cfg_wr_len_min[NUM_SRC];
   int cfg_bg_pct[NUM_SRC];
   int cfg_len_max[NUM_SRC];
   int cfg_len_min[NUM_SRC];
@@ -179,31 +185,39 @@ module tb_memport;
     logic [DRAM_ADDR_W-1:0] addr;
     int len;
     mem_user_t user;
+    int path;
   } granted_wr_t;
 
   granted_wr_t granted_wr[$];
 
   rd_track_t rd_out[NUM_SRC][int];
   wr_track_t wr_out[NUM_SRC][int];
-  mem_wdata_t wq[NUM_SRC][$];
+  mem_wdata_t wq[NUM_MEM_SRC][$];
   logic [MEM_CTX_W-1:0] next_ctx[NUM_SRC];
   int rd_done[NUM_SRC];
   int wr_done[NUM_SRC];
   int err_seen;
 
+  function automatic int stream_of(int path);
+    return (path < SRC_HOT_WR) ? path : int'(SRC_HOT);
+  endfunction
+
+  // Per-tenant paths never carry background
   function automatic mem_req_t make_req(int src, logic [MEM_CTX_W-1:0] ctx, bit write = 1'b0);
     mem_req_t req;
     int len_max;
+    int len_min;
     int tenant;
-    req.bg = chance(cfg_bg_pct[src]) != 0;
-    req.mclass = cfg_class[src];
+    req.bg = src < SRC_FILL && chance(cfg_bg_pct[src]) != 0;
+    req.mclass = write ? cfg_wr_class[src] : cfg_class[src];
     tenant = (write && cfg_wr_tenant[src] != -2) ? cfg_wr_tenant[src] : cfg_tenant[src];
     req.tenant = (tenant < 0) ? TENANT_W'($urandom_range(NUM_TENANTS - 1, 0)) : TENANT_W'(tenant);
-    len_max = cfg_len_max[src];
+    len_max = (write && cfg_wr_len_max[src] > 0) ? cfg_wr_len_max[src] : cfg_len_max[src];
+    len_min = (write && cfg_wr_len_max[src] > 0) ? cfg_wr_len_min[src] : cfg_len_min[src];
     if (req.bg && len_max > BG_BURST_MAX) len_max = BG_BURST_MAX;
     if (!req.bg && chance(cfg_long_pct) != 0) len_max = MEM_BURST_MAX;
-    req.len = MEM_LEN_W'($urandom_range(len_max - 1, (cfg_len_min[src] > len_max) ? len_max - 1 :
-                                        cfg_len_min[src] - 1));
+    req.len = MEM_LEN_W'($urandom_range(len_max - 1, (len_min > len_max) ? len_max - 1 :
+                                        len_min - 1));
     req.addr = {$urandom(), 6'd0};
     req.addr[DRAM_ADDR_W-1] = chance(cfg_err_pct) != 0;
     req.ctx = ctx;
@@ -214,8 +228,8 @@ module tb_memport;
     for (int src = 0; src < NUM_SRC; src++) begin
       rd_out[src].delete();
       wr_out[src].delete();
-      wq[src].delete();
     end
+    for (int stream = 0; stream < NUM_MEM_SRC; stream++) wq[stream].delete();
     rd_valid <= '0;
     wr_valid <= '0;
     wdata_valid <= '0;
@@ -249,6 +263,7 @@ module tb_memport;
           grant.len = int'(wr_req[src].len);
           grant.user = '{mclass: wr_req[src].mclass, bg: wr_req[src].bg,
                          tenant: wr_req[src].tenant};
+          grant.path = src;
           granted_wr.push_back(grant);
           track.addr = wr_req[src].addr;
           track.err = wr_req[src].addr[DRAM_ADDR_W-1];
@@ -258,10 +273,10 @@ module tb_memport;
             word.data = pattern(wr_req[src].addr, beat, 1'b1);
             word.strb = '1;
             word.last = (beat == int'(wr_req[src].len));
-            wq[src].push_back(word);
+            wq[stream_of(src)].push_back(word);
           end
         end
-        if ((!wr_valid[src] || wr_ready[src]) && traffic_on && src < NUM_MEM_SRC &&
+        if ((!wr_valid[src] || wr_ready[src]) && traffic_on && src < NUM_WR &&
             chance(cfg_wr_pct[src]) != 0) begin
           wr_req[src] <= make_req(src, next_ctx[src], 1'b1);
           wr_valid[src] <= 1'b1;
@@ -270,14 +285,16 @@ module tb_memport;
           wr_valid[src] <= 1'b0;
         end
 
-        if (wdata_valid[src] && wdata_ready[src]) begin
-          void'(wq[src].pop_front());
-        end
-        if (wq[src].size() != 0) begin
-          wdata[src] <= wq[src][0];
-          wdata_valid[src] <= 1'b1;
-        end else begin
-          wdata_valid[src] <= 1'b0;
+        if (src < NUM_MEM_SRC) begin
+          if (wdata_valid[src] && wdata_ready[src]) begin
+            void'(wq[src].pop_front());
+          end
+          if (wq[src].size() != 0) begin
+            wdata[src] <= wq[src][0];
+            wdata_valid[src] <= 1'b1;
+          end else begin
+            wdata_valid[src] <= 1'b0;
+          end
         end
 
         // returned read beats
@@ -356,6 +373,11 @@ module tb_memport;
   granted_wr_t written[$];
   int w_beat;
   int w_ahead_of_aw;
+  int hot_w_bursts;
+  int w_stream_switches;
+  int hot_tenant_switches;
+  int last_w_stream;
+  int last_hot_tenant;
 
   // Port monitors
   longint port_rd_beats[NUM_TENANTS];
@@ -484,6 +506,14 @@ module tb_memport;
           if (head.user.bg) bg_now++;
           if (aw_order.size() == 0) w_ahead_of_aw++;
           if (w_beat == head.len) begin
+            if (stream_of(head.path) == int'(SRC_HOT)) begin
+              hot_w_bursts++;
+              if (last_hot_tenant >= 0 && last_hot_tenant != int'(head.user.tenant))
+                hot_tenant_switches++;
+              last_hot_tenant = int'(head.user.tenant);
+            end
+            if (last_w_stream >= 0 && last_w_stream != stream_of(head.path)) w_stream_switches++;
+            last_w_stream = stream_of(head.path);
             w_beat = 0;
             written.push_back(head);
             void'(granted_wr.pop_front());
@@ -593,7 +623,7 @@ module tb_memport;
     end
     if (rst_n && dut.wr_grant_valid && dut.wr_grant_req.bg &&
         !dut.bg_first[dut.wr_grant_req.tenant]) begin
-      for (int src = 0; src < NUM_MEM_SRC; src++) begin
+      for (int src = 0; src < NUM_WR; src++) begin
         if (dut.u_wr_issue.candidate[src] && !wr_req[src].bg &&
             wr_req[src].tenant == dut.wr_grant_req.tenant) begin
           fail($sformatf("background write of tenant %0d granted over source %0d's foreground write",
@@ -681,7 +711,7 @@ module tb_memport;
           logic ready;
           logic granted;
           mem_req_t req;
-          if (write == 1 && src >= NUM_MEM_SRC) continue;
+          if (write == 1 && src >= NUM_WR) continue;
           valid = write ? wr_valid[src] : rd_valid[src];
           req = write ? wr_req[src] : rd_req[src];
           granted = valid && (write ? wr_ready[src] : rd_ready[src]);
@@ -713,7 +743,7 @@ module tb_memport;
       for (int src = 0; src < NUM_SRC; src++) begin
         for (int write = 0; write < 2; write++) begin
           int tenant;
-          if (write == 1 && src >= NUM_MEM_SRC) continue;
+          if (write == 1 && src >= NUM_WR) continue;
           tenant = int'(write ? wr_req[src].tenant : rd_req[src].tenant);
           if (!bg_ready[write][src] || bg_granted[tenant]) begin
             fg_run[write][src] = 0;
@@ -819,13 +849,22 @@ module tb_memport;
       cfg_len_max[src] = 4;
       cfg_len_min[src] = 1;
     end
+    for (int src = 0; src < NUM_SRC; src++) begin
+      cfg_wr_len_max[src] = 0;
+      cfg_wr_len_min[src] = 1;
+    end
     cfg_class[SRC_XLAT] = CLASS_META;
     cfg_class[SRC_ALLOC] = CLASS_META;
-    cfg_class[SRC_HOT] = CLASS_DATA;
     cfg_class[SRC_MIGR] = CLASS_MIGR;
+    cfg_wr_class[SRC_XLAT] = CLASS_META;
+    cfg_wr_class[SRC_ALLOC] = CLASS_META;
+    cfg_wr_class[SRC_MIGR] = CLASS_MIGR;
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       cfg_class[SRC_FILL+tenant] = CLASS_META;
       cfg_tenant[SRC_FILL+tenant] = tenant;
+      cfg_wr_class[SRC_HOT_WR+tenant] = CLASS_DATA;
+      cfg_class[SRC_HOT_RD+tenant] = CLASS_DATA;
+      cfg_tenant[SRC_HOT_RD+tenant] = tenant;
     end
     cfg_long_pct = 0;
     cfg_err_pct = 0;
@@ -837,6 +876,16 @@ module tb_memport;
     cfg_bg_lat_max = 0;
     cfg_meta_lat = 0;
     cfg_aw_after_w = 1'b0;
+  endtask
+
+  // Hot reads and writes of one tenant on its own paths
+  task automatic hot_traffic(int tenant, int rd_pct, int wr_pct, int len_min, int len_max);
+    cfg_rd_pct[SRC_HOT_RD+tenant] = rd_pct;
+    cfg_len_min[SRC_HOT_RD+tenant] = len_min;
+    cfg_len_max[SRC_HOT_RD+tenant] = len_max;
+    cfg_wr_pct[SRC_HOT_WR+tenant] = wr_pct;
+    cfg_wr_len_min[SRC_HOT_WR+tenant] = len_min;
+    cfg_wr_len_max[SRC_HOT_WR+tenant] = len_max;
   endtask
 
   // The tables are cleared at the falling edge, so no clocked block of this cycle still
@@ -905,9 +954,10 @@ module tb_memport;
     for (int src = 0; src < NUM_SRC; src++) begin
       cfg_rd_pct[src] = 30;
       cfg_wr_pct[src] = 20;
-      cfg_bg_pct[src] = (src == SRC_HOT || src >= SRC_FILL) ? 0 : 30;
-      cfg_len_max[src] = (src >= SRC_FILL) ? 1 : 8;
+      cfg_bg_pct[src] = (src >= SRC_FILL) ? 0 : 30;
+      cfg_len_max[src] = (src >= SRC_FILL && src < SRC_HOT_RD) ? 1 : 8;
     end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) hot_traffic(tenant, 30, 20, 1, 8);
     cfg_long_pct = 5;
     cfg_err_pct = 5;
     cfg_ready_pct = 70;
@@ -940,8 +990,7 @@ module tb_memport;
 
   task automatic phase_reserve(int cycles);
     quiet_all();
-    cfg_rd_pct[SRC_HOT] = 100;
-    cfg_len_max[SRC_HOT] = 2;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) hot_traffic(tenant, 100, 0, 1, 2);
     cfg_rd_pct[SRC_ALLOC] = 2;
     cfg_len_max[SRC_ALLOC] = 1;
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
@@ -971,13 +1020,15 @@ module tb_memport;
     longint tenant_beats[NUM_TENANTS];
     int weight_sum;
     quiet_all();
-    for (int src = 0; src < NUM_MEM_SRC; src++) begin
+    for (int src = 0; src < NUM_SHARED; src++) begin
       cfg_rd_pct[src] = 100;
       cfg_wr_pct[src] = wr_pct;
       cfg_tenant[src] = src;
       cfg_class[src] = CLASS_DATA;
+      cfg_wr_class[src] = CLASS_DATA;
       cfg_len_max[src] = 8;
     end
+    hot_traffic(NUM_TENANTS - 1, 100, wr_pct, 1, 8);
     cfg_lat_min = 30;
     cfg_lat_max = 60;
     weight = weights;
@@ -1014,9 +1065,7 @@ module tb_memport;
   task automatic phase_background(int cycles, int share);
     int bg_floor;
     quiet_all();
-    cfg_rd_pct[SRC_HOT] = 60;
-    cfg_wr_pct[SRC_HOT] = 30;
-    cfg_len_max[SRC_HOT] = 8;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) hot_traffic(tenant, 60, 30, 1, 8);
     cfg_rd_pct[SRC_MIGR] = 50;
     cfg_wr_pct[SRC_MIGR] = 50;
     cfg_bg_pct[SRC_MIGR] = 100;
@@ -1058,12 +1107,13 @@ module tb_memport;
     cfg_tenant[SRC_MIGR] = 0;
     cfg_bg_pct[SRC_MIGR] = 100;
     cfg_len_max[SRC_MIGR] = 16;
-    for (int src = SRC_XLAT; src <= SRC_HOT; src++) begin
+    for (int src = SRC_XLAT; src <= SRC_ALLOC; src++) begin
       cfg_rd_pct[src] = 100;
       cfg_tenant[src] = src + 1;
       cfg_class[src] = CLASS_DATA;
       cfg_len_max[src] = 8;
     end
+    hot_traffic(3, 100, 0, 1, 8);
     cfg_lat_min = 30;
     cfg_lat_max = 60;
     weight = {4'd3, 4'd2, 4'd1, 4'd4};
@@ -1102,7 +1152,7 @@ module tb_memport;
     if (rst_n && count_admits) begin
       for (int src = 0; src < NUM_SRC; src++) begin
         if (rd_valid[src] && rd_ready[src] && rd_req[src].bg) bg_rd_admits++;
-        if (src < NUM_MEM_SRC && wr_valid[src] && wr_ready[src] && wr_req[src].bg) bg_wr_admits++;
+        if (src < NUM_WR && wr_valid[src] && wr_ready[src] && wr_req[src].bg) bg_wr_admits++;
       end
     end
   end
@@ -1168,10 +1218,7 @@ module tb_memport;
   // would wait as long as the foreground lasts.
   task automatic phase_turn(int cycles, logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weights);
     quiet_all();
-    cfg_rd_pct[SRC_HOT] = 100;
-    cfg_wr_pct[SRC_HOT] = 100;
-    cfg_tenant[SRC_HOT] = 0;
-    cfg_len_max[SRC_HOT] = 8;
+    hot_traffic(0, 100, 100, 1, 8);
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       cfg_rd_pct[SRC_FILL+tenant] = 100;
       cfg_len_max[SRC_FILL+tenant] = 8;
@@ -1216,9 +1263,7 @@ module tb_memport;
     cfg_tenant[SRC_MIGR] = 0;
     cfg_len_min[SRC_MIGR] = 16;
     cfg_len_max[SRC_MIGR] = 16;
-    cfg_rd_pct[SRC_HOT] = 100;
-    cfg_tenant[SRC_HOT] = 0;
-    cfg_len_max[SRC_HOT] = 4;
+    hot_traffic(0, 100, 0, 1, 4);
     for (int tenant = 1; tenant < NUM_TENANTS; tenant++) begin
       cfg_rd_pct[SRC_FILL+tenant] = 100;
       cfg_len_max[SRC_FILL+tenant] = 4;
@@ -1252,13 +1297,10 @@ module tb_memport;
     cfg_tenant[SRC_MIGR] = 2;
     cfg_wr_tenant[SRC_MIGR] = 0;
     for (int src = SRC_XLAT; src <= SRC_MIGR; src++) begin
-      if (src == SRC_HOT) continue;
       cfg_bg_pct[src] = 100;
       cfg_len_max[src] = 16;
     end
-    cfg_rd_pct[SRC_HOT] = 100;
-    cfg_wr_pct[SRC_HOT] = 50;
-    cfg_len_max[SRC_HOT] = 8;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) hot_traffic(tenant, 100, 50, 1, 8);
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       cfg_rd_pct[SRC_FILL+tenant] = 100;
       cfg_len_max[SRC_FILL+tenant] = 4;
@@ -1277,6 +1319,62 @@ module tb_memport;
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       if (bg_grants[tenant] == 0) fail($sformatf("all bg: tenant %0d got no background", tenant));
     end
+  endtask
+
+  // Only the hot paths saturate, with 16-beat reads and writes at weights 1, 2, 3 and 4, while
+  // the other units' writes interleave on the W channel. Each tenant must get its weight's
+  // share of all beats within one point, and every hot W burst must carry the data of the
+  // hot write granted in its place.
+  task automatic phase_hot_paths(int cycles);
+    longint total;
+    longint tenant_beats[NUM_TENANTS];
+    int hot_bursts_start;
+    int switches_start;
+    int tenant_switches_start;
+    quiet_all();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) hot_traffic(tenant, 100, 100, 16, 16);
+    for (int src = 0; src < NUM_SHARED; src++) begin
+      cfg_wr_pct[src] = 3;
+      cfg_wr_len_max[src] = 4;
+    end
+    cfg_lat_min = 30;
+    cfg_lat_max = 60;
+    cfg_b_pct = 100;
+    weight = {4'd4, 4'd3, 4'd2, 4'd1};
+    bg_share = 13'd256;
+    traffic_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    clear_measure();
+    hot_bursts_start = hot_w_bursts;
+    switches_start = w_stream_switches;
+    tenant_switches_start = hot_tenant_switches;
+    measure_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    measure_on = 1'b0;
+    drain("hot paths");
+    total = 0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      tenant_beats[tenant] = port_rd_beats[tenant] + port_wr_beats[tenant];
+      total += tenant_beats[tenant];
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      real share;
+      real expected;
+      share = 100.0 * real'(tenant_beats[tenant]) / real'(total);
+      expected = 10.0 * real'(tenant + 1);
+      $display("hot paths: tenant %0d weight %0d beats %0d (read %0d, write %0d) share %0.2f%%",
+               tenant, weight[tenant], tenant_beats[tenant], port_rd_beats[tenant],
+               port_wr_beats[tenant], share);
+      if (share < expected - 1.0 || share > expected + 1.0)
+        fail($sformatf("hot paths: tenant %0d share %0.2f%% outside %0.2f%% +- 1", tenant, share,
+                       expected));
+    end
+    $display("hot paths: %0d beats in %0d cycles, %0d hot W bursts, %0d changes of stream, %0d of hot tenant",
+             total, cycles, hot_w_bursts - hot_bursts_start, w_stream_switches - switches_start,
+             hot_tenant_switches - tenant_switches_start);
+    if (hot_w_bursts == hot_bursts_start || w_stream_switches == switches_start ||
+        hot_tenant_switches == tenant_switches_start)
+      fail("hot paths: hot W bursts of several tenants did not interleave with other units' writes");
   endtask
 
   task automatic phase_reset_mid(int cycles);
@@ -1299,9 +1397,9 @@ module tb_memport;
     rd_req[SRC_XLAT] <= make_req(SRC_XLAT, next_ctx[SRC_XLAT]);
     rd_valid[SRC_XLAT] <= 1'b1;
     next_ctx[SRC_XLAT] = next_ctx[SRC_XLAT] + 1'b1;
-    wr_req[SRC_HOT] <= make_req(SRC_HOT, next_ctx[SRC_HOT]);
-    wr_valid[SRC_HOT] <= 1'b1;
-    next_ctx[SRC_HOT] = next_ctx[SRC_HOT] + 1'b1;
+    wr_req[SRC_HOT_WR] <= make_req(SRC_HOT_WR, next_ctx[SRC_HOT_WR], 1'b1);
+    wr_valid[SRC_HOT_WR] <= 1'b1;
+    next_ctx[SRC_HOT_WR] = next_ctx[SRC_HOT_WR] + 1'b1;
     @(posedge clk);
     drain("reset");
     $display("reset: traffic reset mid-flight, first requests after reset completed");
@@ -1319,8 +1417,13 @@ module tb_memport;
       meta_valid_since[src] = -1;
       rd_req[src] = '0;
       wr_req[src] = '0;
-      wdata[src] = '0;
     end
+    wdata = '0;
+    hot_w_bursts = 0;
+    w_stream_switches = 0;
+    hot_tenant_switches = 0;
+    last_w_stream = -1;
+    last_hot_tenant = -1;
     rid = '0;
     rdata_bus = '0;
     rresp = '0;
@@ -1386,6 +1489,10 @@ module tb_memport;
       phase_all_bg(40_000, {4'd1, 4'd1, 4'd1, 4'd1});
       do_reset(4);
       phase_all_bg(40_000, {4'd2, 4'd7, 4'd0, 4'd3});
+      do_reset(4);
+    end
+    if (only == "all" || only == "hot_paths") begin
+      phase_hot_paths(20_000);
       do_reset(4);
     end
     if (only == "all" || only == "reset") begin
