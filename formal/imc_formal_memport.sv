@@ -3,16 +3,16 @@
 module imc_formal_memport (
     input wire clk,
 
-    input wire [7:0]      rd_valid,
-    input wire [7:0][1:0] rd_tenant,
-    input wire [7:0][1:0] rd_class,
-    input wire [7:0]      rd_bg,
-    input wire [7:0][3:0] rd_len,
-    input wire [3:0]      wr_valid,
-    input wire [3:0][1:0] wr_tenant,
-    input wire [3:0][1:0] wr_class,
-    input wire [3:0]      wr_bg,
-    input wire [3:0][3:0] wr_len,
+    input wire [10:0]      rd_valid,
+    input wire [10:0][1:0] rd_tenant,
+    input wire [10:0][1:0] rd_class,
+    input wire [10:0]      rd_bg,
+    input wire [10:0][3:0] rd_len,
+    input wire [6:0]       wr_valid,
+    input wire [6:0][1:0]  wr_tenant,
+    input wire [6:0][1:0]  wr_class,
+    input wire [6:0]       wr_bg,
+    input wire [6:0][3:0]  wr_len,
 
     input wire        ar_room,
     input wire        aw_room,
@@ -21,11 +21,12 @@ module imc_formal_memport (
     input wire [13:0] bg_rd_room,
     input wire [13:0] bg_wr_room,
     input wire        claim_valid,
-    input wire [3:0]  claim_path
+    input wire [4:0]  claim_path
 );
 
-  localparam RD_SRC = 8;
-  localparam WR_SRC = 4;
+  localparam RD_SRC = 11;
+  localparam WR_SRC = 7;
+  localparam SHARED_PATHS = 3;
   localparam SHARED_GROUP = 6;
 
   // Beats per unit of weight, debt limit and longest burst, as the shell is read
@@ -112,8 +113,8 @@ module imc_formal_memport (
 `endif
   end
 
-  wire [7:0] rd_ready;
-  wire [3:0] wr_ready;
+  wire [10:0] rd_ready;
+  wire [6:0] wr_ready;
   wire [3:0][12:0] deficit;
   wire [1:0] turn;
   wire refill;
@@ -128,11 +129,11 @@ module imc_formal_memport (
   wire [3:0] fg_hold;
   wire [3:0] served_hold;
   wire [3:0][1:0] streak;
-  wire [7:0] rd_served;
-  wire [3:0] wr_served;
+  wire [10:0] rd_served;
+  wire [6:0] wr_served;
   wire held_mismatch;
   wire [3:0] fg_cycle;
-  wire [11:0] held_same;
+  wire [17:0] held_same;
 
   imc_formal_memport_shell dut (
       .i_clk             (clk),
@@ -189,15 +190,26 @@ module imc_formal_memport (
       assume(wr_class[s] != 2'd3 && wr_len[s] < BURST);
     end
     if (init) assume(rd_valid == 0 && wr_valid == 0);
-    assume(claim_path < 4'd12);
+    assume(claim_path < 5'd18);
+  end
+
+  // The paths after the shared ones belong to one tenant each and carry foreground only, as the
+  // memory port requires
+  always @* begin
+    for (s = SHARED_PATHS; s < RD_SRC; s = s + 1) begin
+      assume(rd_tenant[s] == (s - SHARED_PATHS) % 4 && !rd_bg[s]);
+    end
+    for (s = SHARED_PATHS; s < WR_SRC; s = s + 1) begin
+      assume(wr_tenant[s] == s - SHARED_PATHS && !wr_bg[s]);
+    end
   end
 
   // A request that is not granted stays, unchanged, as the memory port requires of its
   // requesters
-  reg [7:0] rd_kept;
-  reg [3:0] wr_kept;
-  reg [7:0][10:0] rd_kept_req;
-  reg [3:0][10:0] wr_kept_req;
+  reg [10:0] rd_kept;
+  reg [6:0] wr_kept;
+  reg [10:0][10:0] rd_kept_req;
+  reg [6:0][10:0] wr_kept_req;
   always @(posedge clk) begin
     rd_kept <= rd_valid & ~rd_ready;
     wr_kept <= wr_valid & ~wr_ready;
@@ -252,7 +264,7 @@ module imc_formal_memport (
           (wr_group_free[group(wr_tenant[s], wr_class[s], wr_bg[s])] ||
            wr_group_free[SHARED_GROUP]) &&
           (!wr_bg[s] || ({10'd0, wr_len[s]} + 14'd1 <= bg_wr_room &&
-                         (!claim_valid || claim_path == s + 8)))) begin
+                         (!claim_valid || claim_path == s + RD_SRC)))) begin
         ready = 1'b1;
       end
       if (wr_valid[s] && wr_ready[s]) granted_to[wr_tenant[s]] = 1'b1;
@@ -263,7 +275,7 @@ module imc_formal_memport (
 
   // A background request of the watched tenant on the watched path that stays ready, and the
   // foreground grant cycles of the tenant meanwhile
-  (* anyconst *) reg [3:0] watched_path;
+  (* anyconst *) reg [4:0] watched_path;
   reg path_ready;
   reg [3:0] bg_granted_to;
   always @* begin
@@ -279,10 +291,10 @@ module imc_formal_memport (
       if (rd_valid[s] && rd_ready[s] && rd_bg[s]) bg_granted_to[rd_tenant[s]] = 1'b1;
     end
     for (s = 0; s < WR_SRC; s = s + 1) begin
-      if (watched_path == s + 8 && wr_valid[s] && wr_bg[s] && wr_tenant[s] == watched && aw_room &&
+      if (watched_path == s + RD_SRC && wr_valid[s] && wr_bg[s] && wr_tenant[s] == watched && aw_room &&
           (wr_group_free[group(wr_tenant[s], wr_class[s], wr_bg[s])] ||
            wr_group_free[SHARED_GROUP]) &&
-          {10'd0, wr_len[s]} + 14'd1 <= bg_wr_room && (!claim_valid || claim_path == s + 8)) begin
+          {10'd0, wr_len[s]} + 14'd1 <= bg_wr_room && (!claim_valid || claim_path == s + RD_SRC)) begin
         path_ready = 1'b1;
       end
       if (wr_valid[s] && wr_ready[s] && wr_bg[s]) bg_granted_to[wr_tenant[s]] = 1'b1;
@@ -396,7 +408,7 @@ module imc_formal_memport (
   // followed by a wait below N, and the request held from its second cycle on
   always @* begin
     if (!init) begin
-      assume(watched_path < 4'd12);
+      assume(watched_path < 5'd18);
       assert(fg_cycles <= 4'd4);
       assert(watched_streak == 2'd3 || fg_cycles <= {2'd0, watched_streak} + watched_pending);
       assert({4'd0, bg_waited} <= fg_cycles * bound + waited);

@@ -16,12 +16,12 @@ module imc_formal_memport_shell
     input  logic [NUM_MEM_RD_SRC-1:0]               i_rd_bg,
     input  logic [NUM_MEM_RD_SRC-1:0][         3:0] i_rd_len,
     output logic [NUM_MEM_RD_SRC-1:0]               o_rd_ready,
-    input  logic [   NUM_MEM_SRC-1:0]               i_wr_valid,
-    input  logic [   NUM_MEM_SRC-1:0][TENANT_W-1:0] i_wr_tenant,
-    input  logic [   NUM_MEM_SRC-1:0][         1:0] i_wr_class,
-    input  logic [   NUM_MEM_SRC-1:0]               i_wr_bg,
-    input  logic [   NUM_MEM_SRC-1:0][         3:0] i_wr_len,
-    output logic [   NUM_MEM_SRC-1:0]               o_wr_ready,
+    input  logic [   NUM_MEM_WR_SRC-1:0]               i_wr_valid,
+    input  logic [   NUM_MEM_WR_SRC-1:0][TENANT_W-1:0] i_wr_tenant,
+    input  logic [   NUM_MEM_WR_SRC-1:0][         1:0] i_wr_class,
+    input  logic [   NUM_MEM_WR_SRC-1:0]               i_wr_bg,
+    input  logic [   NUM_MEM_WR_SRC-1:0][         3:0] i_wr_len,
+    output logic [   NUM_MEM_WR_SRC-1:0]               o_wr_ready,
 
     input logic                  i_ar_room,
     input logic                  i_aw_room,
@@ -52,14 +52,14 @@ module imc_formal_memport_shell
     output logic [   NUM_TENANTS-1:0]               o_served_hold,
     output logic [   NUM_TENANTS-1:0][STREAK_W-1:0] o_streak,
     output logic [NUM_MEM_RD_SRC-1:0]               o_rd_served,
-    output logic [   NUM_MEM_SRC-1:0]               o_wr_served,
+    output logic [   NUM_MEM_WR_SRC-1:0]               o_wr_served,
     output logic                                    o_held_mismatch,
     output logic [   NUM_TENANTS-1:0]               o_fg_cycle,
     output logic [     NUM_PATHS-1:0]               o_held_same
 );
 
   mem_req_t [NUM_MEM_RD_SRC-1:0] rd_req;
-  mem_req_t [NUM_MEM_SRC-1:0] wr_req;
+  mem_req_t [NUM_MEM_WR_SRC-1:0] wr_req;
   logic rd_grant_valid;
   mem_req_t rd_grant_req;
   logic [NUM_TENANTS-1:0] rd_pending;
@@ -72,14 +72,14 @@ module imc_formal_memport_shell
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
   logic [NUM_MEM_RD_SRC-1:0] rd_grant;
-  logic [NUM_MEM_SRC-1:0] wr_grant;
+  logic [NUM_MEM_WR_SRC-1:0] wr_grant;
   logic [MEM_RD_SRC_W-1:0] rd_grant_src;
-  logic [MEM_SRC_W-1:0] wr_grant_src;
+  logic [MEM_WR_SRC_W-1:0] wr_grant_src;
   logic [NUM_MEM_RD_SRC-1:0] rd_claim;
-  logic [NUM_MEM_SRC-1:0] wr_claim;
+  logic [NUM_MEM_WR_SRC-1:0] wr_claim;
   logic [NUM_TENANTS-1:0] bg_first;
   logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] rd_served;
-  logic [NUM_TENANTS-1:0][NUM_MEM_SRC-1:0] wr_served;
+  logic [NUM_TENANTS-1:0][NUM_MEM_WR_SRC-1:0] wr_served;
   logic [NUM_TENANTS-1:0] fg_hold;
   logic [NUM_TENANTS-1:0] served_hold;
   logic [NUM_TENANTS-1:0] rd_bg_valid;
@@ -115,7 +115,7 @@ module imc_formal_memport_shell
           ctx: '0
       };
     end
-    for (int src = 0; src < NUM_MEM_SRC; src++) begin
+    for (int src = 0; src < NUM_MEM_WR_SRC; src++) begin
       wr_req[src] = '{
           addr: '0,
           len: MEM_LEN_W'(i_wr_len[src]),
@@ -168,7 +168,7 @@ module imc_formal_memport_shell
 
   imc_memport_issue #(
       .WRITE  (1'b1),
-      .NUM_SRC(NUM_MEM_SRC)
+      .NUM_SRC(NUM_MEM_WR_SRC)
   ) u_wr_issue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -258,7 +258,7 @@ module imc_formal_memport_shell
     for (int src = 0; src < NUM_MEM_RD_SRC; src++) begin
       o_rd_served[src] = rd_served[i_rd_tenant[src]][src];
     end
-    for (int src = 0; src < NUM_MEM_SRC; src++) begin
+    for (int src = 0; src < NUM_MEM_WR_SRC; src++) begin
       o_wr_served[src] = wr_served[i_wr_tenant[src]][src];
     end
   end
@@ -272,7 +272,7 @@ module imc_formal_memport_shell
           reserved_group(mem_class_e'(i_rd_class[src]), i_rd_bg[src], i_rd_tenant[src]) &&
           u_rd_issue.held_beats_r[src] == BEATS_W'(i_rd_len[src]) + 1'b1;
     end
-    for (int src = 0; src < NUM_MEM_SRC; src++) begin
+    for (int src = 0; src < NUM_MEM_WR_SRC; src++) begin
       o_held_same[NUM_MEM_RD_SRC+src] = u_wr_issue.held_r[src] && !u_wr_issue.granted_r[src] &&
           i_wr_valid[src] && i_wr_bg[src] && u_wr_issue.held_tenant_r[src] == i_wr_tenant[src] &&
           u_wr_issue.held_group_r[src] ==

@@ -5,7 +5,7 @@ module imc_memport_props
   import imc_memport_pkg::*;
 #(
     parameter int RD_SRC = NUM_MEM_RD_SRC,
-    parameter int WR_SRC = NUM_MEM_SRC,
+    parameter int WR_SRC = NUM_MEM_WR_SRC,
     // Longest read or write latency of the testbench's DRAM model (1,500 + 1,500 cycles for a
     // write), rounded up
     parameter int DRAM_LATENCY = 4096
