@@ -344,15 +344,16 @@ limiter room and finds no other path holding the claim. The queue's room is what
 gives the arbiter, since a granted request goes into the two-entry AR or AW queue.
 
 The proof runs on the arbiter of ``imc_memport``: both channels' request selection
-(``imc_memport_issue``, with the product's eight read and four write requesters) and the deficit
+(``imc_memport_issue``, with the product's eleven read and seven write paths) and the deficit
 round robin (``imc_memport_drr``) with the background turn and the served set, wired as in
 ``imc_memport``. Free slots, queue room, the limiter's room of each channel and the limiter's
-claim (whether one is held, and by which of the twelve paths) are free inputs every cycle. That
+claim (whether one is held, and by which of the eighteen paths) are free inputs every cycle. That
 covers every behaviour of the slot pools, the queues and the limiter, so the proof holds at every
 background share and every sequence of claims, which enter the property only through readiness.
-The requests of all twelve requesters are free, of any tenant, class, background flag and
-length, but a request that is not granted stays unchanged in the next cycle, as the requester
-interface requires (and ``imc_memport`` asserts). The issue stages keep registered copies of the
+The requests of all eighteen paths are free, of any class and length, and those of the three
+shared paths also of any tenant and background flag. A per-tenant path carries foreground
+requests of its own tenant only, and a request that is not granted stays unchanged in the next
+cycle, as the requester interface requires (and ``imc_memport`` asserts both). The issue stages keep registered copies of the
 held background requests for the turn and the served set, and those copies stand for the request
 at the input only under that rule.
 
@@ -457,13 +458,14 @@ Assumptions:
   the specification states the bound for unchanged weights.
 * Every request has a class of the three defined and at most L beats.
 * A request that is not granted is raised again in the next cycle with the same tenant, class,
-  background flag and length. The claim names one of the twelve paths.
+  background flag and length. The claim names one of the eighteen paths.
+* A request on a per-tenant path carries that path's tenant and no background flag.
 
-With the turn, the served set, the claim and the background bound in, ``python3 formal/run.py
---only grant`` proved ``small_any`` by k-induction in 221 s (step 5), and F4 and F6 gave their
-counterexamples in the base case after 79 s (step 4) and 121 s (step 5), with two runs at a time
-on a loaded machine. An earlier run of ``--only grant grant-cover`` on the same harness reached
-every cover of ``small_cover`` in 156 s. The rest of ``make formal`` and the other tasks of the
+With the eleven read and seven write paths and the two-level choice, ``python3 formal/run.py
+--only grant grant-cover`` proved ``small_any`` by k-induction in 199 s (step 5), reached every
+cover of ``small_cover`` in 99 s, and F4 and F6 gave their counterexamples in the base case after
+79 s (step 4) and 121 s (step 5), with two runs at a time on a loaded machine (317 s of wall clock
+in all). The rest of ``make formal`` and the other tasks of the
 table above were not run again after the turn was added. F6 saturates the streak one short of
 K - 1, so the turn never comes, and breaks the lemma on foreground cycles in cycle 5. A copy with
 ``bg_first`` tied low instead breaks the same lemma only in cycle 6, beyond the base case's depth

@@ -142,6 +142,11 @@ for long.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
+That needs each tenant to keep its paths valid while the port is busy, which takes multi-line
+bursts. Single-line reads cannot do it, because each one holds one of the hot unit's 16 request
+slots for about R + 8 cycles, so all of them together offer about 16 / (R + 8) beats per cycle
+(0.22 at R = 64). With such traffic the port is not the bottleneck and every tenant gets what it
+asks for.
 
 The choice is made in two levels, so that eleven read requesters need no deeper logic than
 eight did. The per-tenant paths (the fill path and the hot read path of each tenant on the read
@@ -498,8 +503,12 @@ Both figures are checked on every read by ``make test-memport``, which fails on 
 takes longer. An idle read therefore spends 2 cycles in the memory port, one on its way to AR
 and one on the way back.
 
-Granted writes enter an AW-order queue (32 entries, one per write slot). The burst at its head
-takes its beats from its requester's stream into a two-entry W queue. W data can go out before
+Granted writes enter an AW-order queue (32 entries, one per write slot). Each entry holds the
+write's path, which the B response is routed to, and its unit's data stream. The burst at the
+head takes its beats from that stream into a two-entry W queue, so ``o_wdata_ready[SRC_HOT]`` is
+asserted only while a hot write of some tenant is at the head. The hot unit's four write paths
+share the one stream, and the order of the queue is the grant order that the hot unit follows for
+its beats. W data can go out before
 its AW has been accepted, as AXI4 allows, because a DRAM controller may wait for WVALID before it
 raises AWREADY. B responses are registered, looked up by BID and handed on, and free the slot.
 Responses pass through unchanged, so an SLVERR or DECERR reaches the requester with the context
@@ -526,12 +535,15 @@ Verification
 ------------
 
 ``tb_memport`` (``make test-memport``, seeds 1 to 3, in the simulator and in Verilator) drives the
-eight read and four write requesters with random requests and an AXI slave model that reorders
+eleven read and seven write paths and the four write data streams with random requests, each
+per-tenant path with requests of its own tenant, and an AXI slave model that reorders
 across IDs, interleaves beats of different bursts, applies random backpressure on AR, AW and W,
 returns error responses for addresses with bit 34 set, and may hold AWREADY until the W data of the
 burst has arrived. It checks every R beat against its requester, context, beat number, data, last
 flag and response, every B against its requester, context and response, and W data against the write
-in its place. A sliding 4,096-cycle window counts background beats at the port every cycle and fails
+in its place. The hot unit's write paths push their beats onto the one ``SRC_HOT`` stream in the
+order of their grants, as the hot unit does, so a W beat taken from the wrong stream or in the wrong
+order fails the data check. A sliding 4,096-cycle window counts background beats at the port every cycle and fails
 if the share is exceeded. The phases are:
 
 ============= =====================================================================================
@@ -561,6 +573,10 @@ stream        Tenant 0 streams one-beat background reads on the ``SRC_XLAT`` pat
 all_bg        Every tenant has background requests of 1 to 16 beats waiting on its own
               background paths at the share of 16, under saturating foreground traffic, at
               weights 1 and 2, 7, 0, 3. Every tenant must be granted background.
+hot_paths     Only the hot paths of the four tenants saturate, with 16-beat reads and writes at
+              weights 1/2/3/4, while the other units' writes (1 to 4 beats) interleave on W. Each
+              tenant's share of all beats must be within one point of 10/20/30/40 %, and hot W
+              bursts of several tenants must alternate with other streams' bursts.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
@@ -573,45 +589,58 @@ within G\ :sub:`t` of the interface specification, computed from the phase's wei
 W taken as the slave's longest latency plus 200 cycles, and no tenant may have more than K
 foreground grant cycles while one of its background requests stays ready.
 
+Two assertions in each issue stage guard the two-level choice in every phase.
+``a_two_level_equal`` compares the granted path with a linear search for the lowest rank over all
+candidates, the rank rebuilt from the request fields, and ``a_path_tenant`` requires every request
+on a per-tenant path to carry that path's tenant and no background flag.
+
+The hot_paths phase was also run on a copy of the testbench that sends every tenant's hot reads
+and writes through one shared path in arrival order, as the hot unit did before it had a path
+per tenant. There the tenants got 25.23, 25.23, 25.81 and 23.73 % at weights 1/2/3/4 (seed 1),
+and the phase failed.
+
 The three new phases were also run against copies of the RTL: with no claim ever given, the
 stream phase granted one migration read in 40,000 cycles and failed, and with ``bg_first`` tied
 low, the turn phase failed on five foreground grant cycles of tenant 0 while its background was
 ready.
 
-Results of ``make test-memport`` (seed 1, simulator), after the background turn and the claims:
+Results of ``make test-memport`` (seed 1, simulator), with the per-tenant hot paths. In the drr
+phase tenants 0 to 2 use the three shared paths and tenant 3 its hot paths.
 
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
 =============================== ========== ========== ========== ==========
-Weights 1/2/3/4, reads          10.01 %    20.15 %    30.11 %    39.74 %
-Weights 2/0/5/1, reads+writes   22.20 %    11.15 %    55.52 %    11.14 %
-Weights 3/3/3/3, reads+writes   25.00 %    25.01 %    25.05 %    24.95 %
+Weights 1/2/3/4, reads          9.97 %     20.20 %    30.12 %    39.70 %
+Weights 2/0/5/1, reads+writes   22.17 %    11.16 %    55.56 %    11.11 %
+Weights 3/3/3/3, reads+writes   25.00 %    25.06 %    24.96 %    24.98 %
+Weights 1/2/3/4, hot paths      10.03 %    19.91 %    29.96 %    40.10 %
 =============================== ========== ========== ========== ==========
 
 Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
-read-only case and about 40,000 (both channels full) in the others. In the background phase the
-busiest 4,096-cycle window carried exactly the share (128 of 128, and 16 of 16), and background
-traffic used 1,127 beats in 40,000 cycles at a share of 128. In the reserve phase 424 metadata
-reads were issued while all 44 shared slots were busy, and no metadata read waited more than 27
-cycles. In the blocked phase tenants 1 to 3 carried 3,337, 6,661 and 9,963 beats in 20,000
-cycles, and the blocked tenant 39. In the bg_rate phase 2,000 background reads and 2,000
-background writes were admitted in 2,000 cycles. The latency checks covered 329,762 R beats and
-64,716 grants to an empty AR queue.
+read-only case and 40,000 (both channels full) in the others. In the hot_paths case 1,153 hot
+write bursts crossed W, the stream changed 1,109 times and the hot tenant 240 times. In the
+background phase the busiest 4,096-cycle window carried exactly the share (128 of 128, and 16 of
+16), and background traffic used 1,117 beats in 40,000 cycles at a share of 128. In the reserve
+phase 416 metadata reads were issued while all 44 shared slots were busy, and no metadata read
+waited more than 44 cycles. In the blocked phase tenants 1 to 3 carried 3,323, 6,650 and 9,980
+beats in 20,000 cycles, and the blocked tenant 47. In the bg_rate phase 2,000 background reads and
+2,000 background writes were admitted in 2,000 cycles. The latency checks covered 354,068 R beats
+and 65,436 grants to an empty AR queue.
 
 The background waits, from a request's valid to its grant:
 
 =============================== ========== ============ =========== ========================
 Phase and weights               Grants     Mean wait    Longest     Bound checked
 =============================== ========== ============ =========== ========================
-turn, 1/1/1/1 (tenant 0)        293        115.4        1,577       18,601 ((K + 1) N + 1)
-turn, 1/15/15/15 (tenant 0)     288        117.2        1,705       153,001 ((K + 1) N + 1)
-stream, 1/1/1/1 (tenant 0)      16         5,711.0      8,707       134,571 (G)
-all_bg, 1/1/1/1 (all tenants)   24         8,788.5 to   22,015      134,771 (G)
-                                           10,943.5
+turn, 1/1/1/1 (tenant 0)        292        118.6        1,404       18,601 ((K + 1) N + 1)
+turn, 1/15/15/15 (tenant 0)     296        117.0        1,915       153,001 ((K + 1) N + 1)
+stream, 1/1/1/1 (tenant 0)      14         6,527.0      8,707       134,571 (G)
+all_bg, 1/1/1/1 (all tenants)   17         12,703.1 to  22,271      134,771 (G)
+                                           19,114.0
 =============================== ========== ============ =========== ========================
 
-In the stream phase 6 of the 16 background grants were 16-beat migration reads, about one per 4,352
-cycles of drain at the share of 16. Across all phases 667 background requests were granted in their
+In the stream phase 6 of the 14 background grants were 16-beat migration reads, about one per 4,352
+cycles of drain at the share of 16. Across all phases 690 background requests were granted in their
 tenant's turn, and no tenant had more than 4 foreground grant cycles while one of its background
 requests stayed ready. The longest waits are those of the smallest share, where each 16-beat burst
 waits for the window to drain.
@@ -620,31 +649,29 @@ Timing
 ~~~~~~
 
 ``make synth-unit UNIT=memport`` synthesizes the unit at the slow corner with the 3,125 ps clock
-and a third of the cycle taken at every port. It was run once, with the background turn and the
-claims in, at 4 threads (25,382 cells, 5,592 registers). Two later changes were not synthesized:
-the claim's path vectors and the held group lookup were padded to a power of two, and two port
-lists were re-indented.
+and a third of the cycle taken at every port. It was run with the eleven read and seven write
+paths and the two-level choice, at 3 threads (27,886 cells, 5,823 registers), once with the
+target's default derate of 10 % on register-to-register paths while the netlist is built and once
+with ``SYNTH_DERATE=0``:
 
-The figures of that run:
+====================================================== ================= ==================
+Figure                                                 Derate 10 %       No derate
+====================================================== ================= ==================
+Worst setup slack, wires estimated by fan-out          +241.7 ps         -61.5 ps
+Failing endpoints                                      0 of 7,118        25 of 7,118
+Worst setup slack, without wires                       +417.0 ps         +196.0 ps
+Estimate with layout wires, clock tree and buffers     -8 ps (not met)   +17 ps
+====================================================== ================= ==================
 
-====================================================== ==========================================
-Figure                                                 Result
-====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +226.1 ps, no endpoint of 6,875 failing
-Worst setup slack, without wires                       +376.5 ps
-Estimate with layout wires, clock tree and buffers     -20 ps (not met)
-====================================================== ==========================================
-
-The longest register paths run from the request inputs through the candidate checks and the
-choice to the charge registers of the deficits and the limiter. The share, the room, the claim
-and the cross-channel checks of the turn and the served set come from flops, and the choice among
-the eight read requesters is a tree. The layout estimate misses on the paths from a read
-request input through the choice to ``o_rd_ready`` (for example ``i_rd[211]`` to
-``o_rd_ready[4]``), which only ports bound. Both port budgets are a third of the cycle, and the
-candidate check now also selects the tenant's turn flag, hold flags and served bit. The previous
-tree met that estimate with 31 ps to spare. The earlier tree gave +51.0 ps and
-+198.4 ps for the first two figures. That run was not repeated with the present settings, so the
-difference is not put down to the change.
+The derate makes synthesis work harder on the long paths, so the netlist built without it is
+slower (26,735 cells). The longest paths of both runs run from a read request input through the
+candidate checks and the choice to the charge registers of the deficits and the limiter (for
+example ``i_rd[84]`` to ``u_drr.rd_beats_r[7]``), and next from a write request input through
+the choice to the write slot table and the write pool (``i_wr[217]`` to
+``u_wr_path.slot_r[10][4]``, +253.6 ps with the derate). The first level of the choice needs only
+the tenant order, which comes from flops, and the candidate bits of the per-tenant paths, so the
+tree over the remaining four leaves is one compare level shorter than the old tree over eight.
+The slot tables are still written at the grant edge.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -655,8 +682,8 @@ Not covered yet
 * The grant proof covers N\ :sub:`t` and (K + 1) N\ :sub:`t` + 1 with the turn, the served set
   and free claims (``formal.rst``, Grant bound). The claims of the limiter and G\ :sub:`t` are
   checked in simulation only. The second harness for the claims has not been written.
-* The layout estimate of the unit misses by 20 ps on the paths from the read request inputs to
-  ``o_rd_ready`` (Timing).
+* The layout estimate of the unit misses by 8 ps with the default derate, and the run without
+  the derate misses at the fan-out estimate by 61.5 ps (Timing).
 * No top-level test holds a tenant's own foreground at the port long enough to show its jobs
   starving without the turn, so the checker's background bounds have no deliberate test bug
   there (``formal.rst``, Deliberate test bugs of the checkers). The turn phase of
