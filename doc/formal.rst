@@ -588,8 +588,8 @@ metadata error, and skips the chunk bytes from an INIT until the INIT is done.
 Grant bound check
 ~~~~~~~~~~~~~~~~~
 
-The memory port checker follows all eight read requesters (the four units and the fill path of
-each tenant) and the four write requesters. A tenant is ready in a cycle when one of its requests
+The memory port checker follows all eleven read paths (the three shared paths, the fill path of
+each tenant and the hot read path of each tenant) and the seven write paths. A tenant is ready in a cycle when one of its requests
 is ready as the interface specification (Tenant isolation) defines it. The checker works this out
 on its own, from the slots' busy bits by class, the room in the AR or AW queue, and the
 background limiter's room and claim, not from the arbiter's flags. It counts the cycles in which

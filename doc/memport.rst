@@ -504,13 +504,13 @@ takes longer. An idle read therefore spends 2 cycles in the memory port, one on 
 and one on the way back.
 
 Granted writes enter an AW-order queue (32 entries, one per write slot). Each entry holds the
-write's path, which the B response is routed to, and its unit's data stream. The burst at the
+write's path and its unit's data stream. The burst at the
 head takes its beats from that stream into a two-entry W queue, so ``o_wdata_ready[SRC_HOT]`` is
-asserted only while a hot write of some tenant is at the head. The hot unit's four write paths
-share the one stream, and the order of the queue is the grant order that the hot unit follows for
-its beats. W data can go out before
+asserted only while a hot write of some tenant is at the head. W data can go out before
 its AW has been accepted, as AXI4 allows, because a DRAM controller may wait for WVALID before it
-raises AWREADY. B responses are registered, looked up by BID and handed on, and free the slot.
+raises AWREADY. B responses are registered, looked up by BID in the write slot table, which gives
+the path, and handed on, and they free the slot. The hot unit's four write paths get their
+responses on their own ``o_b_valid`` bits.
 Responses pass through unchanged, so an SLVERR or DECERR reaches the requester with the context
 of its burst.
 
