@@ -94,28 +94,36 @@ Use in the hot unit
 The hot unit has its own read path and write path to the memory port for every tenant, so the
 port's round robin chooses between the tenants' data bursts, and a burst that waits for its
 tenant's turn holds up no other tenant's. Each tenant has an address generator that walks one of
-its requests at a time and owns the request register of its read path. An old line for a partial
-write waits in its tenant's old-line register and goes out on that tenant's path ahead of the
-tenant's next host burst. The write sequencer asks for an old line only when its tenant's
-old-line register is free, so its one request register never waits on a busy path. A new read
-that finds its tenant's generator idle is loaded in its acceptance cycle, as before, so an idle
-read reaches the memory port no later than with one generator.
+its requests at a time. The request register of each read path is the head of a two-deep request
+stage, so while the head waits for its grant the next burst of that tenant is already reserved and
+staged behind it, and the path keeps its valid high back to back for as long as the tenant has work.
+A tenant that drops its valid loses its turn, and the weights would then give it less than its
+share. A new read that finds its tenant's generator idle and its stage empty is loaded in its
+acceptance cycle and written straight into the request register, so an idle read reaches the
+memory port no later than with one generator.
 
-The generators share the beat buffer (128 beats) and 64 burst records, and one burst is issued
-per cycle, the generators taking turns. A burst is issued only when the buffer has room for all
-its beats, so R data needs no backpressure. A tenant with nothing in use may always issue. A
-tenant with beats or bursts in use takes more only while what is left still covers a 16-beat
-burst and one record for every other tenant with nothing in use. So a tenant's burst that waits
-at the port, or its beats at the DRAM, never keep another tenant from issuing, and a busy tenant
-can still keep a burst waiting at its path while earlier ones are in flight. That is what the
-round robin needs to apply the weights, because a tenant that drops its request loses its turn.
+An old line for a partial write waits in its tenant's old-line register and goes into that tenant's
+request stage ahead of the tenant's next host burst. The write sequencer asks for an old line only
+when its tenant's old-line register is free, so its one old-line request register never waits on
+a busy path.
+
+The generators share the beat buffer (128 beats) and 64 burst records, and one burst enters a
+request stage per cycle, the generators taking turns. A burst is issued only when the buffer has
+room for all its beats, so R data needs no backpressure. Every tenant has a fixed reservation of
+16 beats and one burst record, and the shared pool is the rest (64 beats and 60 records). A burst
+takes beats from its tenant's reservation first and the rest from the shared pool, and a record
+likewise. So a tenant always has room for one 16-beat burst of its own once its earlier bursts have
+returned, whatever the others hold. For example, tenant 1 with 10 beats in use issues a 16-beat
+burst with 6 beats of its reservation and 10 shared ones.
 
 An R beat that finds the beat buffer empty goes straight into the head
 register. The slot extract is a byte shift of the head beat by ``(i * S) mod 64`` and feeds the
 decoder directly, and the decoder output is the read buffer write. A beat behind others waits
 in the beat buffer (a register-file macro), and the head then reads it one cycle ahead. Zero
 lines wait in a four-entry queue and go through the decoder as 64 B slots of zeros in cycles
-with no beat. The lines a beat holds (from the first line of its burst or its slot boundary, up
+with no beat. The queue takes the decoder ahead of the head beat when it is full or when its head
+has waited 16 cycles, so another tenant's stream of beats cannot hold a zero line back. The
+head beat then waits, and its beats already have their room in the buffer. The lines a beat holds (from the first line of its burst or its slot boundary, up
 to the next boundary or the last line) are worked out as the beat arrives and kept with it, so
 loading the head is a select.
 
@@ -128,17 +136,19 @@ and an update that imc_xlat refuses (because that tenant's miss registers are bu
 for the next tenant's. A zero-bit update is applied in the cycle it is accepted, as before, so the
 gathering of slot writes into bursts is unchanged. The choice among the tenant heads is made a
 cycle ahead into a register, which keeps the arbiter off the path from the head through the write
-rules into the gather buffer. A head stays ready until it is applied, so the choice is still
+rules into the write burst entries. A head stays ready until it is applied, so the choice is still
 valid when it is used.
 
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
-their strobes. A tenant takes an entry when its first line opens a burst, so the choice among the
-tenant heads only names a tenant that can get an entry, and a gathered burst never waits for room.
-The oldest entry of each tenant drives the request register of the tenant's write path. When the
-port grants a path, the entry joins a grant-order queue, and the write data stream sends the beats
-of the entry at its head. The port takes write beats in grant order, so the two orders agree, and a
-burst that waits for its tenant's turn holds no other tenant's beats. An entry is freed by its last
-W beat.
+their strobes. There are twelve entries, two for every tenant and four shared, kept in a register
+file. A tenant takes an entry when its first line opens a burst, so the choice among the tenant
+heads only names a tenant that can get an entry, and a gathered burst never waits for room. Each
+tenant keeps its closed entries in order, and the oldest drives the request register of the
+tenant's write path while the next one waits behind it, so the path stays valid back to back.
+When the port grants a path, the entry joins a grant-order queue, and the write data stream sends
+the beats of the entry at its head, read from the register file one beat ahead into the output
+register. The port takes write beats in grant order, so the two orders agree, and a burst that
+waits for its tenant's turn holds no other tenant's beats. An entry is freed by its last W beat.
 
 One tenant whose updates are held up must not take the resources that the others need, so the
 shared ones are split:
@@ -151,11 +161,12 @@ Request slots (16)              Two per tenant, eight shared. The ready of the r
                                 tenant's answer when one is refused.
 Write pool line entries (8)     One per tenant, the rest shared
 Commit credits (8)              One per tenant, the rest shared
-Write sequencer                 A request that has waited 16 cycles for a pool entry steps aside
-                                for another tenant's request and later resumes from its next line
-Beat buffer (128 beats)         16 beats for every tenant with nothing in use, the rest shared
-Burst records (64)              One for every tenant with nothing in use, the rest shared
-Write bursts (5)                One per tenant, one shared
+Write sequencer                 A request steps aside for another tenant's request at once when its
+                                tenant's old-line register is busy, or after 16 cycles without a
+                                pool entry, and later resumes from the line it stopped at
+Beat buffer (128 beats)         16 beats per tenant, 64 shared
+Burst records (64)              One per tenant, 60 shared
+Write burst entries (12)        Two per tenant, four shared
 =============================== ==================================================================
 
 A tenant with one entry or credit in use takes another only while more are free than the tenants

@@ -819,20 +819,27 @@ request in the block, and let every other tenant either have its field updates h
 miss registers or have at most one request in the block. Its B follows the handshake that
 completes it (its AW or its last W beat, whichever is later) within
 
-  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1) + W
+  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before. With all weights at 1 and no zero line this is 46,699 + R + W cycles. The
-fills cover the lookup and each field update whose entry was evicted in between. The hot unit
-sends the slot data of 16 lines in at most four bursts on the write path of *t*, which carries
-no other tenant's bursts, and each burst can find one background grant cycle of its own tenant
-ahead of it, which is the factor of two. The hot unit holds a write buffer entry for every
-tenant, and the data of the bursts granted before it are already buffered, so another tenant's
-burst waiting for its own turn never holds up the bursts of *t*. The constant covers the stages
-that all tenants share one line per cycle (the write sequencer and the encoder) and the
-pipelines. A write that overflows
-its page and parks is not covered here, because it completes with its rewrite job, whose bound
-follows.
+was a zero line before. With all weights at 1 and no zero line this is 48,683 + R + W cycles. The
+fills cover the lookup and each field update whose entry was evicted in between.
+
+The hot unit sends the slot data of 16 lines in at most four bursts on the write path of *t*,
+which carries no other tenant's bursts. Each burst can find one background grant cycle of its own
+tenant ahead of it, which is the factor of two. Once granted, its beats follow those of every write
+granted before it, and the memory port holds at most 31 other writes of up to L beats, so each
+burst adds at most 31L cycles of write data beyond the cycles counted in W. The hot unit keeps two
+write burst entries for every tenant, and the beats of every granted burst are already buffered, so
+another tenant's burst that waits for its own turn never holds up the bursts of *t*.
+
+The constant covers the stages that all tenants share one line per cycle (the write sequencer and
+the encoder) and the pipelines. The write sequencer works on one request at a time, and a request
+steps aside for the others at once when its tenant's old-line register is busy, and after 16
+cycles without a pool entry. The old-line register of a tenant is busy only while that tenant's
+old-line read waits for its tenant's turn at the memory port, so no other tenant's turn enters
+the wait of *t* at the sequencer. A write that overflows its page and parks is not covered here,
+because it completes with its rewrite job, whose bound follows.
 
 **Background grants.** A tenant's background requests are held back neither by its own
 foreground traffic nor for long by other background traffic. Within a tenant the background turn
