@@ -6,8 +6,10 @@ rtl/common/imc_ram_1r1w.sv
 rtl/hot/imc_hot_enc.sv
 rtl/hot/imc_hot_dec.sv
 rtl/hot/imc_hot_reqs.sv
+rtl/hot/imc_hot_rd_gen.sv
 rtl/hot/imc_hot_rd_sched.sv
 rtl/hot/imc_hot_rd_data.sv
 rtl/hot/imc_hot_wr_seq.sv
+rtl/hot/imc_hot_wr_burst.sv
 rtl/hot/imc_hot_commit.sv
 rtl/hot/imc_hot.sv

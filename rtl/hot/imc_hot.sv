@@ -39,20 +39,20 @@ module imc_hot
     output logic [   BUF_W-1:0] o_rbuf_wr_idx,
     output logic [  DATA_W-1:0] o_rbuf_wr_data,
 
-    // Memory port requester SRC_HOT
-    output logic       o_mem_rd_valid,
-    input  logic       i_mem_rd_ready,
-    output mem_req_t   o_mem_rd,
-    input  logic       i_mem_rdata_valid,
-    input  mem_rdata_t i_mem_rdata,
-    output logic       o_mem_wr_valid,
-    input  logic       i_mem_wr_ready,
-    output mem_req_t   o_mem_wr,
-    output logic       o_mem_wdata_valid,
-    input  logic       i_mem_wdata_ready,
-    output mem_wdata_t o_mem_wdata,
-    input  logic       i_mem_b_valid,
-    input  mem_bresp_t i_mem_b,
+    // Memory port, a read and a write path per tenant and the SRC_HOT data stream
+    output logic       [NUM_TENANTS-1:0] o_mem_rd_valid,
+    input  logic       [NUM_TENANTS-1:0] i_mem_rd_ready,
+    output mem_req_t   [NUM_TENANTS-1:0] o_mem_rd,
+    input  logic                         i_mem_rdata_valid,
+    input  mem_rdata_t                   i_mem_rdata,
+    output logic       [NUM_TENANTS-1:0] o_mem_wr_valid,
+    input  logic       [NUM_TENANTS-1:0] i_mem_wr_ready,
+    output mem_req_t   [NUM_TENANTS-1:0] o_mem_wr,
+    output logic                         o_mem_wdata_valid,
+    input  logic                         i_mem_wdata_ready,
+    output mem_wdata_t                   o_mem_wdata,
+    input  logic                         i_mem_b_valid,
+    input  mem_bresp_t                   i_mem_b,
 
     output logic                   o_idle,
     output logic [NUM_TENANTS-1:0] o_cnt_hot_line_rd,
@@ -76,8 +76,7 @@ module imc_hot
   logic      [   SLOT_W-1:0]             new_rd_slot;
   req_info_t                             new_rd_info;
   logic                                  new_rd_take;
-  logic                                  rd_take_valid;
-  logic      [   SLOT_W-1:0]             rd_take_slot;
+  logic      [NUM_SLOTS-1:0]             rd_take;
   logic                                  wr_take_valid;
   logic      [   SLOT_W-1:0]             wr_take_slot;
   logic                                  line_valid;
@@ -112,8 +111,7 @@ module imc_hot
       .o_new_rd_slot   (new_rd_slot),
       .o_new_rd_info   (new_rd_info),
       .i_new_rd_take   (new_rd_take),
-      .i_rd_take_valid (rd_take_valid),
-      .i_rd_take_slot  (rd_take_slot),
+      .i_rd_take       (rd_take),
       .i_wr_take_valid (wr_take_valid),
       .i_wr_take_slot  (wr_take_slot),
       .i_line_valid    (line_valid),
@@ -144,7 +142,7 @@ module imc_hot
 
   // Read address generation
   logic                    rmw_valid;
-  logic                    rmw_ready;
+  logic [ NUM_TENANTS-1:0] rmw_busy;
   logic   [    SLOT_W-1:0] rmw_slot;
   logic   [      LE_W-1:0] rmw_entry;
   logic   [    LINE_W-1:0] rmw_line;
@@ -155,6 +153,7 @@ module imc_hot
   logic   [     BUF_W-1:0] zero_buf_idx;
   burst_t [NUM_BURSTS-1:0] bursts;
   logic                    beat_release;
+  logic   [  TENANT_W-1:0] beat_release_tenant;
   logic                    burst_release_valid;
   logic   [   BURST_W-1:0] burst_release_id;
   logic                    sched_idle;
@@ -164,17 +163,16 @@ module imc_hot
       .i_rst_n              (i_rst_n),
       .i_info               (info),
       .i_rd_pending         (rd_pending),
-      .o_take_valid         (rd_take_valid),
-      .o_take_slot          (rd_take_slot),
+      .o_take               (rd_take),
       .i_new_valid          (new_rd_valid),
       .i_new_slot           (new_rd_slot),
       .i_new_info           (new_rd_info),
       .o_new_take           (new_rd_take),
       .i_rmw_valid          (rmw_valid),
-      .o_rmw_ready          (rmw_ready),
       .i_rmw_slot           (rmw_slot),
       .i_rmw_entry          (rmw_entry),
       .i_rmw_line           (rmw_line),
+      .o_rmw_busy           (rmw_busy),
       .o_zero_valid         (zero_valid),
       .i_zero_ready         (zero_ready),
       .o_zero_slot          (zero_slot),
@@ -185,6 +183,7 @@ module imc_hot
       .o_mem_rd             (o_mem_rd),
       .o_bursts             (bursts),
       .i_beat_release       (beat_release),
+      .i_beat_release_tenant(beat_release_tenant),
       .i_burst_release_valid(burst_release_valid),
       .i_burst_release_id   (burst_release_id),
       .o_idle               (sched_idle)
@@ -204,6 +203,7 @@ module imc_hot
       .i_mem_rdata          (i_mem_rdata),
       .i_bursts             (bursts),
       .o_beat_release       (beat_release),
+      .o_beat_release_tenant(beat_release_tenant),
       .o_burst_release_valid(burst_release_valid),
       .o_burst_release_id   (burst_release_id),
       .i_zero_valid         (zero_valid),
@@ -260,7 +260,7 @@ module imc_hot
       .i_wbuf_rsp_data (i_wbuf_rsp_data),
       .i_wbuf_rsp_mask (i_wbuf_rsp_mask),
       .o_rmw_valid     (rmw_valid),
-      .i_rmw_ready     (rmw_ready),
+      .i_rmw_busy      (rmw_busy),
       .o_rmw_slot      (rmw_slot),
       .o_rmw_entry     (rmw_entry),
       .o_rmw_line      (rmw_line),

@@ -2,9 +2,8 @@
 // each tenant by the write rules: zero-bit updates and exception claims go to imc_xlat, slot
 // and exception data to DRAM. A line is applied once its entry update is done, so a tenant
 // whose updates wait (for example on its own miss registers) never holds another tenant's
-// lines. Slot writes of one request that land in the same or the next beat are gathered into
-// one burst of up to four beats. Two issue buffers then send the bursts, so the request of
-// one can go out while the beats of the other are still being sent.
+// lines. Slot writes go to the write burst entries, which send them on the tenant's own
+// write path.
 // A claim waits until the request has no other update outstanding, so its response is
 // the next one carrying that tag.
 module imc_hot_commit
@@ -45,23 +44,20 @@ module imc_hot_commit
     input  logic           i_upd_rsp_valid,
     input  entry_upd_rsp_t i_upd_rsp,
 
-    // Memory writes
-    output logic       o_mem_wr_valid,
-    input  logic       i_mem_wr_ready,
-    output mem_req_t   o_mem_wr,
-    output logic       o_mem_wdata_valid,
-    input  logic       i_mem_wdata_ready,
-    output mem_wdata_t o_mem_wdata,
-    input  logic       i_mem_b_valid,
-    input  mem_bresp_t i_mem_b,
+    // Memory writes, one path per tenant and one data stream
+    output logic     [NUM_TENANTS-1:0] o_mem_wr_valid,
+    input  logic     [NUM_TENANTS-1:0] i_mem_wr_ready,
+    output mem_req_t [NUM_TENANTS-1:0] o_mem_wr,
+    output logic                       o_mem_wdata_valid,
+    input  logic                       i_mem_wdata_ready,
+    output mem_wdata_t                 o_mem_wdata,
+    input  logic                       i_mem_b_valid,
+    input  mem_bresp_t                 i_mem_b,
 
     output logic o_idle
 );
 
   localparam int OUT_W = 7;
-  localparam int BEAT_CNT_W = $clog2(MAX_WR_BEATS + 1);
-  localparam int BEAT_IDX_W = $clog2(MAX_WR_BEATS);
-  localparam int ISSUE_DEPTH = 2;
 
   // The rule inputs and addresses that depend only on the line and its request are worked
   // out as the line enters the queue, to keep the head decision short.
@@ -260,12 +256,16 @@ module imc_hot_commit
   // Head line and the rule that applies
   // The heads that are ready take turns, one per cycle, and only the chosen one can write or
   // pop. The choice is made a cycle ahead into a register, to keep the arbiter off the path from
-  // the head through the write rules to the gather buffer. A head stays ready until it is
-  // applied, so the registered choice is still valid when it is used.
+  // the head through the write rules to the write burst entries. A head stays ready until it
+  // is applied, so the registered choice is still valid when it is used. Only a tenant that
+  // will still find a write burst entry in the next cycle is chosen.
   logic                   head_valid;
   logic                   next_valid;
   logic [   TENANT_W-1:0] next_lane;
   logic [   TENANT_W-1:0] lane_r;
+  logic                   lane_ok_r;
+  logic [NUM_TENANTS-1:0] pick_room;
+  logic [NUM_TENANTS-1:0] open_room;
 
   // Only the index of the choice is kept.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -274,7 +274,7 @@ module imc_hot_commit
   ) u_head_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (lane_ready),
+      .i_req      (lane_ready & pick_room),
       .i_take     (next_valid),
       .o_valid    (next_valid),
       .o_grant    (),
@@ -284,14 +284,18 @@ module imc_hot_commit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_r <= '0;
-    end else if (next_valid) begin
-      lane_r <= next_lane;
+      lane_r    <= '0;
+      lane_ok_r <= 1'b0;
+    end else begin
+      lane_ok_r <= next_valid;
+      if (next_valid) begin
+        lane_r <= next_lane;
+      end
     end
   end
 
   assign lane       = lane_r;
-  assign head_valid = lane_ready[lane_r];
+  assign head_valid = lane_ok_r && lane_ready[lane_r];
   assign head_entry = lane_entry[lane];
   assign head       = meta_r[head_entry];
   assign head_line  = line_r[head_entry];
@@ -311,31 +315,6 @@ module imc_hot_commit
   assign info       = i_info[slot];
   assign drop       = head.tag.bad || (i_overflow[slot] && line >= i_park_line[slot]);
   assign claim_path = !head.exc_hit && !head.fits;
-
-  // Gather and issue buffers
-  logic                                              gather_valid_r;
-  logic                                              gather_exc_r;
-  logic           [      SLOT_W-1:0]                 gather_slot_r;
-  logic           [    TENANT_W-1:0]                 gather_tenant_r;
-  logic           [  BEAT_PTR_W-1:0]                 gather_addr_r;
-  logic           [  BEAT_CNT_W-1:0]                 gather_beats_r;
-  logic           [  BEAT_PTR_W-1:0]                 gather_last_r;
-  logic           [  BEAT_PTR_W-1:0]                 gather_next_r;
-  logic           [MAX_WR_BEATS-1:0][    DATA_W-1:0] gather_data_r;
-  logic           [MAX_WR_BEATS-1:0][    STRB_W-1:0] gather_strb_r;
-
-  logic           [ ISSUE_DEPTH-1:0]                 issue_valid_r;
-  logic           [ ISSUE_DEPTH-1:0]                 issue_aw_done_r;
-  logic           [ ISSUE_DEPTH-1:0][    SLOT_W-1:0] issue_slot_r;
-  logic           [ ISSUE_DEPTH-1:0][  TENANT_W-1:0] issue_tenant_r;
-  logic           [ ISSUE_DEPTH-1:0][BEAT_PTR_W-1:0] issue_addr_r;
-  logic           [ ISSUE_DEPTH-1:0][BEAT_CNT_W-1:0] issue_beats_r;
-  logic           [MAX_WR_BEATS-1:0][    DATA_W-1:0] issue_data_r    [ISSUE_DEPTH];
-  logic           [MAX_WR_BEATS-1:0][    STRB_W-1:0] issue_strb_r    [ISSUE_DEPTH];
-  logic                                              issue_in_r;
-  logic                                              issue_aw_r;
-  logic                                              issue_w_r;
-  logic           [  BEAT_IDX_W-1:0]                 issue_beat_r;
 
   // Write offered by the head line
   logic                                              offer;
@@ -372,22 +351,6 @@ module imc_hot_commit
     end
   end
 
-  logic issue_finish;
-  logic issue_free;
-  logic same_beat;
-  logic next_beat;
-  logic can_append;
-  logic can_open;
-  logic gather_take;
-
-  assign issue_finish = o_mem_wdata_valid && i_mem_wdata_ready && o_mem_wdata.last;
-  assign issue_free = !issue_valid_r[issue_in_r] || (issue_finish && (issue_w_r == issue_in_r));
-  assign same_beat = (offer_addr == gather_last_r);
-  assign next_beat = (offer_addr == gather_next_r) && (gather_beats_r != BEAT_CNT_W'(MAX_WR_BEATS));
-  assign can_append   = gather_valid_r && !gather_exc_r && !offer_exc &&
-                        (gather_slot_r == slot) && (same_beat || next_beat);
-  assign can_open = !gather_valid_r || issue_free;
-
   // Decision for the head line
   logic    write_go;
   logic    zero_wr;
@@ -411,15 +374,11 @@ module imc_hot_commit
       end else if (claim_path) begin
         overflow  = claim_rsp_r[lane].overflow && !claim_rsp_r[lane].err;
         claim_err = claim_rsp_r[lane].err;
-        if (overflow || claim_err) begin
-          pop = 1'b1;
-        end else begin
-          write_go = can_append || can_open;
-          pop      = write_go;
-        end
+        write_go = !overflow && !claim_err;
+        pop      = 1'b1;
       end else begin
-        write_go = can_append || can_open;
-        pop      = write_go;
+        write_go = 1'b1;
+        pop      = 1'b1;
       end
     end
     offer = write_go;
@@ -521,115 +480,38 @@ module imc_hot_commit
     end
   end
 
-  // Gather
-  logic gather_open;
+  // Write burst entries
+  logic                gather_open;
+  logic                gather_valid;
+  logic [  SLOT_W-1:0] gather_slot;
+  logic                burst_idle;
 
-  assign gather_open = offer && !can_append;
-  assign gather_take = gather_valid_r && issue_free && !(offer && can_append);
+  imc_hot_wr_burst u_burst (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_lane_active    (lane_ok_r),
+      .i_lane           (lane_r),
+      .o_pick_room      (pick_room),
+      .o_open_room      (open_room),
+      .i_offer          (offer),
+      .i_offer_exc      (offer_exc),
+      .i_offer_slot     (slot),
+      .i_offer_tenant   (info.tenant),
+      .i_offer_addr     (offer_addr),
+      .i_offer_data     (offer_data),
+      .i_offer_strb     (offer_strb),
+      .o_open           (gather_open),
+      .o_gather_valid   (gather_valid),
+      .o_gather_slot    (gather_slot),
+      .o_mem_wr_valid   (o_mem_wr_valid),
+      .i_mem_wr_ready   (i_mem_wr_ready),
+      .o_mem_wr         (o_mem_wr),
+      .o_mem_wdata_valid(o_mem_wdata_valid),
+      .i_mem_wdata_ready(i_mem_wdata_ready),
+      .o_mem_wdata      (o_mem_wdata),
+      .o_idle           (burst_idle)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gather_valid_r <= 1'b0;
-    end else if (gather_open || gather_take) begin
-      gather_valid_r <= gather_open;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (gather_open) begin
-      gather_exc_r     <= offer_exc;
-      gather_slot_r    <= slot;
-      gather_tenant_r  <= info.tenant;
-      gather_addr_r    <= offer_addr;
-      gather_last_r    <= offer_addr;
-      gather_next_r    <= offer_addr + 1'b1;
-      gather_beats_r   <= BEAT_CNT_W'(1);
-      gather_data_r    <= '0;
-      gather_strb_r    <= '0;
-      gather_data_r[0] <= offer_data;
-      gather_strb_r[0] <= offer_strb;
-    end else if (offer && can_append) begin
-      if (same_beat) begin
-        for (int b = 0; b < MAX_WR_BEATS; b++) begin
-          if (BEAT_CNT_W'(b) == gather_beats_r - 1'b1) begin
-            gather_data_r[b] <= gather_data_r[b] | offer_data;
-            gather_strb_r[b] <= gather_strb_r[b] | offer_strb;
-          end
-        end
-      end else begin
-        for (int b = 0; b < MAX_WR_BEATS; b++) begin
-          if (BEAT_CNT_W'(b) == gather_beats_r) begin
-            gather_data_r[b] <= offer_data;
-            gather_strb_r[b] <= offer_strb;
-          end
-        end
-        gather_beats_r <= gather_beats_r + 1'b1;
-        gather_last_r  <= gather_next_r;
-        gather_next_r  <= gather_next_r + 1'b1;
-      end
-    end
-  end
-
-  // Issue buffers: requests and beats each leave in push order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_valid_r   <= '0;
-      issue_aw_done_r <= '0;
-      issue_in_r      <= 1'b0;
-      issue_aw_r      <= 1'b0;
-      issue_w_r       <= 1'b0;
-      issue_beat_r    <= '0;
-    end else begin
-      if (o_mem_wr_valid && i_mem_wr_ready) begin
-        issue_aw_done_r[issue_aw_r] <= 1'b1;
-        issue_aw_r                  <= !issue_aw_r;
-      end
-      if (o_mem_wdata_valid && i_mem_wdata_ready) begin
-        issue_beat_r <= issue_beat_r + 1'b1;
-      end
-      if (issue_finish) begin
-        issue_valid_r[issue_w_r] <= 1'b0;
-        issue_w_r                <= !issue_w_r;
-        issue_beat_r             <= '0;
-      end
-      if (gather_take) begin
-        issue_valid_r[issue_in_r]   <= 1'b1;
-        issue_aw_done_r[issue_in_r] <= 1'b0;
-        issue_in_r                  <= !issue_in_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (gather_take) begin
-      issue_slot_r[issue_in_r]   <= gather_slot_r;
-      issue_tenant_r[issue_in_r] <= gather_tenant_r;
-      issue_addr_r[issue_in_r]   <= gather_addr_r;
-      issue_beats_r[issue_in_r]  <= gather_beats_r;
-      issue_data_r[issue_in_r]   <= gather_data_r;
-      issue_strb_r[issue_in_r]   <= gather_strb_r;
-    end
-  end
-
-  always_comb begin
-    o_mem_wr        = '0;
-    o_mem_wr.addr   = {issue_addr_r[issue_aw_r], 6'd0};
-    o_mem_wr.len    = MEM_LEN_W'(issue_beats_r[issue_aw_r] - 1'b1);
-    o_mem_wr.tenant = issue_tenant_r[issue_aw_r];
-    o_mem_wr.mclass = CLASS_DATA;
-    o_mem_wr.bg     = 1'b0;
-    o_mem_wr.ctx    = MEM_CTX_W'(issue_slot_r[issue_aw_r]);
-  end
-
-  assign o_mem_wr_valid    = issue_valid_r[issue_aw_r] && !issue_aw_done_r[issue_aw_r];
-  assign o_mem_wdata_valid = issue_valid_r[issue_w_r] && issue_aw_done_r[issue_w_r];
-
-  always_comb begin
-    o_mem_wdata      = '0;
-    o_mem_wdata.data = issue_data_r[issue_w_r][issue_beat_r];
-    o_mem_wdata.strb = issue_strb_r[issue_w_r][issue_beat_r];
-    o_mem_wdata.last = (BEAT_CNT_W'(issue_beat_r) == issue_beats_r[issue_w_r] - 1'b1);
-  end
 
   // Outstanding counts
   logic [SLOT_W-1:0] b_slot;
@@ -686,7 +568,7 @@ module imc_hot_commit
   assign o_overflow_line = line;
   assign o_zero_wr_valid = pop && zero_wr;
   assign o_zero_wr_slot = slot;
-  assign o_idle           = (used_r == '0) && !gather_valid_r && (issue_valid_r == '0) &&
+  assign o_idle           = (used_r == '0) && burst_idle &&
                             (b_out_r == '0) && (upd_out_r == '0);
 
   // Assertions
@@ -695,16 +577,9 @@ module imc_hot_commit
     i_enc_valid |-> free_entry[ENTRY_IDX_W] && lane_in_ready[enc_tenant]);
   a_head_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> used_r[head_entry]);
-  a_wr_stable :
+  a_lane_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_wr_valid && !i_mem_wr_ready |=> o_mem_wr_valid && $stable(
-      o_mem_wr
-  ));
-  a_wdata_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_wdata_valid && !i_mem_wdata_ready |=> o_mem_wdata_valid && $stable(
-      o_mem_wdata
-  ));
+    gather_open |-> open_room[lane]);
   a_b_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_b_valid |-> b_out_r[b_slot] != '0);
   a_upd_rsp_owned :
@@ -712,6 +587,6 @@ module imc_hot_commit
     i_upd_rsp_valid |-> rsp_found && upd_out_r[rsp_slot] != '0);
   a_gather_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gather_valid_r |-> i_valid[gather_slot_r]);
+    gather_valid |-> i_valid[gather_slot]);
 
 endmodule

@@ -1,7 +1,7 @@
 // Read data path. R beats are queued in a beat buffer in arrival order, and a beat that
 // finds the buffer empty and the head free goes straight to the head. The head beat is
-// taken apart one slot per cycle and decoded, and zero lines from the address generator
-// fill the cycles with no beat. Decoded host lines go to the read buffer, old lines of
+// taken apart one slot per cycle and decoded, and zero lines from the address generators
+// fill the cycles with no beat, or go first once they have waited. Decoded host lines go to the read buffer, old lines of
 // partial writes go back to the write sequencer. Each beat's line range is worked out as it
 // arrives and kept with its descriptor, so loading the head is a select.
 module imc_hot_rd_data
@@ -18,6 +18,7 @@ module imc_hot_rd_data
     // Burst records and their release
     input  burst_t [NUM_BURSTS-1:0] i_bursts,
     output logic                    o_beat_release,
+    output logic   [  TENANT_W-1:0] o_beat_release_tenant,
     output logic                    o_burst_release_valid,
     output logic   [   BURST_W-1:0] o_burst_release_id,
 
@@ -251,15 +252,20 @@ module imc_hot_rd_data
 
   localparam int ZERO_DEPTH = 4;
 
-  zero_op_t zero_in;
-  zero_op_t zero_out;
-  logic     zero_valid;
-  logic     zero_take;
+  localparam int ZERO_COUNT_W = $clog2(ZERO_DEPTH + 1);
+  localparam int ZERO_WAIT_LIMIT = 16;
+  localparam int ZERO_WAIT_W = $clog2(ZERO_WAIT_LIMIT + 1);
+
+  zero_op_t                    zero_in;
+  zero_op_t                    zero_out;
+  logic                        zero_valid;
+  logic                        zero_take;
+  logic     [ZERO_COUNT_W-1:0] zero_count;
+  logic     [ ZERO_WAIT_W-1:0] zero_wait_r;
+  logic                        zero_first;
 
   assign zero_in = '{slot: i_zero_slot, tenant: i_zero_tenant, buf_idx: i_zero_buf_idx};
 
-  // The queue is drained one entry per cycle, so its count is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
   imc_fifo #(
       .WIDTH($bits(zero_op_t)),
       .DEPTH(ZERO_DEPTH)
@@ -272,9 +278,24 @@ module imc_hot_rd_data
       .o_valid(zero_valid),
       .i_ready(zero_take),
       .o_data (zero_out),
-      .o_count()
+      .o_count(zero_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Zero lines take the decoder ahead of the head beat when the queue is full or its head has
+  // waited ZERO_WAIT_LIMIT cycles, because a steady stream of other tenants' beats would
+  // otherwise hold them forever. The head beat then waits, and its room is already reserved.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_wait_r <= '0;
+    end else if (!zero_valid || zero_take) begin
+      zero_wait_r <= '0;
+    end else if (zero_wait_r != ZERO_WAIT_W'(ZERO_WAIT_LIMIT)) begin
+      zero_wait_r <= zero_wait_r + 1'b1;
+    end
+  end
+
+  assign zero_first = zero_valid && ((zero_count == ZERO_COUNT_W'(ZERO_DEPTH)) ||
+                                     (zero_wait_r == ZERO_WAIT_W'(ZERO_WAIT_LIMIT)));
 
   // Decoder input: beats first, zero lines in the gaps
   dec_tag_t                dec_in_tag;
@@ -282,13 +303,13 @@ module imc_hot_rd_data
   slot_size_e              dec_in_size;
   logic       [DATA_W-1:0] dec_in_slot;
 
-  assign head_step    = head_valid_r;
-  assign zero_take    = zero_valid && !head_valid_r;
+  assign head_step    = head_valid_r && !zero_first;
+  assign zero_take    = zero_valid && (!head_valid_r || zero_first);
   assign dec_in_valid = head_valid_r || zero_valid;
 
   always_comb begin
     dec_in_tag = '0;
-    if (head_valid_r) begin
+    if (head_step) begin
       dec_in_tag.rmw     = head_burst_r.rmw;
       dec_in_tag.mem_err = head_desc_r.err;
       dec_in_tag.slot    = head_burst_r.slot;
@@ -330,6 +351,7 @@ module imc_hot_rd_data
 
   // Burst release after the last line of its last beat
   assign o_beat_release        = head_finish;
+  assign o_beat_release_tenant = head_burst_r.tenant;
   assign o_burst_release_valid = head_finish && head_desc_r.last;
   assign o_burst_release_id    = head_desc_r.burst;
 
@@ -373,6 +395,9 @@ module imc_hot_rd_data
   a_range_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_read || bypass |-> next_desc.lo == check_lo && next_desc.hi == check_hi);
+  a_zero_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    zero_valid |-> ##[0:ZERO_WAIT_LIMIT] zero_take);
   a_line_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid_r |-> head_line_r <= head_end_r);

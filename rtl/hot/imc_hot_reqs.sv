@@ -22,8 +22,7 @@ module imc_hot_reqs
     output logic      [   SLOT_W-1:0] o_new_rd_slot,
     output req_info_t                 o_new_rd_info,
     input  logic                      i_new_rd_take,
-    input  logic                      i_rd_take_valid,
-    input  logic      [   SLOT_W-1:0] i_rd_take_slot,
+    input  logic      [NUM_SLOTS-1:0] i_rd_take,
     input  logic                      i_wr_take_valid,
     input  logic      [   SLOT_W-1:0] i_wr_take_slot,
 
@@ -218,9 +217,7 @@ module imc_hot_reqs
       lines_left_r <= '0;
     end else begin
       // Work taken by the read and write engines
-      if (i_rd_take_valid) begin
-        rd_pending_r[i_rd_take_slot] <= 1'b0;
-      end
+      rd_pending_r <= rd_pending_r & ~i_rd_take;
       if (i_wr_take_valid) begin
         wr_pending_r[i_wr_take_slot] <= 1'b0;
       end
@@ -341,7 +338,7 @@ module imc_hot_reqs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_rd_take |-> o_new_rd_valid);
   a_take_rd_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_take_valid |-> rd_pending_r[i_rd_take_slot]);
+    (i_rd_take & ~rd_pending_r) == '0);
   a_take_wr_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_take_valid |-> wr_pending_r[i_wr_take_slot]);

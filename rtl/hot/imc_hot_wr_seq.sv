@@ -4,8 +4,9 @@
 // which comes back decoded and is merged under the byte mask. Ready lines are encoded in
 // order of readiness, against per-tenant credits for the commit store behind the encoder.
 // Every tenant keeps one pool entry and one credit of its own, so a tenant whose lines stop
-// at the commit stage never holds all of them, and its request steps aside for other
-// tenants' requests once it has waited for an entry for a while.
+// at the commit stage never holds all of them. A request steps aside for other tenants'
+// requests once it has waited for an entry for a while, or at once while its tenant's
+// old-line register is busy, because that register waits on the tenant's turn at the port.
 module imc_hot_wr_seq
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -34,8 +35,8 @@ module imc_hot_wr_seq
     input  logic [  STRB_W-1:0] i_wbuf_rsp_mask,
 
     // Old-line reads
-    output logic              o_rmw_valid,
-    input  logic              i_rmw_ready,
+    output logic                   o_rmw_valid,
+    input  logic [NUM_TENANTS-1:0] i_rmw_busy,
     output logic [SLOT_W-1:0] o_rmw_slot,
     output logic [  LE_W-1:0] o_rmw_entry,
     output logic [LINE_W-1:0] o_rmw_line,
@@ -107,9 +108,19 @@ module imc_hot_wr_seq
   logic [LE_W:0] need_old_entry;
   logic [LE_W:0] ready_entry;
   logic [NUM_TENANTS-1:0] can_take;
+  logic [NUM_TENANTS-1:0] old_room;
 
-  assign free_entry     = first_in_state(le_state_r, LE_FREE);
-  assign need_old_entry = first_in_state(le_state_r, LE_NEED_OLD);
+  assign free_entry = first_in_state(le_state_r, LE_FREE);
+
+  // First line waiting for its old contents whose tenant's old-line register is free
+  always_comb begin
+    need_old_entry = '0;
+    for (int e = NUM_LINE_ENTRIES - 1; e >= 0; e--) begin
+      if (le_state_r[e] == LE_NEED_OLD && old_room[le_tenant_r[e]]) begin
+        need_old_entry = {1'b1, LE_W'(e)};
+      end
+    end
+  end
 
   // First ready line whose tenant may take a commit credit
   always_comb begin
@@ -186,7 +197,7 @@ module imc_hot_wr_seq
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       arb_req[slot] = (i_wr_pending[slot] || suspended_r[slot]) &&
-          !pool_full_r[i_info[slot].tenant];
+          !pool_full_r[i_info[slot].tenant] && !i_rmw_busy[i_info[slot].tenant];
     end
   end
 
@@ -211,10 +222,12 @@ module imc_hot_wr_seq
   logic rq_free;
   logic issue;
   logic stop;
+  logic old_wait;
 
   assign rq_free          = !o_wbuf_rd_valid || i_wbuf_rd_ready;
   assign stop             = cur_valid_r && i_overflow[cur_slot_r];
-  assign issue            = cur_valid_r && !stop && rq_free && free_entry[LE_W] &&
+  assign old_wait         = cur_valid_r && !stop && i_rmw_busy[cur_tenant_r] && arb_valid;
+  assign issue            = cur_valid_r && !stop && !old_wait && rq_free && free_entry[LE_W] &&
                             !pool_full[cur_tenant_r];
 
   // A request that has waited STALL_LIMIT cycles for a pool entry steps aside while another
@@ -231,8 +244,8 @@ module imc_hot_wr_seq
     end
   end
 
-  assign suspend          = cur_valid_r && !stop && pool_full[cur_tenant_r] && arb_valid &&
-                            (stall_r == STALL_W'(STALL_LIMIT));
+  assign suspend          = old_wait || (cur_valid_r && !stop && pool_full[cur_tenant_r] &&
+                                         arb_valid && (stall_r == STALL_W'(STALL_LIMIT)));
 
   assign o_issue_valid    = issue;
   assign o_issue_slot     = cur_slot_r;
@@ -348,25 +361,34 @@ module imc_hot_wr_seq
   end
 
   // Old-line requests
-  logic rmw_free;
-  logic rmw_load;
+  // The read side takes every request in the cycle it is offered, because a line is picked
+  // only while its tenant's old-line register is free and no request of that tenant is on
+  // its way there.
+  logic                rmw_load;
+  logic [TENANT_W-1:0] rmw_tenant_r;
 
-  assign rmw_free = !o_rmw_valid || i_rmw_ready;
-  assign rmw_load = rmw_free && need_old_entry[LE_W];
+  assign rmw_load = need_old_entry[LE_W];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      old_room[t] = !i_rmw_busy[t] && !(o_rmw_valid && rmw_tenant_r == TENANT_W'(t));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rmw_valid <= 1'b0;
-    end else if (rmw_free) begin
+    end else begin
       o_rmw_valid <= rmw_load;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rmw_load) begin
-      o_rmw_entry <= need_old_entry[LE_W-1:0];
-      o_rmw_slot  <= le_slot_r[need_old_entry[LE_W-1:0]];
-      o_rmw_line  <= le_line_r[need_old_entry[LE_W-1:0]];
+      o_rmw_entry  <= need_old_entry[LE_W-1:0];
+      o_rmw_slot   <= le_slot_r[need_old_entry[LE_W-1:0]];
+      o_rmw_line   <= le_line_r[need_old_entry[LE_W-1:0]];
+      rmw_tenant_r <= le_tenant_r[need_old_entry[LE_W-1:0]];
     end
   end
 
@@ -524,6 +546,11 @@ module imc_hot_wr_seq
   a_credit_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit_pop |-> used_r[i_commit_tenant] != '0);
+  a_rmw_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rmw_valid |-> !i_rmw_busy[rmw_tenant_r]);
+  a_step_aside_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && suspend));
   a_grant_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arb_valid |-> arb_grant[arb_slot]);
 

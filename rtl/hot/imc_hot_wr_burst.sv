@@ -1,0 +1,480 @@
+// Write burst entries of the hot unit. Slot writes of one request that land in the same or
+// the next beat are gathered straight into an entry of up to four beats, kept in a register
+// file. A burst stays open for more lines while its tenant already has a closed one waiting. Closed entries wait in order per tenant, and the oldest drives the tenant's write
+// path. Granted entries join one grant-order queue, and their beats are read one ahead into
+// the registered write data output, so the beats leave in the order the port granted them.
+module imc_hot_wr_burst
+  import imc_pkg::*;
+  import imc_hot_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Entry room, for the choice of the next commit head
+    input  logic                   i_lane_active,
+    input  logic [   TENANT_W-1:0] i_lane,
+    output logic [NUM_TENANTS-1:0] o_pick_room,
+    output logic [NUM_TENANTS-1:0] o_open_room,
+
+    // Slot write of the head line
+    input  logic                  i_offer,
+    input  logic                  i_offer_exc,
+    input  logic [    SLOT_W-1:0] i_offer_slot,
+    input  logic [  TENANT_W-1:0] i_offer_tenant,
+    input  logic [BEAT_PTR_W-1:0] i_offer_addr,
+    input  logic [    DATA_W-1:0] i_offer_data,
+    input  logic [    STRB_W-1:0] i_offer_strb,
+    output logic                  o_open,
+    output logic                  o_gather_valid,
+    output logic [    SLOT_W-1:0] o_gather_slot,
+
+    // Memory write paths, one per tenant, and the shared data stream
+    output logic     [NUM_TENANTS-1:0] o_mem_wr_valid,
+    input  logic     [NUM_TENANTS-1:0] i_mem_wr_ready,
+    output mem_req_t [NUM_TENANTS-1:0] o_mem_wr,
+    output logic                       o_mem_wdata_valid,
+    input  logic                       i_mem_wdata_ready,
+    output mem_wdata_t                 o_mem_wdata,
+
+    output logic o_idle
+);
+
+  localparam int BEAT_CNT_W = $clog2(MAX_WR_BEATS + 1);
+  localparam int BEAT_IDX_W = $clog2(MAX_WR_BEATS);
+  localparam int RAM_DEPTH = NUM_WR_ENTRIES * MAX_WR_BEATS;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int RAM_W = DATA_W + STRB_W;
+  localparam int COUNT_W = $clog2(NUM_WR_ENTRIES + 1);
+  localparam int TENANT_DEPTH = WR_RESERVE_ENTRIES + WR_SHARED_ENTRIES;
+
+  typedef enum logic [1:0] {
+    ENT_FREE    = 2'd0,
+    ENT_GATHER  = 2'd1,
+    ENT_CLOSED  = 2'd2,
+    ENT_GRANTED = 2'd3
+  } ent_state_e;
+
+  function automatic logic [DATA_W-1:0] byte_mask(input logic [STRB_W-1:0] mask);
+    logic [DATA_W-1:0] bits;
+    for (int b = 0; b < STRB_W; b++) begin
+      bits[8*b+:8] = {8{mask[b]}};
+    end
+    return bits;
+  endfunction
+
+  // Entry table
+  ent_state_e [NUM_WR_ENTRIES-1:0]                  ent_state_r;
+  logic       [NUM_WR_ENTRIES-1:0][  TENANT_W-1:0]  ent_tenant_r;
+  logic       [NUM_WR_ENTRIES-1:0][    SLOT_W-1:0]  ent_slot_r;
+  logic       [NUM_WR_ENTRIES-1:0][BEAT_PTR_W-1:0]  ent_addr_r;
+  logic       [NUM_WR_ENTRIES-1:0][BEAT_CNT_W-1:0]  ent_beats_r;
+  logic       [   NUM_TENANTS-1:0][   COUNT_W-1:0]  ent_count_r;
+  logic       [    WR_ENTRY_W:0]                    free_entry;
+
+  always_comb begin
+    free_entry = '0;
+    for (int e = NUM_WR_ENTRIES - 1; e >= 0; e--) begin
+      if (ent_state_r[e] == ENT_FREE) begin
+        free_entry = {1'b1, WR_ENTRY_W'(e)};
+      end
+    end
+  end
+
+  // Room per tenant
+  // A tenant takes its own two entries first and then a shared one. The room for the choice
+  // of the next head assumes that the head chosen for this cycle opens a burst, so a tenant
+  // that is chosen always finds an entry one cycle later.
+  function automatic logic [NUM_TENANTS-1:0] room(
+      input logic [NUM_TENANTS-1:0][COUNT_W-1:0] count);
+    logic [COUNT_W-1:0] shared;
+    shared = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (count[t] > COUNT_W'(WR_RESERVE_ENTRIES)) begin
+        shared = shared + count[t] - COUNT_W'(WR_RESERVE_ENTRIES);
+      end
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      room[t] = (count[t] < COUNT_W'(WR_RESERVE_ENTRIES)) ||
+          (shared < COUNT_W'(WR_SHARED_ENTRIES));
+    end
+  endfunction
+
+  logic [NUM_TENANTS-1:0][COUNT_W-1:0] count_if_open;
+
+  always_comb begin
+    count_if_open = ent_count_r;
+    if (i_lane_active) begin
+      count_if_open[i_lane] = ent_count_r[i_lane] + 1'b1;
+    end
+  end
+
+  assign o_open_room = room(ent_count_r);
+  assign o_pick_room = room(count_if_open);
+
+  // Gather
+  logic                  gather_valid_r;
+  logic                  gather_exc_r;
+  logic [WR_ENTRY_W-1:0] gather_entry_r;
+  logic [    SLOT_W-1:0] gather_slot_r;
+  logic [  TENANT_W-1:0] gather_tenant_r;
+  logic [BEAT_PTR_W-1:0] gather_addr_r;
+  logic [BEAT_CNT_W-1:0] gather_beats_r;
+  logic [BEAT_PTR_W-1:0] gather_last_r;
+  logic [BEAT_PTR_W-1:0] gather_next_r;
+  logic                  same_beat;
+  logic                  next_beat;
+  logic                  can_append;
+  logic                  append;
+  logic                  close;
+  logic [NUM_TENANTS-1:0] closed_valid;
+
+  assign same_beat = (i_offer_addr == gather_last_r);
+  assign next_beat = (i_offer_addr == gather_next_r) &&
+                     (gather_beats_r != BEAT_CNT_W'(MAX_WR_BEATS));
+  assign can_append = gather_valid_r && !gather_exc_r && !i_offer_exc &&
+                      (gather_slot_r == i_offer_slot) && (same_beat || next_beat);
+  assign append = i_offer && can_append;
+  assign o_open = i_offer && !can_append;
+  assign close = gather_valid_r && !append && (o_open || !closed_valid[gather_tenant_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gather_valid_r <= 1'b0;
+    end else if (o_open || close) begin
+      gather_valid_r <= o_open;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_open) begin
+      gather_exc_r    <= i_offer_exc;
+      gather_entry_r  <= free_entry[WR_ENTRY_W-1:0];
+      gather_slot_r   <= i_offer_slot;
+      gather_tenant_r <= i_offer_tenant;
+      gather_addr_r   <= i_offer_addr;
+      gather_last_r   <= i_offer_addr;
+      gather_next_r   <= i_offer_addr + 1'b1;
+      gather_beats_r  <= BEAT_CNT_W'(1);
+    end else if (append && !same_beat) begin
+      gather_beats_r <= gather_beats_r + 1'b1;
+      gather_last_r  <= gather_next_r;
+      gather_next_r  <= gather_next_r + 1'b1;
+    end
+  end
+
+  assign o_gather_valid = gather_valid_r;
+  assign o_gather_slot  = gather_slot_r;
+
+  // Beat store
+  // A new beat is written whole, so no strobe of an earlier use of the entry survives. A line
+  // that lands in the beat just written is merged under its own strobes.
+  logic                  ram_wr_en;
+  logic [RAM_ADDR_W-1:0] ram_wr_addr;
+  logic [     RAM_W-1:0] ram_wr_data;
+  logic [     RAM_W-1:0] ram_wr_mask;
+  logic                  ram_rd_en;
+  logic [RAM_ADDR_W-1:0] ram_rd_addr;
+  logic [     RAM_W-1:0] ram_rd_data;
+  logic [WR_ENTRY_W-1:0] wr_entry;
+  logic [BEAT_IDX_W-1:0] wr_beat;
+
+  always_comb begin
+    wr_entry = gather_entry_r;
+    wr_beat  = BEAT_IDX_W'(gather_beats_r);
+    if (o_open) begin
+      wr_entry = free_entry[WR_ENTRY_W-1:0];
+      wr_beat  = '0;
+    end else if (same_beat) begin
+      wr_beat = BEAT_IDX_W'(gather_beats_r - 1'b1);
+    end
+  end
+
+  assign ram_wr_en   = i_offer;
+  assign ram_wr_addr = RAM_ADDR_W'(wr_entry * MAX_WR_BEATS) + RAM_ADDR_W'(wr_beat);
+  assign ram_wr_data = {i_offer_strb, i_offer_data};
+  assign ram_wr_mask = (append && same_beat) ? {i_offer_strb, byte_mask(i_offer_strb)} : '1;
+
+  imc_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_W)
+  ) u_beats (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .i_wr_mask(ram_wr_mask),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // Closed entries per tenant, and the request register of each write path
+  logic [NUM_TENANTS-1:0][WR_ENTRY_W-1:0] closed_entry;
+  logic [NUM_TENANTS-1:0]                 closed_pop;
+  logic [NUM_TENANTS-1:0]                 closed_ready;
+  logic [NUM_TENANTS-1:0][WR_ENTRY_W-1:0] req_entry_r;
+  logic [NUM_TENANTS-1:0]                 granted;
+
+  // A tenant never holds more entries than its queue has places, so its count is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_path
+    imc_fifo #(
+        .WIDTH(WR_ENTRY_W),
+        .DEPTH(TENANT_DEPTH)
+    ) u_closed (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(close && gather_tenant_r == TENANT_W'(t)),
+        .o_ready(closed_ready[t]),
+        .i_data (gather_entry_r),
+        .o_valid(closed_valid[t]),
+        .i_ready(closed_pop[t]),
+        .o_data (closed_entry[t]),
+        .o_count()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      granted[t]    = o_mem_wr_valid[t] && i_mem_wr_ready[t];
+      closed_pop[t] = closed_valid[t] && (!o_mem_wr_valid[t] || i_mem_wr_ready[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mem_wr_valid <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (!o_mem_wr_valid[t] || i_mem_wr_ready[t]) begin
+          o_mem_wr_valid[t] <= closed_valid[t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (closed_pop[t]) begin
+        req_entry_r[t]     <= closed_entry[t];
+        o_mem_wr[t]        <= '0;
+        o_mem_wr[t].addr   <= {ent_addr_r[closed_entry[t]], 6'd0};
+        o_mem_wr[t].len    <= MEM_LEN_W'(ent_beats_r[closed_entry[t]] - 1'b1);
+        o_mem_wr[t].tenant <= TENANT_W'(t);
+        o_mem_wr[t].mclass <= CLASS_DATA;
+        o_mem_wr[t].bg     <= 1'b0;
+        o_mem_wr[t].ctx    <= MEM_CTX_W'(ent_slot_r[closed_entry[t]]);
+      end
+    end
+  end
+
+  // Grant order
+  // The port grants at most one write per cycle, so at most one entry joins per cycle.
+  logic                  grant_any;
+  logic [WR_ENTRY_W-1:0] grant_entry;
+  logic                  order_ready;
+  logic                  order_valid;
+  logic [WR_ENTRY_W-1:0] order_entry;
+  logic                  order_pop;
+
+  always_comb begin
+    grant_any   = 1'b0;
+    grant_entry = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (granted[t]) begin
+        grant_any   = 1'b1;
+        grant_entry = grant_entry | req_entry_r[t];
+      end
+    end
+  end
+
+  // Every granted entry has a place, because the queue is as deep as the entry table.
+  /* verilator lint_off PINCONNECTEMPTY */
+  imc_fifo #(
+      .WIDTH(WR_ENTRY_W),
+      .DEPTH(NUM_WR_ENTRIES)
+  ) u_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(grant_any),
+      .o_ready(order_ready),
+      .i_data (grant_entry),
+      .o_valid(order_valid),
+      .i_ready(order_pop),
+      .o_data (order_entry),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Beat read-ahead
+  // Beats are read one cycle ahead of the output register, and a skid register catches a
+  // beat that returns while the output is held. A read issues only when the beat can land.
+  typedef struct packed {
+    logic                  last;
+    logic [WR_ENTRY_W-1:0] entry;
+  } beat_tag_t;
+
+  logic [BEAT_IDX_W-1:0] rd_beat_r;
+  logic                  rd_last;
+  logic                  ahead_valid_r;
+  beat_tag_t             ahead_tag_r;
+  logic                  skid_valid_r;
+  beat_tag_t             skid_tag_r;
+  logic [     RAM_W-1:0] skid_data_r;
+  beat_tag_t             out_tag_r;
+  logic                  consume;
+  logic                  out_free;
+  logic [           1:0] held;
+
+  assign consume  = o_mem_wdata_valid && i_mem_wdata_ready;
+  assign out_free = !o_mem_wdata_valid || i_mem_wdata_ready;
+  assign held     = 2'(o_mem_wdata_valid) + 2'(skid_valid_r) + 2'(ahead_valid_r) - 2'(consume);
+  assign rd_last  = (BEAT_CNT_W'(rd_beat_r) == ent_beats_r[order_entry] - 1'b1);
+
+  assign ram_rd_en   = order_valid && (held <= 2'd1);
+  assign ram_rd_addr = RAM_ADDR_W'(order_entry * MAX_WR_BEATS) + RAM_ADDR_W'(rd_beat_r);
+  assign order_pop   = ram_rd_en && rd_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_beat_r         <= '0;
+      ahead_valid_r     <= 1'b0;
+      skid_valid_r      <= 1'b0;
+      o_mem_wdata_valid <= 1'b0;
+    end else begin
+      if (ram_rd_en) begin
+        rd_beat_r <= rd_last ? '0 : rd_beat_r + 1'b1;
+      end
+      ahead_valid_r <= ram_rd_en;
+      if (out_free) begin
+        o_mem_wdata_valid <= skid_valid_r || ahead_valid_r;
+        skid_valid_r      <= skid_valid_r && ahead_valid_r;
+      end else if (ahead_valid_r) begin
+        skid_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_rd_en) begin
+      ahead_tag_r <= '{last: rd_last, entry: order_entry};
+    end
+    if (out_free) begin
+      if (skid_valid_r) begin
+        o_mem_wdata.data <= skid_data_r[DATA_W-1:0];
+        o_mem_wdata.strb <= skid_data_r[RAM_W-1:DATA_W];
+        o_mem_wdata.last <= skid_tag_r.last;
+        out_tag_r        <= skid_tag_r;
+      end else begin
+        o_mem_wdata.data <= ram_rd_data[DATA_W-1:0];
+        o_mem_wdata.strb <= ram_rd_data[RAM_W-1:DATA_W];
+        o_mem_wdata.last <= ahead_tag_r.last;
+        out_tag_r        <= ahead_tag_r;
+      end
+    end
+    if ((out_free && skid_valid_r) || (!out_free && ahead_valid_r)) begin
+      skid_data_r <= ram_rd_data;
+      skid_tag_r  <= ahead_tag_r;
+    end
+  end
+
+  // Entry state and counts
+  logic free_now;
+
+  assign free_now = consume && out_tag_r.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_state_r <= {NUM_WR_ENTRIES{ENT_FREE}};
+      ent_count_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_WR_ENTRIES; e++) begin
+        if (o_open && free_entry[WR_ENTRY_W-1:0] == WR_ENTRY_W'(e)) begin
+          ent_state_r[e] <= ENT_GATHER;
+        end else if (close && gather_entry_r == WR_ENTRY_W'(e)) begin
+          ent_state_r[e] <= ENT_CLOSED;
+        end else if (grant_any && grant_entry == WR_ENTRY_W'(e)) begin
+          ent_state_r[e] <= ENT_GRANTED;
+        end else if (free_now && out_tag_r.entry == WR_ENTRY_W'(e)) begin
+          ent_state_r[e] <= ENT_FREE;
+        end
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        ent_count_r[t] <= ent_count_r[t] +
+            COUNT_W'(o_open && i_offer_tenant == TENANT_W'(t)) -
+            COUNT_W'(free_now && ent_tenant_r[out_tag_r.entry] == TENANT_W'(t));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_open) begin
+      ent_tenant_r[free_entry[WR_ENTRY_W-1:0]] <= i_offer_tenant;
+    end
+    if (close) begin
+      ent_slot_r[gather_entry_r]  <= gather_slot_r;
+      ent_addr_r[gather_entry_r]  <= gather_addr_r;
+      ent_beats_r[gather_entry_r] <= (append && !same_beat) ? gather_beats_r + 1'b1 :
+                                                              gather_beats_r;
+    end
+  end
+
+  assign o_idle = !gather_valid_r && (ent_count_r == '0);
+
+  // Assertions
+  logic [COUNT_W-1:0] shared_used;
+
+  always_comb begin
+    shared_used = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (ent_count_r[t] > COUNT_W'(WR_RESERVE_ENTRIES)) begin
+        shared_used = shared_used + ent_count_r[t] - COUNT_W'(WR_RESERVE_ENTRIES);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_check
+    a_wr_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_wr_valid[t] && !i_mem_wr_ready[t] |=> o_mem_wr_valid[t] && $stable(
+        o_mem_wr[t]
+    ));
+    a_wr_tenant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_wr_valid[t] |-> o_mem_wr[t].tenant == TENANT_W'(t));
+    a_entry_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_wr_valid[t] |-> ent_tenant_r[req_entry_r[t]] == TENANT_W'(t) &&
+          ent_state_r[req_entry_r[t]] == ENT_CLOSED);
+    a_closed_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close && gather_tenant_r == TENANT_W'(t) |-> closed_ready[t]);
+  end
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(granted));
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> order_ready);
+  a_w_grant_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    consume |-> ent_state_r[out_tag_r.entry] == ENT_GRANTED);
+  a_read_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_rd_en |-> ent_state_r[order_entry] == ENT_GRANTED);
+  a_open_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_open |-> free_entry[WR_ENTRY_W] && o_open_room[i_offer_tenant]);
+  a_skid_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_valid_r && !out_free |-> !skid_valid_r);
+  a_wdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_wdata_valid && !i_mem_wdata_ready |=> o_mem_wdata_valid && $stable(
+      o_mem_wdata
+  ));
+  a_reserve_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shared_used <= COUNT_W'(WR_SHARED_ENTRIES));
+
+endmodule
