@@ -175,7 +175,7 @@ six-cycle round trip from the pick to the commit, and it streams slightly below 
 cycle (see the table below).
 
 The figures below come from the unit testbench (``make test-hot``, the simulator run of seed 1)
-with a memory that answers after 10 cycles and never applies backpressure. The streaming figures
+with a memory that answers after 10 cycles and grants a valid path in every cycle. The streaming figures
 depend on the page contents, which differ from seed to seed. A streaming figure counts the cycles
 from the first line to the last one at the read buffer, or from the first write buffer read to
 the last W beat, and includes the zero lines and exceptions of the page read.
@@ -186,10 +186,10 @@ Measurement                                        Cycles
 Request accepted to read request valid             2
 R beat to read buffer write                        3
 Last read buffer write to completion               1
-Read of 64 lines, 16 B slots                       78
-Read of 64 lines, 32 B slots                       68
+Read of 64 lines, 16 B slots                       69
+Read of 64 lines, 32 B slots                       69
 Read of 64 lines, 64 B slots                       70
-Write of 64 full lines, 64 B slots (56 W beats)    90
+Write of 64 full lines, 64 B slots (56 W beats)    106
 ================================================== ===========
 
 Verification
@@ -199,7 +199,30 @@ The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update o
 a thousand cycles while tenant 0 has up to ten writes (four in the seed 1 run) that need zero-bit
 updates and exception claims, and tenants 1 to 3 write four full lines at a time, one write each.
 Each of those writes must finish within 200 cycles (seed 1: 74, 100 and 116 cycles worst), and none
-of tenant 0's may finish while its updates are refused. The testbench also checks the encoder
+of tenant 0's may finish while its updates are refused. The memory model of the testbench grants the four read and the four write paths in a random
+order, at most one read and one write per cycle, and applies the W beats in grant order, so a
+beat sent out of that order lands on the wrong address and fails the page checks. These cases
+test the per-tenant paths (seed 1 figures):
+
+=============== ================================================================== ===============
+Case            What it does                                                       Seed 1
+=============== ================================================================== ===============
+``hol``         Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 162
+                Tenants 1 to 3 keep two 16-line reads or 4-line writes each in     cycles, none of
+                flight, and each must finish within 200 cycles.                    tenant 0's
+``reserve``     Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 165
+                read 16 lines at a time within the same bound.                     cycles
+``step_aside``  Tenant 0's partial write waits for old lines on a read path        141 cycles
+                granted once in 300 cycles. A full-line write of tenant 1 must
+                finish within 300 cycles.
+``zero_starve`` Tenants 1 to 3 keep the decoder busy with beats while tenant 0     10 cycles
+                reads one zero line, which must finish within 60 cycles.
+``weights_hot`` Reads granted in the ratio 1:2:3:4 once in about 33 cycles, 24 to  12.4, 22.4,
+                40 cycles of latency. Each tenant's share of the beats must be     30.3 and 34.9 %
+                within two points of 10, 20, 30 and 40 %.                          (known issue)
+=============== ================================================================== ===============
+
+The testbench also checks the encoder
 against a reference model written from the interface specification, flag by flag and byte by byte,
 for random lines of every encoding and for lines with a delta exactly at each width limit (127 and
 -128, 32,767 and -32,768, 2\ :sup:`23` - 1 and -2\ :sup:`23`) or one past it. Every encoded line is
@@ -209,6 +232,12 @@ spread of others in 0 B, 16 B and 32 B slots, against the same model.
 
 Known limits
 ------------
+
+- With weights 1 to 4 and a slow port, the weight-4 tenant's read path is valid in only about
+  84 % of cycles (``weights_hot``), because the other tenants' second staged bursts hold the
+  shared beats it needs for a burst in flight. A 256-beat buffer gave 39.0 % in the same run.
+- ``step_aside`` also passes with one shared read path, so it does not show the sequencer
+  waiting on another tenant's turn at the memory port. That case needs the port's weights.
 
 - A line that needs an exception claim holds the head of its tenant's commit queue until
   imc_xlat answers, and the claim is sent only when its request has no other entry update
