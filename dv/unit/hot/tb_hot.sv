@@ -1511,7 +1511,8 @@ module tb_hot;
     for (int t = 1; t < 4; t++) begin
       if (done_by_tenant[t] - done_before[t] < 10)
         fail($sformatf("reserve: tenant %0d finished too few reads", t));
-      if (worst[t] > 200) fail($sformatf("reserve: tenant %0d waited %0d cycles", t, worst[t]));
+      check_case("reserve", worst[t] <= 200,
+                 $sformatf("reserve: tenant %0d waited %0d cycles", t, worst[t]));
     end
     rd_refuse = '0;
     wait_idle();
