@@ -77,7 +77,7 @@ o_m_wdata       out   512
 o_m_wstrb       out   64
 o_m_wlast       out   1
 i_m_bvalid      in    1
-o_m_bready      out   1       Always 1
+o_m_bready      out   1       0 during reset and in the first cycle after it, then 1
 i_m_bid         in    6
 i_m_bresp       in    2       SLVERR or DECERR is an error response
 o_m_arvalid     out   1
@@ -89,7 +89,7 @@ o_m_arsize      out   3       Always 6
 o_m_arburst     out   2       Always INCR
 o_m_aruser      out   5       As AWUSER
 i_m_rvalid      in    1
-o_m_rready      out   1       Always 1 after reset
+o_m_rready      out   1       0 during reset and in the first cycle after it, then 1
 i_m_rid         in    6
 i_m_rdata       in    512
 i_m_rresp       in    2

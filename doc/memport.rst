@@ -446,7 +446,7 @@ The RID of an R beat selects its slot as the beat crosses the port, which gives 
 context, tenant and background flag, and a per-slot beat counter gives the beat number. The beat
 is handed to its requester from a register, so read data reaches a requester in the cycle after
 it crosses the port. The last beat frees the slot in the cycle it crosses. The lookup is a 64-way
-mux and an 8-bit increment behind the port's input budget. RREADY is 1 from the first cycle after
+mux and an 8-bit increment behind the port's input budget. RREADY is 1 from the second cycle after
 reset, as every requester asks only for reads it can take. Beats of different bursts may
 interleave, and each one is routed on its own.
 
