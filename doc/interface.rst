@@ -220,8 +220,9 @@ Line encoding
 
 A line is read as eight 64-bit words W0 to W7 (word *j* is bytes ``8j`` to ``8j + 7``) or as
 sixteen 32-bit words V0 to V15. An encoded slot starts with a header byte and the body follows from
-byte 1. Bytes after the encoded size up to S are zero. ``sext`` is sign extension, and the sums
-wrap at the word width.
+byte 1. Bytes after the encoded size up to S are zero. Multi-byte fields (W0, V0 and the 2- and
+3-byte deltas) are little-endian, and the deltas are sign-extended (``sext``). The sums wrap at
+the word width.
 
 ======= ====== ============================================================= =====
 Header  Name   Body                                                          Size
