@@ -332,7 +332,8 @@ carved. A rewrite of the same tenant that reserves in that window is checked aga
 charge and may be refused, although it would fit after the demotion's free. An allocation that
 finds no space also makes the demotion give up. Every demotion that gives up, and every one that
 finds the page no longer HOT or owned by another tenant, counts once in DEMO_ABANDONED and leaves
-the entry and chunks as they were.
+the entry and chunks as they were. A demotion that the queue drops, or that a park turns into the
+page's rewrite, counts in neither DEMOTIONS nor DEMO_ABANDONED.
 
 **Stop window.** A request on the page stops the demotion if it is outstanding at any time in
 the demotion's stop window. A request is outstanding from its AR or AW handshake until it has
