@@ -726,6 +726,8 @@ software sees are in ``registers.rst``, Commands). While the allocator is fenced
 refused: it reads nothing, sets STATUS.RESTORE_ERR, leaves READY clear and leaves the fence set.
 INIT is the only command that clears the fence, and it drops every page's data.
 
+A host request that is outstanding when INIT starts takes effect before or after it.
+
 Background traffic
 ~~~~~~~~~~~~~~~~~~
 
