@@ -142,8 +142,9 @@ k   Name                   Counts
 1   HOST_WR                Host write bursts
 2   MEM_RD_BEATS           Memory port R beats charged to the tenant
 3   MEM_WR_BEATS           Memory port W beats charged to the tenant
-4   XLAT_HIT               Translation cache hits
-5   XLAT_MISS              Translation cache misses
+4   XLAT_HIT               Translation cache hits of host lookups
+5   XLAT_MISS              Translation cache misses of host lookups, including a lookup that
+                           waits on a fill already under way
 6   HOT_LINE_RD            Lines read from hot pages
 7   COLD_LINE_RD           Lines read from cold pages
 8   ZERO_LINE_RD           Lines read as zero without a DRAM access
