@@ -145,9 +145,9 @@ k   Name                   Counts
 4   XLAT_HIT               Translation cache hits of host lookups
 5   XLAT_MISS              Translation cache misses of host lookups, including a lookup that
                            waits on a fill already under way
-6   HOT_LINE_RD            Lines read from hot pages
-7   COLD_LINE_RD           Lines read from cold pages
-8   ZERO_LINE_RD           Lines read as zero without a DRAM access
+6   HOT_LINE_RD            Lines of host reads from hot pages
+7   COLD_LINE_RD           Lines of host reads from cold pages
+8   ZERO_LINE_RD           Lines of host reads read as zero without a DRAM access
 9   PROMOTIONS             Promotions of cold pages
 10  PROMO_SKIPPED          Promotions skipped for quota
 11  DEMOTIONS              Demotions
@@ -162,6 +162,9 @@ k   Name                   Counts
 20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
 21  RELEASED_PAGES         HOT and COLD pages turned ZERO by a page release
 === ====================== ===================================================================
+
+The old lines that a write with partial strobes reads count in none of HOT_LINE_RD, COLD_LINE_RD
+and ZERO_LINE_RD.
 
 Every counter counts every event, and all 88 can step in the same cycle. ERR_MEMORY has two
 sources, the hot unit for host requests and the migration engine for the parked writes of a
