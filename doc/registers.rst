@@ -156,10 +156,14 @@ k   Name                   Counts
 14  ERR_PARTITION          SLVERR for an address outside the partition
 15  ERR_DISABLED           SLVERR while the tenant is disabled
 16  ERR_BURST              SLVERR for an unsupported burst
-17  ERR_MEMORY             SLVERR caused by a memory port error response
+17  ERR_MEMORY             SLVERR of a host request for a memory port error response, and
+                           every SLVERR of a job that JOB_ERRORS counts, whatever failed the
+                           job. A host read answered SLVERR for a decode fault counts in no
+                           error counter, and its lines count as for an OKAY read.
 18  ERR_SPACE              SLVERR because no space was found
 19  QUOTA_REFUSALS         Rewrites refused for quota
-20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
+20  JOB_ERRORS             Migration jobs aborted by an error response, a decode fault or a
+                           malformed cold block
 21  RELEASED_PAGES         HOT and COLD pages turned ZERO by a page release
 === ====================== ===================================================================
 
@@ -167,10 +171,10 @@ The old lines that a write with partial strobes reads count in none of HOT_LINE_
 and ZERO_LINE_RD.
 
 Every counter counts every event, and all 88 can step in the same cycle. ERR_MEMORY has two
-sources, the hot unit for host requests and the migration engine for the parked writes of a
-failed job. It counts one for every request answered SLVERR for a memory error, also when both
-units report one for the same tenant in the same cycle. The counter bank takes up to two events
-per counter and cycle, so later counters with two sources are wired the same way.
+sources, the hot unit for host requests and the migration engine for the parked requests of a
+failed job. It counts one for every such SLVERR, also when both units report one for the same
+tenant in the same cycle. The counter bank takes up to two events per counter and cycle, so later
+counters with two sources are wired the same way.
 
 Commands
 --------
