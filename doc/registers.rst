@@ -23,7 +23,10 @@ Offset  Name           Access Reset        Fields
 0x008   STATUS         RO     0x100        [0] INIT_BUSY, [1] FLUSH_BUSY, [2] RESTORE_BUSY,
                                            [3] READY, [4] JOBS_PAUSED, [5] META_ERR (sticky),
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
-                                           request, job or memory access in flight),
+                                           request, job or memory access in flight, where a
+                                           request is in flight until the cycle after its last
+                                           R beat or its B is first presented at its port,
+                                           whether or not the host has taken it),
                                            [9] SCAN_BUSY, [10] RELEASE_BUSY, [11] RELEASE_DONE,
                                            [12] RELEASE_ERR, [13] ALLOC_FENCED
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
