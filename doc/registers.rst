@@ -182,10 +182,10 @@ counters with two sources are wired the same way.
 Commands
 --------
 
-A write to CTRL starts at most one command. When several start bits are set in one write, INIT
-wins over RESTORE, and RESTORE over FLUSH. A command written while another one runs is ignored,
-and so is RESUME. The BUSY bit of a command is set from the cycle after the CTRL write until the
-command completes.
+A write to CTRL starts at most one of INIT, RESTORE, FLUSH and RESUME. When several of their start
+bits are set in one write, INIT wins over RESTORE, and RESTORE over FLUSH. A command written while
+another one runs is ignored, and so is RESUME. The BUSY bit of a command is set from the cycle
+after the CTRL write until the command completes.
 
 INIT, RESTORE and FLUSH all begin by quiescing the block. They pause the migration jobs
 (JOBS_PAUSED), then wait until the migration engine is idle (no job running in either buffer, no
@@ -226,7 +226,8 @@ EPOCH
   Access bits and epochs). It does not restart the timer. It takes no time of its own, so it can
   be written while another command runs, and it is then skipped and counted like any epoch that
   starts while the jobs are paused. The epoch starts in the cycle after the CTRL write, so a
-  scan that is busy then skips it.
+  scan that is busy then skips it. An EPOCH in the same write as another command acts after it.
+  With FLUSH the epoch is skipped, and with RESUME it starts a scan unless the jobs stay paused.
 
 SCAN_BUSY is set from the start of an epoch until its scan has handed its last demotion to the
 migration jobs. EPOCH_COUNT and EPOCH_SKIPPED step once per epoch, in the cycle after it starts
