@@ -77,7 +77,7 @@ o_m_wdata       out   512
 o_m_wstrb       out   64
 o_m_wlast       out   1
 i_m_bvalid      in    1
-o_m_bready      out   1       Always 1
+o_m_bready      out   1       0 during reset and in the first cycle after it, then 1
 i_m_bid         in    6
 i_m_bresp       in    2       SLVERR or DECERR is an error response
 o_m_arvalid     out   1
@@ -89,7 +89,7 @@ o_m_arsize      out   3       Always 6
 o_m_arburst     out   2       Always INCR
 o_m_aruser      out   5       As AWUSER
 i_m_rvalid      in    1
-o_m_rready      out   1       Always 1 after reset
+o_m_rready      out   1       0 during reset and in the first cycle after it, then 1
 i_m_rid         in    6
 i_m_rdata       in    512
 i_m_rresp       in    2
@@ -220,8 +220,9 @@ Line encoding
 
 A line is read as eight 64-bit words W0 to W7 (word *j* is bytes ``8j`` to ``8j + 7``) or as
 sixteen 32-bit words V0 to V15. An encoded slot starts with a header byte and the body follows from
-byte 1. Bytes after the encoded size up to S are zero. ``sext`` is sign extension, and the sums
-wrap at the word width.
+byte 1. Bytes after the encoded size up to S are zero. Multi-byte fields (W0, V0 and the 2- and
+3-byte deltas) are little-endian, and the deltas are sign-extended (``sext``). The sums wrap at
+the word width.
 
 ======= ====== ============================================================= =====
 Header  Name   Body                                                          Size
@@ -331,7 +332,8 @@ carved. A rewrite of the same tenant that reserves in that window is checked aga
 charge and may be refused, although it would fit after the demotion's free. An allocation that
 finds no space also makes the demotion give up. Every demotion that gives up, and every one that
 finds the page no longer HOT or owned by another tenant, counts once in DEMO_ABANDONED and leaves
-the entry and chunks as they were.
+the entry and chunks as they were. A demotion that the queue drops, or that a park turns into the
+page's rewrite, counts in neither DEMOTIONS nor DEMO_ABANDONED.
 
 **Stop window.** A request on the page stops the demotion if it is outstanding at any time in
 the demotion's stop window. A request is outstanding from its AR or AW handshake until it has
@@ -723,6 +725,8 @@ lookup or allocator write is in flight, and only then rebuild anything (the busy
 software sees are in ``registers.rst``, Commands). While the allocator is fenced, RESTORE is
 refused: it reads nothing, sets STATUS.RESTORE_ERR, leaves READY clear and leaves the fence set.
 INIT is the only command that clears the fence, and it drops every page's data.
+
+A host request that is outstanding when INIT starts takes effect before or after it.
 
 Background traffic
 ~~~~~~~~~~~~~~~~~~

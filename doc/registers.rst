@@ -23,7 +23,10 @@ Offset  Name           Access Reset        Fields
 0x008   STATUS         RO     0x100        [0] INIT_BUSY, [1] FLUSH_BUSY, [2] RESTORE_BUSY,
                                            [3] READY, [4] JOBS_PAUSED, [5] META_ERR (sticky),
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
-                                           request, job or memory access in flight),
+                                           request, job or memory access in flight, where a
+                                           request is in flight until the cycle after its last
+                                           R beat or its B is first presented at its port,
+                                           whether or not the host has taken it),
                                            [9] SCAN_BUSY, [10] RELEASE_BUSY, [11] RELEASE_DONE,
                                            [12] RELEASE_ERR, [13] ALLOC_FENCED
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
@@ -142,11 +145,12 @@ k   Name                   Counts
 1   HOST_WR                Host write bursts
 2   MEM_RD_BEATS           Memory port R beats charged to the tenant
 3   MEM_WR_BEATS           Memory port W beats charged to the tenant
-4   XLAT_HIT               Translation cache hits
-5   XLAT_MISS              Translation cache misses
-6   HOT_LINE_RD            Lines read from hot pages
-7   COLD_LINE_RD           Lines read from cold pages
-8   ZERO_LINE_RD           Lines read as zero without a DRAM access
+4   XLAT_HIT               Translation cache hits of host lookups
+5   XLAT_MISS              Translation cache misses of host lookups, including a lookup that
+                           waits on a fill already under way
+6   HOT_LINE_RD            Lines of host reads from hot pages
+7   COLD_LINE_RD           Lines of host reads from cold pages
+8   ZERO_LINE_RD           Lines of host reads read as zero without a DRAM access
 9   PROMOTIONS             Promotions of cold pages
 10  PROMO_SKIPPED          Promotions skipped for quota
 11  DEMOTIONS              Demotions
@@ -155,26 +159,33 @@ k   Name                   Counts
 14  ERR_PARTITION          SLVERR for an address outside the partition
 15  ERR_DISABLED           SLVERR while the tenant is disabled
 16  ERR_BURST              SLVERR for an unsupported burst
-17  ERR_MEMORY             SLVERR caused by a memory port error response
+17  ERR_MEMORY             SLVERR of a host request for a memory port error response, and
+                           every SLVERR of a job that JOB_ERRORS counts, whatever failed the
+                           job. A host read answered SLVERR for a decode fault counts in no
+                           error counter, and its lines count as for an OKAY read.
 18  ERR_SPACE              SLVERR because no space was found
 19  QUOTA_REFUSALS         Rewrites refused for quota
-20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
+20  JOB_ERRORS             Migration jobs aborted by an error response, a decode fault or a
+                           malformed cold block
 21  RELEASED_PAGES         HOT and COLD pages turned ZERO by a page release
 === ====================== ===================================================================
 
+The old lines that a write with partial strobes reads count in none of HOT_LINE_RD, COLD_LINE_RD
+and ZERO_LINE_RD.
+
 Every counter counts every event, and all 88 can step in the same cycle. ERR_MEMORY has two
-sources, the hot unit for host requests and the migration engine for the parked writes of a
-failed job. It counts one for every request answered SLVERR for a memory error, also when both
-units report one for the same tenant in the same cycle. The counter bank takes up to two events
-per counter and cycle, so later counters with two sources are wired the same way.
+sources, the hot unit for host requests and the migration engine for the parked requests of a
+failed job. It counts one for every such SLVERR, also when both units report one for the same
+tenant in the same cycle. The counter bank takes up to two events per counter and cycle, so later
+counters with two sources are wired the same way.
 
 Commands
 --------
 
-A write to CTRL starts at most one command. When several start bits are set in one write, INIT
-wins over RESTORE, and RESTORE over FLUSH. A command written while another one runs is ignored,
-and so is RESUME. The BUSY bit of a command is set from the cycle after the CTRL write until the
-command completes.
+A write to CTRL starts at most one of INIT, RESTORE, FLUSH and RESUME. When several of their start
+bits are set in one write, INIT wins over RESTORE, and RESTORE over FLUSH. A command written while
+another one runs is ignored, and so is RESUME. The BUSY bit of a command is set from the cycle
+after the CTRL write until the command completes.
 
 INIT, RESTORE and FLUSH all begin by quiescing the block. They pause the migration jobs
 (JOBS_PAUSED), then wait until the migration engine is idle (no job running in either buffer, no
@@ -215,7 +226,8 @@ EPOCH
   Access bits and epochs). It does not restart the timer. It takes no time of its own, so it can
   be written while another command runs, and it is then skipped and counted like any epoch that
   starts while the jobs are paused. The epoch starts in the cycle after the CTRL write, so a
-  scan that is busy then skips it.
+  scan that is busy then skips it. An EPOCH in the same write as another command acts after it.
+  With FLUSH the epoch is skipped, and with RESUME it starts a scan unless the jobs stay paused.
 
 SCAN_BUSY is set from the start of an epoch until its scan has handed its last demotion to the
 migration jobs. EPOCH_COUNT and EPOCH_SKIPPED step once per epoch, in the cycle after it starts
