@@ -46,6 +46,43 @@ package tb_apb_pkg;
       idle_outputs();
     endtask
 
+    // Setup and access phases alone, for accesses around a reset. The access phase is driven
+    // when the task returns and stays until end_access.
+    task automatic start_access(bit write, bit [APB_ADDR_W-1:0] addr,
+                                bit [APB_DATA_W-1:0] wdata);
+      @(negedge vif.clk);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+    endtask
+
+    // Waits at most limit edges for PREADY, and done stays clear if it never came
+    task automatic wait_ready(int limit, output bit done, output bit [APB_DATA_W-1:0] rdata,
+                              output bit error);
+      done  = 1'b0;
+      rdata = '0;
+      error = 1'b0;
+      repeat (limit) begin
+        @(posedge vif.clk);
+        if (vif.pready) begin
+          done  = 1'b1;
+          rdata = vif.prdata;
+          error = vif.pslverr;
+          if (error) slverr_seen++;
+          break;
+        end
+      end
+    endtask
+
+    task automatic end_access();
+      @(negedge vif.clk);
+      idle_outputs();
+    endtask
+
     task automatic write(bit [APB_ADDR_W-1:0] addr, bit [APB_DATA_W-1:0] data);
       bit [APB_DATA_W-1:0] unused;
       bit error;

@@ -71,6 +71,14 @@ package tb_dram_pkg;
     longint held_b_at = -1;
     longint unsigned held_b_writes;
 
+    // Written bytes outside the allowed ranges, while the watch is on
+    bit watch_writes;
+    longint unsigned allowed_low[$];
+    longint unsigned allowed_high[$];
+    longint unsigned stray_beats;
+    longint unsigned stray_first;
+    longint unsigned stray_last;
+
     // Every accepted AR, for monitors in the tests
     bit log_ar;
     tb_dram_burst ar_log[$];
@@ -236,6 +244,26 @@ package tb_dram_pkg;
       foreach (reads[i])
         if (reads[i].tenant() == tenant && reads[i].ready_at > tb_cycle + base_latency)
           reads[i].ready_at = tb_cycle + base_latency;
+    endfunction
+
+    function void allow_writes(longint unsigned low, longint unsigned high);
+      allowed_low.push_back(low);
+      allowed_high.push_back(high);
+    endfunction
+
+    function void check_stray(longint unsigned beat_addr, bit [STRB_W-1:0] strb);
+      for (int b = 0; b < STRB_W; b++) begin
+        bit inside_range = 1'b0;
+        if (!strb[b]) continue;
+        foreach (allowed_low[i])
+          if (beat_addr + b >= allowed_low[i] && beat_addr + b < allowed_high[i]) inside_range = 1'b1;
+        if (!inside_range) begin
+          if (stray_beats == 0) stray_first = beat_addr;
+          stray_last = beat_addr;
+          stray_beats++;
+          return;
+        end
+      end
     endfunction
 
     function void clear_bg_span();
@@ -438,6 +466,7 @@ package tb_dram_pkg;
       burst.data.push_back(data);
       burst.strb.push_back(strb);
       burst.w_cycles.push_back(when);
+      if (watch_writes) check_stray(burst.addr + 64 * (burst.data.size() - 1), strb);
       count_beat(burst, when);
       if (burst.background()) begin
         if (bg_first_w < 0) bg_first_w = when;
