@@ -62,6 +62,17 @@ DV_JOBS_TESTS := \
   job_starve_own:1 \
   alloc_write_error:1
 
+# INIT at the top partition limit, RESTORE after allocator changes, APB around reset, SCAN_BUSY at
+# an epoch's start, failed entry fills and all-raw COLD pages
+DV_FAULTS_TESTS := \
+  init_part_limit_max:1 \
+  restore_after_changes:1 \
+  restore_unchanged:1 \
+  apb_in_reset:1 \
+  epoch_scan_busy:1 \
+  fill_error_count:1 \
+  cold_all_raw:1
+
 # Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
   $(DV_PROPS_TESTS) \
@@ -109,7 +120,8 @@ DV_REGRESSION := \
   quota_race:1 \
   $(DV_COLD_TESTS) \
   $(DV_RELEASE_TESTS) \
-  $(DV_SCAN_TESTS)
+  $(DV_SCAN_TESTS) \
+  $(DV_FAULTS_TESTS)
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
