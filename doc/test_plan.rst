@@ -774,6 +774,100 @@ With the fence built, alloc_write_error passed on seed 1 in the simulator (``mak
 DV_REGRESSION="alloc_write_error:1"``) and is no longer a known issue. It has not run in
 Verilator.
 
+Start-up, restore, APB reset and error counts
+---------------------------------------------
+
+These tests live in ``dv/tests/tb_tests_faults.sv``. Each takes one rule of the interface
+specification or the register map to an edge that the other tests do not reach: a partition that
+ends at the largest PART_LIMIT, a RESTORE of a control block that the allocator has changed since
+its flush, APB accesses while ``i_rst_n`` is low and in the first cycle after it, the STATUS read
+right behind CTRL.EPOCH, a failed mapping-entry fill, and a COLD page stored as four raw blocks.
+
+The INIT bound is derived from the specification. INIT may overlap the 4,096-cycle walk of the hot
+bits or wait for it, each table beat of the programmed partitions is given four cycles at the
+memory port (AW, W and the B of its slot), and the quiesce and the command get 512 cycles. With
+the partitions of init_part_limit_max (152 beats) that is 5,216 cycles. The DRAM model's write
+monitor flags a beat when a strobed byte lies outside the partitions' entries, or when no byte of
+the beat lies inside them, so a write of empty strobes to a wrong address counts too.
+
+The RESTORE tests follow the rule that RESTORE refuses a control block that the allocator has
+changed since the last completed flush (any allocation, free or record write after it) with
+RESTORE_ERR and READY clear, and restores one that it has not changed. Tenant 0 first writes 24
+whole pages, six each of slot sizes 64, 0, 16 and 32 (random lines, four random lines and zeros,
+one repeated word per line, words stepping by 0x1000), and then four random lines into six of the
+slot 0, 16 and 32 pages, which overflow, so its lists hold the freed chunks.
+
+===================== ============================================================== ==========
+Test                  Stimulus and checks                                            Covers
+===================== ============================================================== ==========
+init_part_limit_max   Tenant 0 at [0x1000, 0x1010), tenant 1 at [0xFFFF00,           Start-up
+                      0xFFFFFF), tenants 2 and 3 sixteen pages each, MAP_BASE 0,
+                      CTRL.INIT. INIT_BUSY must clear within the bound above, READY
+                      and IRQ INIT_DONE must be set, and no beat may be written
+                      outside the partitions' entries. Both ends of tenant 1's
+                      partition then read zeros and its last page takes a line.
+restore_after_changes The 24 pages and six overflows, FLUSH, RESUME, one-line first   Restore
+                      writes to ten new pages and overflows of two flushed pages,
+                      reset, RESTORE: RESTORE_ERR must be set and READY clear. INIT
+                      must then work and every page read zeros. Then eight raw
+                      pages, FLUSH, RESUME, a release of two of them, reset,
+                      RESTORE: again RESTORE_ERR and READY clear, and INIT works.
+restore_unchanged     The 24 pages and six overflows, FLUSH, RESUME, reads of the 24  Restore
+                      pages only, reset, RESTORE: READY set, RESTORE_ERR clear,
+                      USAGE and CHUNK_BYTES of every tenant as at the flush, and
+                      the 24 pages read right. New pages and two overflows follow,
+                      and the image checks clean.
+apb_in_reset          With ``i_rst_n`` low, a write of 0x3F to IRQ_ENABLE and a read  Reset
+                      of ID, each held in its access phase for four edges: PREADY
+                      must stay low, and IRQ_ENABLE reads 0 after reset. Then a
+                      write and a read whose access phase is held across the end of
+                      reset must complete within 16 edges, either with their effect
+                      (IRQ_ENABLE 0x3F, PRDATA 0x494D4301) or with PSLVERR and no
+                      effect. INIT and traffic follow.
+epoch_scan_busy       INIT with every tenant enabled, 4,196 cycles of quiet, then     Epochs
+                      CTRL.EPOCH and a STATUS read whose setup phase is the cycle
+                      after the write's access phase: SCAN_BUSY must be set.
+                      EPOCH_COUNT must read 1 once the scan ends.
+fill_error_count      A one-line read of an untouched page of tenant 2 whose entry   Errors
+                      fill gets SLVERR, then a one-line write to another untouched
+                      page likewise. Each must end SLVERR with STATUS.META_ERR set,
+                      exactly one error injected, and ERR_MEMORY of tenant 2 must
+                      read 1 and then 2, and 0 for the other tenants.
+cold_all_raw          RESTORE of two COLD pages of tenant 0, each of four raw 1 KB    Cold
+                      blocks filling one frame. A one-line read of the first page
+                      and a whole-page read of the second must return the stored
+                      lines with no assertion failing. COLD_LINE_RD must read 65,
+                      PROMOTIONS 2 and JOB_ERRORS 0.
+===================== ============================================================== ==========
+
+All seven ran on seed 1 in the simulator on this tree (``make test-top DV_REGRESSION="NAME:1"``).
+None has run in Verilator. Six fail and are listed in ``dv/tests/known_issues.txt``.
+
+===================== ======= ==============================================================
+Test                  Result  Figures
+===================== ======= ==============================================================
+init_part_limit_max   FAIL    INIT_BUSY still set after 5,217 cycles (STATUS 0x11), and 5,051
+                              beats outside the partitions' entries, from DRAM 0x0 up to
+                              0x4F280.
+restore_after_changes FAIL    Both RESTOREs succeeded (STATUS 0x108) at cycles 26,327 and
+                              42,288. INIT then worked and the image checked clean (52,456
+                              cycles in all).
+restore_unchanged     PASS    RESTORE at cycle 30,120 with STATUS 0x108, figures as at the
+                              flush, 49,742 cycles in all.
+apb_in_reset          FAIL    The write and the read in reset completed with PREADY 1 and
+                              PSLVERR 0. Across the end of reset the write took effect
+                              (IRQ_ENABLE 0x3F) and the read gave PRDATA 0 with no PSLVERR.
+epoch_scan_busy       FAIL    EPOCH written at edge 4,448, STATUS read 0x108 at edge 4,450,
+                              the next read 0x208 (4,889 cycles in all).
+fill_error_count      FAIL    Both requests ended SLVERR with META_ERR set and one error
+                              injected each, and ERR_MEMORY of tenant 2 stayed 0 (1,390
+                              cycles in all).
+cold_all_raw          FAIL    ``a_beats_expected`` failed in each of the two loads, the data
+                              read back right, and the image checked clean (7,785 cycles; the
+                              one-line read took 3,910 cycles behind the hot-bit walk of
+                              RESTORE).
+===================== ======= ==============================================================
+
 Traces beyond the proofs
 ------------------------
 

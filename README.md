@@ -164,6 +164,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
+| Top-level tests `init_part_limit_max`, `restore_after_changes`, `apb_in_reset`, `epoch_scan_busy`, `fill_error_count` and `cold_all_raw` fail | INIT never completes for a partition that ends at PART_LIMIT 0xFFFFFF and writes outside the partitions' entries; RESTORE accepts a control block changed since its flush; APB transfers complete in reset; SCAN_BUSY is clear in the first cycle of an epoch; a failed entry fill is not counted in ERR_MEMORY; a COLD page of four raw blocks fails `a_beats_expected` (doc/test_plan.rst, Start-up, restore, APB reset and error counts) |
 
 ## Documents
 
