@@ -62,10 +62,18 @@ DV_JOBS_TESTS := \
   job_starve_own:1 \
   alloc_write_error:1
 
+# Shares of the memory port's beats at the tenant weights
+DV_WEIGHTS_TESTS := \
+  weighted_reads:1 \
+  weighted_mixed:1 \
+  weighted_equal:1 \
+  weighted_equal_mixed:1
+
 # Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
   $(DV_PROPS_TESTS) \
   $(DV_JOBS_TESTS) \
+  $(DV_WEIGHTS_TESTS) \
   smoke:1 \
   partition:1 \
   fixed_exclusive:1 \
@@ -131,7 +139,7 @@ DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 # else, the design included, is compiled at the default level.
 DV_VERILATOR_TESTS_OBJ := Vtb_top___024root__0.o
 
-.PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
+.PHONY: test-top test-top-verilator measure-latency measure-share measure-weights measure-churn-share \
   measure-churn-promote measure-scan measure-job-rate test-dv-selftest lint-dv
 
 test-top:
@@ -157,6 +165,9 @@ measure-latency:
 
 measure-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_share:1
+
+measure-weights:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" $(DV_WEIGHTS_TESTS)
 
 measure-churn-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_churn_share:1

@@ -1099,6 +1099,7 @@ package tb_tests_pkg;
         if (!found) tb_tests_props_pkg::run_props_test(env, found);
         if (!found) tb_tests_jobs_pkg::run_jobs_test(env, found);
         if (!found) tb_tests_scan_pkg::run_scan_test(env, found);
+        if (!found) tb_tests_weights_pkg::run_weights_test(env, found);
         if (!found) tb_error($sformatf("unknown test %s", env.test_name));
       end
     endcase
