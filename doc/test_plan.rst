@@ -913,6 +913,67 @@ F4    grant_waits   Fails: ``a_grant_bound`` of tenant 2 in the phase at BG_SHAR
                     phases at the largest share passed with this bug.
 ===== ============= ===========================================================================
 
+Tenant weights
+--------------
+
+These tests check that WEIGHT divides the memory port's beats among the tenants in proportion,
+tenant data included (memory port specification, Tenant arbitration). Each test restores an
+image that the testbench writes into the DRAM model: 16 HOT pages per tenant of random lines, with
+64-byte slots in a 4 KB chunk each, one frame per page, and the allocator's control block to
+match. Every tenant then keeps ten 16-line INCR requests in flight to lines 0 to 15 of its own
+pages. It takes the pages and the IDs in turn, so the requests in flight share neither a page
+nor an ID and none waits behind another. The DRAM model answers after 24 to 40 cycles and
+accepts an address only in a small share of cycles, so the port limits every tenant. We count
+each tenant's R and W beats by the tenant field of AxUSER over 26,000 cycles, after 4,000 cycles
+of warm-up.
+
+===================== ================================================================ ==========
+Test                  Stimulus and checks                                              Covers
+===================== ================================================================ ==========
+weighted_reads        Reads only, WEIGHT 1, 2, 3 and 4, ARREADY in 3 % of cycles.      Weights
+                      Shares of 10, 20, 30 and 40 %.
+weighted_mixed        Reads and writes alternate, the same weights, ARREADY and        Weights
+                      AWREADY each in 12 % of cycles. Shares of 10, 20, 30 and 40 %
+                      of the beats of both channels together.
+weighted_equal        The load of weighted_reads at equal weights. Shares of 25 %.     Weights
+weighted_equal_mixed  The load of weighted_mixed at equal weights. Shares of 25 %.     Weights
+===================== ================================================================ ==========
+
+Every share must lie within 3 points of the tenant's weight over the sum of the weights. That
+is the requirements' band at equal weights, and we use it for the other weights too, because the
+specification gives none for them. A round of the deficit round robin at weights 1 to 4 is 640
+beats, so the window holds about 19 rounds of the read load and 13 of the mixed one, and one turn
+more or less at an edge of the window moves a share by under 2 points. The tests at equal weights
+show that the load itself is fair. Each test also checks that the port was the bottleneck: in at
+least half of the window's cycles ARVALID or AWVALID must wait for its READY. Each prints its
+figures on ``measure-weights:`` lines, and ``make measure-weights`` runs the four.
+
+In the mixed load the write address channel limits the port. A 16-line host write reaches the
+port as several short bursts (3,989 write bursts for 327 host writes in the run below), so
+AWVALID waits in 88 % of the cycles while ARVALID waits in 8 % and the R and W channels each
+carry about 0.16 beats per cycle. The tenants therefore do not saturate both channels, as the
+specification's example of the shares assumes. Each tenant's reads follow its writes, because
+it has only ten requests in flight, so we expect the weighted shares of all beats here as well.
+
+Results of ``make measure-weights`` (seed 1, simulator) on this tree, where every tenant's data
+bursts reach the port through one read and one write path of the hot unit:
+
+===================== ========= ========= ========= ========= ======== ==================
+Test                  Tenant 0  Tenant 1  Tenant 2  Tenant 3  Beats    Address wait
+===================== ========= ========= ========= ========= ======== ==================
+weighted_reads        25.05 %   24.89 %   24.96 %   25.10 %   12,050   AR 91.0 %
+weighted_mixed        23.10 %   26.44 %   25.11 %   25.36 %   8,313    AR 7.7 %, AW 87.8 %
+weighted_equal        25.05 %   24.89 %   24.96 %   25.10 %   12,050   AR 91.0 %
+weighted_equal_mixed  23.10 %   26.44 %   25.11 %   25.36 %   8,313    AR 7.7 %, AW 87.8 %
+===================== ========= ========= ========= ========= ======== ==================
+
+The weights have no effect on this tree, so weighted_reads and weighted_mixed fail and are listed
+in ``dv/tests/known_issues.txt``. weighted_equal_mixed also ran on seeds 2 and 3 (by hand, outside
+the list), with shares from 23.99 to 26.95 % and from 23.24 to 26.63 %. An earlier form of the
+load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
+21.86 to 28.16 %, because requests on one page and a mix that differs by tenant stall the tenants
+unevenly.
+
 Cover points
 ------------
 
@@ -1020,8 +1081,8 @@ Not covered yet
 * marks_during_scan keeps marking until the scan has ended, so a mark lost between the
   scanner's read and clear of a region would be masked by the marks after it. From the ports we
   cannot place the last mark in that gap.
-* SHARED_TRK_CAP other than its reset value, weights other than 1, and WAY_MASK other than in
-  update_hol.
+* SHARED_TRK_CAP other than its reset value, weights other than 1 outside the weight tests and
+  grant_waits, and WAY_MASK other than in update_hol.
 * The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
   QUOTA_REFUSALS.
 

@@ -148,6 +148,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
 | The hot unit has one read and one write path to the memory port for all tenants | A burst waiting for its tenant's turn delays other tenants' bursts behind it, within the grant bound; the specification's write bound counts it |
+| Top-level tests `weighted_reads` and `weighted_mixed` fail: WEIGHT has no effect on the shares of tenant data at the memory port | At weights 1, 2, 3 and 4 the tenants get 25.05, 24.89, 24.96 and 25.10 % of the beats under reads, and 23.10, 26.44, 25.11 and 25.36 % with half the requests writes, against 10, 20, 30 and 40 % +/- 3, because every tenant's data bursts share the hot unit's one read and one write path to the port (`make measure-weights`, doc/test_plan.rst, Tenant weights) |
 | The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
 | The top-level test `fg_behind_bg` does not fail on the memory port from before the per-class paths | Its stimulus never made a job's fill wait at the limiter; the fault is shown by the translation cache's unit test `test_job_fill_held` |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
