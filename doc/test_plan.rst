@@ -944,9 +944,12 @@ is the requirements' band at equal weights, and we use it for the other weights 
 specification gives none for them. A round of the deficit round robin at weights 1 to 4 is 640
 beats, so the window holds about 19 rounds of the read load and 13 of the mixed one, and one turn
 more or less at an edge of the window moves a share by under 2 points. The tests at equal weights
-show that the load itself is fair. Each test also checks that the port was the bottleneck: in at
-least half of the window's cycles ARVALID or AWVALID must wait for its READY. Each prints its
-figures on ``measure-weights:`` lines, and ``make measure-weights`` runs the four.
+show that the load itself is fair. Each test also checks that the port was the bottleneck. In at
+least half of the window's cycles ARVALID or AWVALID must wait for its READY, or else the R or W
+channel must carry at least 0.9 beats per cycle. Each prints its figures on ``measure-weights:``
+lines, and ``make measure-weights`` runs the four. We ran weighted_equal by hand on a copy with
+ARREADY always high and one request per tenant in flight, and the check failed as it should,
+with R at 0.786 beats per cycle and no address wait.
 
 In the mixed load the write address channel limits the port. A 16-line host write reaches the
 port as several short bursts (3,989 write bursts for 327 host writes in the run below), so

@@ -27,10 +27,11 @@ package tb_tests_weights_pkg;
   localparam real BAND = 3.0;
 
   // The port limits the tenants when a request waits on the DRAM's ARREADY or AWREADY in most
-  // cycles. In the mixed load that is mostly AWREADY, since the lines of a host write may reach
-  // the port in several bursts. The reads then follow the writes, because every tenant has only
-  // ten requests in flight.
+  // cycles, or when the R or W channel carries a beat in nearly every cycle. In the mixed load it
+  // is mostly AWREADY, since the lines of a host write may reach the port in several bursts. The
+  // reads then follow the writes, because every tenant has only ten requests in flight.
   localparam real WAIT_PERCENT = 50.0;
+  localparam real BEATS_PER_CYCLE = 0.9;
 
   typedef struct {
     longint cycles;
@@ -69,7 +70,7 @@ package tb_tests_weights_pkg;
         for (int line = 0; line < 64; line++) begin
           bit [DATA_W-1:0] data = env.rng.wide();
           env.dram.poke((chunk >> 6) + line, data, '1);
-          env.model.line_data[env.model.line_key(t, (hpn << 12) + 64 * line)] = data;
+          env.model.line_data[env.model.line_key(t, (hpn<<12)+64*line)] = data;
         end
         env.expect_layout(t, hpn, "hot", 64, 6, 0);
       end
@@ -137,8 +138,8 @@ package tb_tests_weights_pkg;
     return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
   endfunction
 
-  task automatic measure_weights(tb_env env, string name, int weights[NUM_TENANTS],
-                                 bit mixed, int ready_percent);
+  task automatic measure_weights(tb_env env, string name, int weights[NUM_TENANTS], bit mixed,
+                                 int ready_percent);
     port_load_t load = '{default: 0};
     int weight_sum = 0;
     bit pass = 1'b1;
@@ -163,7 +164,7 @@ package tb_tests_weights_pkg;
     start = tb_cycle;
     $display("measure-weights: %s set-up done at cycle %0d", name, start);
     env.dram.measure_from = start + WARM_CYCLES;
-    env.dram.measure_to = env.dram.measure_from + WINDOW_CYCLES;
+    env.dram.measure_to   = env.dram.measure_from + WINDOW_CYCLES;
     fork
       tenant_traffic(env, 0, mixed);
       tenant_traffic(env, 1, mixed);
@@ -183,26 +184,39 @@ package tb_tests_weights_pkg;
 
     for (int t = 0; t < NUM_TENANTS; t++) begin
       real expected = 100.0 * real'(weights[t]) / real'(weight_sum);
-      real share = percent_of(longint'(env.dram.beats_by_tenant[t]), longint'(env.dram.beats_total));
+      real share = percent_of(
+          longint'(env.dram.beats_by_tenant[t]), longint'(env.dram.beats_total)
+      );
       bit in_band = share >= expected - BAND && share <= expected + BAND;
-      $display("measure-weights: %s tenant %0d weight %0d %0d beats, %.2f%%, target %.1f%% +/- %.0f",
-               name, t, weights[t], env.dram.beats_by_tenant[t], share, expected, BAND);
+      $display(
+          "measure-weights: %s tenant %0d weight %0d %0d beats, %.2f%%, target %.1f%% +/- %.0f",
+          name, t, weights[t], env.dram.beats_by_tenant[t], share, expected, BAND);
       if (!in_band) begin
         pass = 1'b0;
-        tb_error($sformatf("%s: tenant %0d got %.2f%% of the beats, target %.1f%% +/- %.0f", name,
-                           t, share, expected, BAND));
+        tb_error($sformatf(
+                 "%s: tenant %0d got %.2f%% of the beats, target %.1f%% +/- %.0f",
+                 name,
+                 t,
+                 share,
+                 expected,
+                 BAND
+                 ));
       end
     end
 
     // Load at the port
-    $display("measure-weights: %s ARVALID waited in %.1f%%, AWVALID in %.1f%% and either in %.1f%% of %0d cycles, R %.3f and W %.3f beats per cycle",
-             name, percent_of(load.ar_wait, load.cycles), percent_of(load.aw_wait, load.cycles),
-             percent_of(load.any_wait, load.cycles), load.cycles,
-             real'(load.r_beats) / real'(load.cycles), real'(load.w_beats) / real'(load.cycles));
-    if (percent_of(load.any_wait, load.cycles) < WAIT_PERCENT) begin
+    $display(
+        "measure-weights: %s ARVALID waited in %.1f%%, AWVALID in %.1f%% and either in %.1f%% of %0d cycles, R %.3f and W %.3f beats per cycle",
+        name, percent_of(load.ar_wait, load.cycles), percent_of(load.aw_wait, load.cycles),
+        percent_of(load.any_wait, load.cycles), load.cycles,
+        real'(load.r_beats) / real'(load.cycles), real'(load.w_beats) / real'(load.cycles));
+    if (percent_of(
+            load.any_wait, load.cycles
+        ) < WAIT_PERCENT && real'(load.r_beats) < BEATS_PER_CYCLE * real'(load.cycles) &&
+            real'(load.w_beats) < BEATS_PER_CYCLE * real'(load.cycles)) begin
       pass = 1'b0;
-      tb_error($sformatf("%s: the memory port was not the bottleneck, so the shares show nothing",
-                         name));
+      tb_error($sformatf(
+               "%s: the memory port was not the bottleneck, so the shares show nothing", name));
     end
     $display("measure-weights: %s %0d beats in %0d cycles, %s %0d%% of cycles: %s", name,
              env.dram.beats_total, WINDOW_CYCLES, mixed ? "ARREADY and AWREADY" : "ARREADY",
@@ -212,13 +226,10 @@ package tb_tests_weights_pkg;
   task automatic run_weights_test(tb_env env, output bit found);
     found = 1'b1;
     case (env.test_name)
-      "weighted_reads":
-      measure_weights(env, env.test_name, '{1, 2, 3, 4}, 1'b0, READ_ONLY_READY);
+      "weighted_reads": measure_weights(env, env.test_name, '{1, 2, 3, 4}, 1'b0, READ_ONLY_READY);
       "weighted_mixed": measure_weights(env, env.test_name, '{1, 2, 3, 4}, 1'b1, MIXED_READY);
-      "weighted_equal":
-      measure_weights(env, env.test_name, '{1, 1, 1, 1}, 1'b0, READ_ONLY_READY);
-      "weighted_equal_mixed":
-      measure_weights(env, env.test_name, '{1, 1, 1, 1}, 1'b1, MIXED_READY);
+      "weighted_equal": measure_weights(env, env.test_name, '{1, 1, 1, 1}, 1'b0, READ_ONLY_READY);
+      "weighted_equal_mixed": measure_weights(env, env.test_name, '{1, 1, 1, 1}, 1'b1, MIXED_READY);
       default: found = 1'b0;
     endcase
   endtask
