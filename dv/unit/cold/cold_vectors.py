@@ -18,8 +18,9 @@ import page_gen  # noqa: E402
 BLOCK = cold_model.BLOCK_BYTES
 LANES = 4
 
-# The compressor's rate target, 4 B per cycle for the page
+# Rate targets for a page, 4 B per cycle to compress and 16 B per cycle to decompress
 PAGE_CYCLES = LANES * BLOCK // 4
+DECOMPRESS_PAGE_CYCLES = LANES * BLOCK // 16
 
 
 def rand_bytes(rng, count):
@@ -544,8 +545,13 @@ def rates(out_dir):
         raise SystemExit("no group of four LZ4 blocks in the decompressor rates")
     cycles = [group[index] for index in full]
     mean = sum(cycles) / len(cycles)
+
+    # Every page must meet the rate, so the slowest group is checked, not the mean
+    slow_page = max(cycles) > DECOMPRESS_PAGE_CYCLES
+    failed = failed or slow_page
     print(f"cold rate: decompression, {len(cycles)} groups of four LZ4 blocks, mean {mean:.1f} cycles "
-          f"per page ({4 * BLOCK / mean:.3f} B/cycle), max {max(cycles)} ({4 * BLOCK / max(cycles):.3f} B/cycle)")
+          f"per page ({4 * BLOCK / mean:.3f} B/cycle), max {max(cycles)} ({4 * BLOCK / max(cycles):.3f} B/cycle), "
+          f"target {DECOMPRESS_PAGE_CYCLES}{' FAILED' if slow_page else ''}")
     slowest = max((lane[index], names[index]) for index in lane if stream(index))
     print(f"cold rate: slowest LZ4 lane {slowest[0]} cycles ({BLOCK / slowest[0]:.2f} B/cycle, {slowest[1]})")
     return 1 if failed else 0
