@@ -93,6 +93,7 @@ DV_REGRESSION := \
   flush_restore:1 \
   bg_window:1 \
   fair_miss:1 \
+  measure_latency:1 \
   model_read_after_write:1 \
   model_same_id_reads:1 \
   model_back_to_back_jobs:1 \
