@@ -228,7 +228,7 @@ took 5 minutes here, and six top-level tests in Verilator took between 2 and 37 
 | --- | --- | --- | --- |
 | `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, before these changes | 33 m 54 s | not recorded | passed |
 | `.ci/run` on a clean clone of this tree (before its last change, which only moved a testbench helper) with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed (M008 and M025 waived), 68 top-level tests in each simulator with the 5 listed known issues failing as listed, coverage 97.9 % of lines and 97.5 % of branches |
-| `.ci/run` on a clean clone of this tree (before its last change, which only edited this section) with an empty HOME | about 19 m 40 s | about 1 | passed: 14 formal runs with none failed (F5 a listed known issue), 62 mutant rows killed (M008 and M025 waived, M021, M034, M036, M041 and M044 left the table as their lines are gone), 83 top-level tests in each simulator, all passing (the two listed known issues are measurements outside the regression), coverage 97.7 % of lines and 97.2 % of branches |
+| `.ci/run` on a clean clone of this tree (before its last change, which only edited this section) with an empty HOME | about 19 m 40 s | about 1 | passed: 14 formal runs with none failed (F5 a listed known issue), 62 mutant rows killed (M008 and M025 waived, M021, M034 and M036 skipped as no line holds their old text, M041 and M044 skipped as their old text stood on several lines), 83 top-level tests in each simulator, all passing (the two listed known issues are measurements outside the regression), coverage 97.7 % of lines and 97.2 % of branches |
 
 The first run shared the machine with other work. The second shared it only with a testbench
 lint and two top-level tests in the simulator, and the third with nothing else.
