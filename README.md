@@ -91,7 +91,7 @@ routed `imc_cold`.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` |
+| Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` (also in `make test`) |
 | Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.95, 24.93, 25.15, 24.97 % | 25 % +/- 3 % each | `make measure-share` |
 | Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 28.35, 27.64, 27.15 % (tenant 0 16.86 %, 652 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
 | Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 17.55, 17.74, 17.16 % (tenant 0 47.54 %, of which 10,213 background beats; 25 promotions, 31 demotions, 43 promotions skipped); tenants 1 to 3 moved 5,007 to 5,176 beats each, as many as in `make measure-share`, on a port carrying 0.29 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
@@ -99,7 +99,7 @@ routed `imc_cold`.
 | Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 417 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
-| Cold decompression, cycles per 4 KB page (seed 1) | mean 147.4 (about 28 B per cycle) | 256 (16 B per cycle) | `make test-cold` |
+| Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (912,805 cells, 216 macros) | +28.7 ps (none of 225,071 endpoints failing) | 0 | `make synth` |
 | The same without wire loads | +561.1 ps (none failing) | 0 | `make synth` |
