@@ -1,4 +1,5 @@
-# Line and branch coverage of the RTL, merged over the top-level tests run in Verilator
+# Line and branch coverage of the RTL and the test plan's cover points, over the top-level tests
+# run in Verilator
 
 COVERAGE_DIR := $(DV_BUILD)/coverage
 
@@ -6,4 +7,5 @@ COVERAGE_DIR := $(DV_BUILD)/coverage
 
 coverage: test-top-verilator
 	python3 dv/scripts/coverage.py --data '$(DV_BUILD)/verilator-runs/*/coverage.dat' \
-	  --out $(COVERAGE_DIR) --exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.txt
+	  --out $(COVERAGE_DIR) --exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.txt \
+	  --cover-points dv/tests/cover_points.txt

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from Verilator coverage files, against the 90 % target."""
+"""Line and branch coverage of rtl/ and the test plan's cover points, from the Verilator runs."""
 
 import argparse
 import collections
 import glob
 import os
+import re
 import subprocess
 import sys
 
@@ -56,12 +57,40 @@ def parse_info(path, root, excluded):
     return lines, branches
 
 
+def read_cover_points(points_path, files):
+    """Hits of each cover point, summed over the logs of the runs that wrote the coverage files.
+
+    Returns the points and their hits, or an error. The testbench prints only the points a test
+    reached, so a log counts only when it holds the testbench's RESULT line."""
+    if not points_path or not os.path.exists(points_path):
+        return None, f"no cover point list at {points_path}"
+    with open(points_path) as handle:
+        points = [text.strip() for text in handle if text.strip() and not text.startswith("#")]
+    if not points:
+        return None, f"{points_path} lists no cover point"
+    hits = dict.fromkeys(points, 0)
+    for data in files:
+        log_path = os.path.join(os.path.dirname(data), "sim.log")
+        if not os.path.exists(log_path):
+            return None, f"no sim.log next to {data}"
+        with open(log_path, errors="replace") as handle:
+            text = handle.read()
+        if not re.search(r"^RESULT: (PASS|FAIL)", text, re.M):
+            return None, f"{log_path} has no RESULT line, so its cover points are unknown"
+        for match in re.finditer(r"^cover: (.*) = (\d+)$", text, re.M):
+            if match.group(1) in hits:
+                hits[match.group(1)] += int(match.group(2))
+    return hits, None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", nargs="+", required=True, help="coverage.dat files or globs")
     parser.add_argument("--out", required=True, help="output folder")
     parser.add_argument("--exclusions", default="", help="excluded lines, each with a reason")
     parser.add_argument("--known", default="", help="known-issues list")
+    parser.add_argument("--cover-points", required=True,
+                        help="cover points of the test plan, read from the sim.log of each run")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -126,6 +155,23 @@ def main():
         else:
             print(f"coverage: {what} {value:.1f}% misses the {TARGET:.0f}% target")
             status = 1
+
+    # Every cover point of the test plan must be reached in these runs
+    hits, error = read_cover_points(args.cover_points, files)
+    if error:
+        print(f"coverage: FAILED, {error}")
+        return 1
+    missed = [point for point, count in hits.items() if not count]
+    with open(os.path.join(args.out, "cover.txt"), "w") as handle:
+        for point, count in hits.items():
+            handle.write(f"{count:8d}  {point}\n")
+    for point in missed:
+        print(f"coverage: cover point not reached: {point}")
+    if missed:
+        print(f"coverage: cover points {len(hits) - len(missed)} of {len(hits)} reached, FAILED")
+        status = 1
+    else:
+        print(f"coverage: cover points {len(hits)} of {len(hits)} reached in {len(files)} runs")
     return status
 
 

@@ -196,7 +196,7 @@ Python 3 with the `lz4` package.
 | `make elab` | Synthesis read of each build: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv` against their unit tests |
 | `make formal` | The four SymbiYosys proofs at small sizes, their cover runs and their deliberate test bugs (doc/formal.rst) |
-| `make coverage` | Line and branch coverage of the RTL over the top-level tests in Verilator, against 90 % |
+| `make coverage` | Line and branch coverage of the RTL over the top-level tests in Verilator, against 90 %, and the test plan's cover points (`dv/tests/cover_points.txt`), each of which a run must reach |
 | `make model` | The Murphi models (outside CI, needs the rumur package) |
 | `make synth`, `make synth-unit UNIT=name` | Synthesis and timing at the ASAP7 slow corner (outside CI) |
 | `make pnr`, `make pnr-unit UNIT=name` | Place and route of the units at the slow and fast corners, two at a time (outside CI) |
