@@ -65,7 +65,7 @@ def read_cover_points(points_path, files):
     if not points_path or not os.path.exists(points_path):
         return None, f"no cover point list at {points_path}"
     with open(points_path) as handle:
-        points = [text.strip() for text in handle if text.strip() and not text.startswith("#")]
+        points = [" ".join(text.split()) for text in handle if text.strip() and not text.startswith("#")]
     if not points:
         return None, f"{points_path} lists no cover point"
     hits = dict.fromkeys(points, 0)
@@ -77,9 +77,12 @@ def read_cover_points(points_path, files):
             text = handle.read()
         if not re.search(r"^RESULT: (PASS|FAIL)", text, re.M):
             return None, f"{log_path} has no RESULT line, so its cover points are unknown"
+        # Verilator pads a string picked by ?: to the longer choice ("same-ID  reads"), so names
+        # are compared with their runs of spaces collapsed
         for match in re.finditer(r"^cover: (.*) = (\d+)$", text, re.M):
-            if match.group(1) in hits:
-                hits[match.group(1)] += int(match.group(2))
+            name = " ".join(match.group(1).split())
+            if name in hits:
+                hits[name] += int(match.group(2))
     return hits, None
 
 

@@ -47,7 +47,9 @@ def run_one(args, test, seed, random_state):
     with open(os.path.join(out, "sim.log")) as log:
         text = log.read()
     result = re.search(r"^RESULT: (PASS|FAIL).*$", text, re.M)
-    covers = {m.group(1): int(m.group(2)) for m in re.finditer(r"^cover: (.*) = (\d+)$", text, re.M)}
+    # Runs of spaces collapsed, because Verilator pads a string picked by ?: to the longer choice
+    covers = {" ".join(m.group(1).split()): int(m.group(2))
+              for m in re.finditer(r"^cover: (.*) = (\d+)$", text, re.M)}
     lines = [m.group(0) for m in re.finditer(r"^(\S[^\n]*: .*(PASS|FAIL).*)$", text, re.M)
              if not m.group(0).startswith("RESULT")]
     notes = []
@@ -129,7 +131,7 @@ def main():
         sys.stdout.flush()
     if args.cover:
         with open(args.cover) as handle:
-            points = [t.strip() for t in handle if t.strip() and not t.startswith("#")]
+            points = [" ".join(t.split()) for t in handle if t.strip() and not t.startswith("#")]
         missed = [p for p in points if not totals.get(p)]
         with open(os.path.join(args.out, "cover.txt"), "w") as handle:
             for point in points:
