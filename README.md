@@ -101,6 +101,7 @@ routed `imc_cold`.
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
+| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 84 runs | 50 of 50 | every one | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (912,805 cells, 216 macros) | +28.7 ps (none of 225,071 endpoints failing) | 0 | `make synth` |
 | The same without wire loads | +561.1 ps (none failing) | 0 | `make synth` |
 | The same with estimated wire loads and no derate | -395.7 ps (1,053 of 225,071 endpoints) | 0 | `make synth SYNTH_DERATE=0` |
