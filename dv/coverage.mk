@@ -8,4 +8,5 @@ COVERAGE_DIR := $(DV_BUILD)/coverage
 coverage: test-top-verilator
 	python3 dv/scripts/coverage.py --data '$(DV_BUILD)/verilator-runs/*/coverage.dat' \
 	  --out $(COVERAGE_DIR) --exclusions dv/coverage_exclusions.txt --known dv/tests/known_issues.txt \
-	  --cover-points dv/tests/cover_points.txt
+	  --cover-points dv/tests/cover_points.txt \
+	  --runs $(DV_REGRESSION)

@@ -94,12 +94,19 @@ def main():
     parser.add_argument("--known", default="", help="known-issues list")
     parser.add_argument("--cover-points", required=True,
                         help="cover points of the test plan, read from the sim.log of each run")
+    parser.add_argument("--runs", nargs="*", default=[],
+                        help="NAME:SEED[:random] of every run that must have left coverage data")
     args = parser.parse_args()
 
     root = os.getcwd()
     files = sorted({f for pattern in args.data for f in glob.glob(pattern)})
     if not files:
         print("coverage: FAILED, no coverage data found")
+        return 1
+    folders = {os.path.basename(os.path.dirname(f)) for f in files}
+    absent = [run for run in args.runs if "_".join(run.split(":")[:2]) not in folders]
+    if absent:
+        print(f"coverage: FAILED, no coverage data from {' '.join(absent)}")
         return 1
     os.makedirs(args.out, exist_ok=True)
     # Lines from the line points, branches from the if/else and case arms
