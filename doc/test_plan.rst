@@ -774,6 +774,100 @@ With the fence built, alloc_write_error passed on seed 1 in the simulator (``mak
 DV_REGRESSION="alloc_write_error:1"``) and is no longer a known issue. It has not run in
 Verilator.
 
+Start-up, restore, APB reset and error counts
+---------------------------------------------
+
+These tests live in ``dv/tests/tb_tests_faults.sv``. Each takes one rule of the interface
+specification or the register map to an edge that the other tests do not reach: a partition that
+ends at the largest PART_LIMIT, a RESTORE of a control block that the allocator has changed since
+its flush, APB accesses while ``i_rst_n`` is low and in the first cycle after it, the STATUS read
+right behind CTRL.EPOCH, a failed mapping-entry fill, and a COLD page stored as four raw blocks.
+
+The INIT bound is derived from the specification. INIT may overlap the 4,096-cycle walk of the hot
+bits or wait for it, each table beat of the programmed partitions is given four cycles at the
+memory port (AW, W and the B of its slot), and the quiesce and the command get 512 cycles. With
+the partitions of init_part_limit_max (152 beats) that is 5,216 cycles. The DRAM model's write
+monitor flags a beat when a strobed byte lies outside the partitions' entries, or when no byte of
+the beat lies inside them, so a write of empty strobes to a wrong address counts too.
+
+The RESTORE tests follow the rule that RESTORE refuses a control block that the allocator has
+changed since the last completed flush (any allocation, free or record write after it) with
+RESTORE_ERR and READY clear, and restores one that it has not changed. Tenant 0 first writes 24
+whole pages, six each of slot sizes 64, 0, 16 and 32 (random lines, four random lines and zeros,
+one repeated word per line, words stepping by 0x1000), and then four random lines into six of the
+slot 0, 16 and 32 pages, which overflow, so its lists hold the freed chunks.
+
+===================== ============================================================== ==========
+Test                  Stimulus and checks                                            Covers
+===================== ============================================================== ==========
+init_part_limit_max   Tenant 0 at [0x1000, 0x1010), tenant 1 at [0xFFFF00,           Start-up
+                      0xFFFFFF), tenants 2 and 3 sixteen pages each, MAP_BASE 0,
+                      CTRL.INIT. INIT_BUSY must clear within the bound above, READY
+                      and IRQ INIT_DONE must be set, and no beat may be written
+                      outside the partitions' entries. Both ends of tenant 1's
+                      partition then read zeros and its last page takes a line.
+restore_after_changes The 24 pages and six overflows, FLUSH, RESUME, one-line first   Restore
+                      writes to ten new pages and overflows of two flushed pages,
+                      reset, RESTORE: RESTORE_ERR must be set and READY clear. INIT
+                      must then work and every page read zeros. Then eight raw
+                      pages, FLUSH, RESUME, a release of two of them, reset,
+                      RESTORE: again RESTORE_ERR and READY clear, and INIT works.
+restore_unchanged     The 24 pages and six overflows, FLUSH, RESUME, reads of the 24  Restore
+                      pages only, reset, RESTORE: READY set, RESTORE_ERR clear,
+                      USAGE and CHUNK_BYTES of every tenant as at the flush, and
+                      the 24 pages read right. New pages and two overflows follow,
+                      and the image checks clean.
+apb_in_reset          With ``i_rst_n`` low, a write of 0x3F to IRQ_ENABLE and a read  Reset
+                      of ID, each held in its access phase for four edges: PREADY
+                      must stay low, and IRQ_ENABLE reads 0 after reset. Then a
+                      write and a read whose access phase is held across the end of
+                      reset must complete within 16 edges, either with their effect
+                      (IRQ_ENABLE 0x3F, PRDATA 0x494D4301) or with PSLVERR and no
+                      effect. INIT and traffic follow.
+epoch_scan_busy       INIT with every tenant enabled, 4,196 cycles of quiet, then     Epochs
+                      CTRL.EPOCH and a STATUS read whose setup phase is the cycle
+                      after the write's access phase: SCAN_BUSY must be set.
+                      EPOCH_COUNT must read 1 once the scan ends.
+fill_error_count      A one-line read of an untouched page of tenant 2 whose entry   Errors
+                      fill gets SLVERR, then a one-line write to another untouched
+                      page likewise. Each must end SLVERR with STATUS.META_ERR set,
+                      exactly one error injected, and ERR_MEMORY of tenant 2 must
+                      read 1 and then 2, and 0 for the other tenants.
+cold_all_raw          RESTORE of two COLD pages of tenant 0, each of four raw 1 KB    Cold
+                      blocks filling one frame. A one-line read of the first page
+                      and a whole-page read of the second must return the stored
+                      lines with no assertion failing. COLD_LINE_RD must read 65,
+                      PROMOTIONS 2 and JOB_ERRORS 0.
+===================== ============================================================== ==========
+
+All seven ran on seed 1 in the simulator on this tree (``make test-top DV_REGRESSION="NAME:1"``).
+None has run in Verilator. Six fail and are listed in ``dv/tests/known_issues.txt``.
+
+===================== ======= ==============================================================
+Test                  Result  Figures
+===================== ======= ==============================================================
+init_part_limit_max   FAIL    INIT_BUSY still set after 5,217 cycles (STATUS 0x11), and 5,051
+                              beats outside the partitions' entries, from DRAM 0x0 up to
+                              0x4F280.
+restore_after_changes FAIL    Both RESTOREs succeeded (STATUS 0x108) at cycles 26,327 and
+                              42,288. INIT then worked and the image checked clean (52,456
+                              cycles in all).
+restore_unchanged     PASS    RESTORE at cycle 30,120 with STATUS 0x108, figures as at the
+                              flush, 49,742 cycles in all.
+apb_in_reset          FAIL    The write and the read in reset completed with PREADY 1 and
+                              PSLVERR 0. Across the end of reset the write took effect
+                              (IRQ_ENABLE 0x3F) and the read gave PRDATA 0 with no PSLVERR.
+epoch_scan_busy       FAIL    EPOCH written at edge 4,448, STATUS read 0x108 at edge 4,450,
+                              the next read 0x208 (4,889 cycles in all).
+fill_error_count      FAIL    Both requests ended SLVERR with META_ERR set and one error
+                              injected each, and ERR_MEMORY of tenant 2 stayed 0 (1,390
+                              cycles in all).
+cold_all_raw          FAIL    ``a_beats_expected`` failed in each of the two loads, the data
+                              read back right, and the image checked clean (7,785 cycles; the
+                              one-line read took 3,910 cycles behind the hot-bit walk of
+                              RESTORE).
+===================== ======= ==============================================================
+
 Traces beyond the proofs
 ------------------------
 
@@ -913,6 +1007,70 @@ F4    grant_waits   Fails: ``a_grant_bound`` of tenant 2 in the phase at BG_SHAR
                     phases at the largest share passed with this bug.
 ===== ============= ===========================================================================
 
+Tenant weights
+--------------
+
+These tests check that WEIGHT divides the memory port's beats among the tenants in proportion,
+tenant data included (memory port specification, Tenant arbitration). Each test restores an
+image that the testbench writes into the DRAM model: 16 HOT pages per tenant of random lines, with
+64-byte slots in a 4 KB chunk each, one frame per page, and the allocator's control block to
+match. Every tenant then keeps ten 16-line INCR requests in flight to lines 0 to 15 of its own
+pages. It takes the pages and the IDs in turn, so the requests in flight share neither a page
+nor an ID and none waits behind another. The DRAM model answers after 24 to 40 cycles and
+accepts an address only in a small share of cycles, so the port limits every tenant. We count
+each tenant's R and W beats by the tenant field of AxUSER over 26,000 cycles, after 4,000 cycles
+of warm-up.
+
+===================== ================================================================ ==========
+Test                  Stimulus and checks                                              Covers
+===================== ================================================================ ==========
+weighted_reads        Reads only, WEIGHT 1, 2, 3 and 4, ARREADY in 3 % of cycles.      Weights
+                      Shares of 10, 20, 30 and 40 %.
+weighted_mixed        Reads and writes alternate, the same weights, ARREADY and        Weights
+                      AWREADY each in 12 % of cycles. Shares of 10, 20, 30 and 40 %
+                      of the beats of both channels together.
+weighted_equal        The load of weighted_reads at equal weights. Shares of 25 %.     Weights
+weighted_equal_mixed  The load of weighted_mixed at equal weights. Shares of 25 %.     Weights
+===================== ================================================================ ==========
+
+Every share must lie within 3 points of the tenant's weight over the sum of the weights. That
+is the requirements' band at equal weights, and we use it for the other weights too, because the
+specification gives none for them. A round of the deficit round robin at weights 1 to 4 is 640
+beats, so the window holds about 19 rounds of the read load and 13 of the mixed one, and one turn
+more or less at an edge of the window moves a share by under 2 points. The tests at equal weights
+show that the load itself is fair. Each test also checks that the port was the bottleneck. In at
+least half of the window's cycles ARVALID or AWVALID must wait for its READY, or else the R or W
+channel must carry at least 0.9 beats per cycle. Each prints its figures on ``measure-weights:``
+lines, and ``make measure-weights`` runs the four. We ran weighted_equal by hand on a copy with
+ARREADY always high and one request per tenant in flight, and the check failed as it should,
+with R at 0.786 beats per cycle and no address wait.
+
+In the mixed load the write address channel limits the port. A 16-line host write reaches the
+port as several short bursts (3,989 write bursts for 327 host writes in the run below), so
+AWVALID waits in 88 % of the cycles while ARVALID waits in 8 % and the R and W channels each
+carry about 0.16 beats per cycle. The tenants therefore do not saturate both channels, as the
+specification's example of the shares assumes. Each tenant's reads follow its writes, because
+it has only ten requests in flight, so we expect the weighted shares of all beats here as well.
+
+Results of ``make measure-weights`` (seed 1, simulator) on this tree, where every tenant's data
+bursts reach the port through one read and one write path of the hot unit:
+
+===================== ========= ========= ========= ========= ======== ==================
+Test                  Tenant 0  Tenant 1  Tenant 2  Tenant 3  Beats    Address wait
+===================== ========= ========= ========= ========= ======== ==================
+weighted_reads        25.05 %   24.89 %   24.96 %   25.10 %   12,050   AR 91.0 %
+weighted_mixed        23.10 %   26.44 %   25.11 %   25.36 %   8,313    AR 7.7 %, AW 87.8 %
+weighted_equal        25.05 %   24.89 %   24.96 %   25.10 %   12,050   AR 91.0 %
+weighted_equal_mixed  23.10 %   26.44 %   25.11 %   25.36 %   8,313    AR 7.7 %, AW 87.8 %
+===================== ========= ========= ========= ========= ======== ==================
+
+The weights have no effect on this tree, so weighted_reads and weighted_mixed fail and are listed
+in ``dv/tests/known_issues.txt``. weighted_equal_mixed also ran on seeds 2 and 3 (by hand, outside
+the list), with shares from 23.99 to 26.95 % and from 23.24 to 26.63 %. An earlier form of the
+load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
+21.86 to 28.16 %, because requests on one page and a mix that differs by tenant stall the tenants
+unevenly.
+
 Cover points
 ------------
 
@@ -1020,8 +1178,8 @@ Not covered yet
 * marks_during_scan keeps marking until the scan has ended, so a mark lost between the
   scanner's read and clear of a region would be masked by the marks after it. From the ports we
   cannot place the last mark in that gap.
-* SHARED_TRK_CAP other than its reset value, weights other than 1, and WAY_MASK other than in
-  update_hol.
+* SHARED_TRK_CAP other than its reset value, weights other than 1 outside the weight tests and
+  grant_waits, and WAY_MASK other than in update_hol.
 * The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
   QUOTA_REFUSALS.
 

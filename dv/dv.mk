@@ -62,10 +62,29 @@ DV_JOBS_TESTS := \
   job_starve_own:1 \
   alloc_write_error:1
 
+# INIT at the top partition limit, RESTORE after allocator changes, APB around reset, SCAN_BUSY at
+# an epoch's start, failed entry fills and all-raw COLD pages
+DV_FAULTS_TESTS := \
+  init_part_limit_max:1 \
+  restore_after_changes:1 \
+  restore_unchanged:1 \
+  apb_in_reset:1 \
+  epoch_scan_busy:1 \
+  fill_error_count:1 \
+  cold_all_raw:1
+
+# Shares of the memory port's beats at the tenant weights
+DV_WEIGHTS_TESTS := \
+  weighted_reads:1 \
+  weighted_mixed:1 \
+  weighted_equal:1 \
+  weighted_equal_mixed:1
+
 # Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
   $(DV_PROPS_TESTS) \
   $(DV_JOBS_TESTS) \
+  $(DV_WEIGHTS_TESTS) \
   smoke:1 \
   partition:1 \
   fixed_exclusive:1 \
@@ -93,6 +112,7 @@ DV_REGRESSION := \
   flush_restore:1 \
   bg_window:1 \
   fair_miss:1 \
+  measure_latency:1 \
   model_read_after_write:1 \
   model_same_id_reads:1 \
   model_back_to_back_jobs:1 \
@@ -109,7 +129,8 @@ DV_REGRESSION := \
   quota_race:1 \
   $(DV_COLD_TESTS) \
   $(DV_RELEASE_TESTS) \
-  $(DV_SCAN_TESTS)
+  $(DV_SCAN_TESTS) \
+  $(DV_FAULTS_TESTS)
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
@@ -131,7 +152,7 @@ DV_VERILATOR_BIN := $(DV_VERILATOR_DIR)/Vtb_top
 # else, the design included, is compiled at the default level.
 DV_VERILATOR_TESTS_OBJ := Vtb_top___024root__0.o
 
-.PHONY: test-top test-top-verilator measure-latency measure-share measure-churn-share \
+.PHONY: test-top test-top-verilator measure-latency measure-share measure-weights measure-churn-share \
   measure-churn-promote measure-scan measure-job-rate test-dv-selftest lint-dv
 
 test-top:
@@ -157,6 +178,9 @@ measure-latency:
 
 measure-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_share:1
+
+measure-weights:
+	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" $(DV_WEIGHTS_TESTS)
 
 measure-churn-share:
 	$(DV_RUN) --sim "$(DV_SIM_COMMAND)" measure_churn_share:1
