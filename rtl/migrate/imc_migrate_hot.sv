@@ -242,7 +242,7 @@ module imc_migrate_hot #(
     i_set_valid[1] |-> !set_valid_r[1] || set_take[1]);
   a_read_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_en && sweep_busy_r |-> i_rd_word + 1'b1 < sweep_word_r);
+    i_rd_en && sweep_busy_r |-> {1'b0, i_rd_word} + 1'b1 < {1'b0, sweep_word_r});
   a_sweep_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_sweep_start));
 

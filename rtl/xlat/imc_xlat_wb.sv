@@ -90,7 +90,7 @@ module imc_xlat_wb
 
   logic init_gen_r;
   logic [TENANT_W-1:0] init_tenant_r;
-  logic [BEAT_W-1:0] init_beat_r;
+  logic [BEAT_W:0] init_beat_r;
   logic [NUM_TENANTS-1:0][BEAT_W:0] init_end_r;
   logic [NUM_TENANTS-1:0] init_empty_r;
   logic [BEAT_W:0] init_end;
@@ -192,10 +192,12 @@ module imc_xlat_wb
     end
   end
 
-  // Initialization bursts stay inside one 1 KB block of the table, so never cross 4 KB
+  // Initialization bursts stay inside one 1 KB block of the table, so never cross 4 KB. The beat
+  // counter has the end beat's width, because a partition ending at HPN 0xFFFFFF ends at beat
+  // 0x800000.
   assign init_end = init_end_sel_r;
-  assign init_range_done = init_empty_r[init_tenant_r] || ({1'b0, init_beat_r} >= init_end);
-  assign init_left = init_end - {1'b0, init_beat_r};
+  assign init_range_done = init_empty_r[init_tenant_r] || (init_beat_r >= init_end);
+  assign init_left = init_end - init_beat_r;
   assign init_to_boundary = 5'(BURST_BEATS) - {1'b0, init_beat_r[3:0]};
   assign init_beats       = (init_left < (BEAT_W + 1)'(init_to_boundary)) ? 5'(init_left) :
       init_to_boundary;
@@ -208,16 +210,16 @@ module imc_xlat_wb
     end else if (i_init_start) begin
       init_gen_r    <= 1'b1;
       init_tenant_r <= '0;
-      init_beat_r   <= i_part_base[0][HPN_W-1:1];
+      init_beat_r   <= {1'b0, i_part_base[0][HPN_W-1:1]};
     end else if (init_gen_r && init_range_done) begin
       if (init_tenant_r == TENANT_W'(NUM_TENANTS - 1)) begin
         init_gen_r <= 1'b0;
       end else begin
         init_tenant_r <= init_tenant_r + 1'b1;
-        init_beat_r   <= i_part_base[init_tenant_r+1'b1][HPN_W-1:1];
+        init_beat_r   <= {1'b0, i_part_base[init_tenant_r+1'b1][HPN_W-1:1]};
       end
     end else if (wr_load && init_gen_r) begin
-      init_beat_r <= init_beat_r + BEAT_W'(init_beats);
+      init_beat_r <= init_beat_r + (BEAT_W + 1)'(init_beats);
     end
   end
 
@@ -234,7 +236,7 @@ module imc_xlat_wb
       wr_nxt.ctx         = MEM_CTX_W'(1) << CTX_INIT_BIT;
       wr_info_nxt.init   = 1'b1;
       wr_info_nxt.tenant = init_tenant_r;
-      wr_info_nxt.beat   = init_beat_r;
+      wr_info_nxt.beat   = init_beat_r[BEAT_W-1:0];
       wr_info_nxt.len    = wr_nxt.len;
     end else begin
       wr_nxt.addr     = {i_map_base, 12'd0} + DRAM_ADDR_W'({hpn_r[ready_idx][HPN_W-1:1], 6'd0});
@@ -364,6 +366,9 @@ module imc_xlat_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> state_r[b_idx] == E_SENT);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !o_full);
+  a_init_beat_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_gen_r && wr_load |=> init_beat_r > $past(init_beat_r));
   a_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_data |-> state_r[i_data_idx] == E_DATA);

@@ -1518,6 +1518,62 @@ module tb_xlat;
     $display("init: %0d entries checked in DRAM", checked);
   endtask
 
+  // A partition that ends at the largest PART_LIMIT, whose end beat needs the counter's top bit
+  task automatic test_init_top_limit();
+    localparam int INIT_CYCLES = 2000;
+    int start;
+    int checked;
+    part_base[0]  = HPN_W'(24'h001000);
+    part_limit[0] = HPN_W'(24'h001010);
+    part_base[1]  = HPN_W'(24'hFFFF00);
+    part_limit[1] = HPN_W'(24'hFFFFFF);
+    part_base[2]  = HPN_W'(24'h200000);
+    part_limit[2] = HPN_W'(24'h200010);
+    part_base[3]  = HPN_W'(24'h300000);
+    part_limit[3] = HPN_W'(24'h300010);
+    @(posedge clk);
+    init_start <= 1'b1;
+    @(posedge clk);
+    init_start <= 1'b0;
+    start = int'(cycle);
+    while (!init_done) begin
+      @(posedge clk);
+      if (int'(cycle) - start > INIT_CYCLES) begin
+        fail($sformatf("init to PART_LIMIT FFFFFF did not finish within %0d cycles", INIT_CYCLES));
+        break;
+      end
+    end
+
+    // Every entry of the partitions is zero, and those around them and at the table's start keep
+    // their values
+    checked = 0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      for (int hpn = int'(part_base[tenant]) - 2; hpn < int'(part_limit[tenant]) + 2; hpn++) begin
+        entry_t expect_entry;
+        if (hpn > int'(24'hFFFFFF)) continue;
+        if (hpn >= int'(part_base[tenant]) && hpn < int'(part_limit[tenant])) begin
+          expect_entry = '0;
+          model[hpn]   = '0;
+        end else begin
+          expect_entry = model_get(hpn);
+        end
+        if (dram_entry(hpn) != expect_entry) begin
+          fail($sformatf("init to FFFFFF: DRAM entry of HPN %h is %h", hpn, dram_entry(hpn)));
+        end
+        checked++;
+      end
+    end
+    for (int hpn = 0; hpn < 64; hpn++) begin
+      if (dram_entry(hpn) != model_get(hpn)) begin
+        fail($sformatf("init to FFFFFF: entry of HPN %h outside every partition was written", hpn));
+      end
+      checked++;
+    end
+    wait_quiet("after init to FFFFFF");
+    $display("init to FFFFFF: %0d entries checked in DRAM, %0d cycles", checked,
+             int'(cycle) - start);
+  endtask
+
   //--------------------------------------------------------------------------------------------
   // Sequence
   //--------------------------------------------------------------------------------------------
@@ -1642,6 +1698,7 @@ module tb_xlat;
     check_dram_image("flush after reset");
 
     test_init();
+    test_init_top_limit();
 
     $display("%s: tb_xlat seed %0d, %0d cycles, %0d fills read, %0d errors",
              errors == 0 ? "PASS" : "FAIL", seed, cycle, reads_seen, errors);
