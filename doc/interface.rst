@@ -114,8 +114,8 @@ i_pwrite   in    1
 i_paddr    in    16      Byte address
 i_pwdata   in    32
 o_prdata   out   32
-o_pready   out   1       Always 1 (no wait states)
-o_pslverr  out   1       Access to an unmapped address
+o_pready   out   1       Low in reset, otherwise 1 (no wait states)
+o_pslverr  out   1       Unmapped address, or setup phase in reset
 o_irq      out   1       Level, ``|(IRQ_STATUS & IRQ_ENABLE)``
 ========== ===== ======= ==========================================
 

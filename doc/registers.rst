@@ -2,9 +2,11 @@ Registers
 =========
 
 Software controls the block through an APB slave (``imc_regs``) with 32-bit registers and a
-16-bit byte address. Every transfer completes with no wait state (PREADY is always 1). An access
-to an address that is not in the map below, or that is not a multiple of 4, completes with
-PSLVERR and has no effect. Writes to read-only registers and reserved words are ignored without
+16-bit byte address. Outside reset every transfer completes with no wait state. PREADY is low
+while the block is in reset, and an access whose setup phase falls in reset completes in the
+first cycle after reset with PSLVERR and no effect, so software repeats it. An access to an
+address that is not in the map below, or that is not a multiple of 4, completes with PSLVERR and
+has no effect. Writes to read-only registers and reserved words are ignored without
 an error, and reserved words and bits read as 0. The C header ``sw/include/imc_regs.h`` carries
 the same offsets, bits and counter indices.
 

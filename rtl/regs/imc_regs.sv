@@ -211,8 +211,8 @@ module imc_regs
 
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
-  assign write_access = access && i_pwrite && mapped;
-  assign read_access = access && !i_pwrite && mapped;
+  assign write_access = access && i_pwrite && mapped && !error_r;
+  assign read_access = access && !i_pwrite && mapped && !error_r;
   assign ctrl_write = write_access && (i_paddr == REG_CTRL);
 
   imc_regs_cmd u_cmd (
@@ -344,10 +344,12 @@ module imc_regs
     endcase
   end
 
+  // The error flag leaves reset set, so an access whose setup phase fell in reset ends with
+  // PSLVERR and no effect in the first cycle after it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r <= '0;
-      error_r <= 1'b0;
+      error_r <= 1'b1;
       counter_high_setup_r <= '0;
       counter_carry_setup_r <= 1'b0;
       wide_high_setup_r <= '0;
@@ -382,7 +384,7 @@ module imc_regs
   end
 
   assign o_prdata  = rdata_r;
-  assign o_pready  = 1'b1;
+  assign o_pready  = i_rst_n;
   assign o_pslverr = access && error_r;
 
   // Register writes
@@ -561,6 +563,11 @@ module imc_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     trk_cap_r[0] <= TRK_CAP_MAX && trk_cap_r[1] <= TRK_CAP_MAX &&
     trk_cap_r[2] <= TRK_CAP_MAX && trk_cap_r[3] <= TRK_CAP_MAX);
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+  a_access_after_reset_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(i_rst_n) && access |-> o_pslverr && !write_access && !read_access);
   a_enable_needs_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tenant_en != '0 |-> ready);
 

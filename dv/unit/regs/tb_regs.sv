@@ -1128,6 +1128,81 @@ module tb_regs;
     $display("fence and command quiesce: checked");
   endtask
 
+  // The port holds PREADY low in reset. An access whose setup phase fell in reset ends in the
+  // first cycle after it with PSLVERR and no effect, and one set up in that cycle completes.
+  task automatic test_apb_in_reset();
+    logic [APB_DATA_W-1:0] value;
+    logic err;
+
+    // Write of IRQ_ENABLE held across reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'h010;
+    pwdata = 32'h3F;
+    @(posedge clk);
+    if (pready) fail("PREADY high in reset in a setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      if (pready) fail("PREADY high in reset in an access phase");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!pready) fail("write held across reset not completed in the first cycle after it");
+    if (!pslverr) fail("write held across reset completed without PSLVERR");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    expect_read(16'h010, 32'h0, "IRQ_ENABLE after a write held across reset");
+
+    // Read of ID whose setup phase is the last cycle of reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 16'h000;
+    @(posedge clk);
+    if (pready) fail("PREADY high in reset in a read's setup phase");
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || !pslverr) fail("read set up in reset did not end with PSLVERR");
+    psel <= 1'b0;
+    penable <= 1'b0;
+
+    // A write set up in the first cycle after reset takes effect
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'h010;
+    pwdata = 32'h15;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || pslverr) fail("write set up in the first cycle after reset refused");
+    psel <= 1'b0;
+    penable <= 1'b0;
+    expect_read(16'h010, 32'h15, "IRQ_ENABLE written in the first cycle after reset");
+    apb_read(16'h000, value, err);
+    if (err || value != 32'h494D_4301) fail("ID after reset");
+    $display("APB in reset: checked");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1164,6 +1239,7 @@ module tb_regs;
     test_epochs();
     test_reset_mid_command();
     test_release();
+    test_apb_in_reset();
 
     if (errors != 0) $fatal(1, "FAIL: tb_regs, %0d errors", errors);
     $display("PASS: tb_regs");
