@@ -188,8 +188,9 @@ module imc_migrate_scan
     end
   end
 
+  // Busy shows in the cycle the epoch starts, so a STATUS read set up in that cycle sees it
   assign o_tokens_left = tokens_r;
-  assign o_scan_busy   = scan_busy_r;
+  assign o_scan_busy   = scan_busy_r || epoch_start;
 
   // Resume points. The point noted when a tenant's tokens run out is used by the next scan only.
   logic [NUM_TENANTS-1:0] note_valid_r;
@@ -894,6 +895,8 @@ module imc_migrate_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_valid |-> scan_busy_r);
   a_word_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> fifo_room);
+  a_busy_from_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_start |-> o_scan_busy);
   a_no_start_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_start |-> !scan_busy_r);
   a_record_count :

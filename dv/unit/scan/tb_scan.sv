@@ -55,6 +55,7 @@ module tb_scan;
   logic epoch_started;
   logic epoch_skipped;
   logic scan_busy;
+  logic scan_running;
   logic idle;
   logic lookup_valid;
   logic lookup_ready;
@@ -606,7 +607,7 @@ module tb_scan;
       foreach (id_out[id]) id_out[id] = 1'b0;
     end else begin
       // Scan ends, before the marks of this cycle, which come after it
-      if (busy_prev && !scan_busy && in_scan) begin
+      if (busy_prev && !scan_running && in_scan) begin
         in_scan = 1'b0;
         finish_scan(cycle);
       end
@@ -616,7 +617,7 @@ module tb_scan;
         int region;
         region = int'(mark_hpn >> 6);
         last_mark[region] = cycle;
-        if (scan_busy) begin
+        if (scan_running) begin
           if (!maybe_now[region]) marked_in_scan.push_back(region);
           maybe_now[region] = 1'b1;
         end else begin
@@ -707,7 +708,7 @@ module tb_scan;
           if (resume_on[t]) total_resumed++;
         end
         scan_swept = 1'b0;
-        if (!scan_busy) fail("scan not busy after its start");
+        if (!scan_running) fail("scan not busy after its start");
         in_scan = 1'b1;
         scan_only_clear = unknown_model || unknown_prev;
         unknown_model = 1'b0;
@@ -766,17 +767,17 @@ module tb_scan;
         else scan_demotes.push_back(demote);
       end
 
-      if (scan_busy && in_scan && cycle - scan_start > SCAN_LIMIT) begin
+      if (scan_running && in_scan && cycle - scan_start > SCAN_LIMIT) begin
         fail("scan did not end");
         in_scan = 1'b0;
       end
-      if (!scan_busy && lookup_valid) fail("lookup while no scan is busy");
+      if (!scan_running && lookup_valid) fail("lookup while no scan is busy");
 
       // Pause: idle within the answer latency
       if (pause && !pause_prev) pause_start = cycle;
       if (pause && !idle && cycle - pause_start > 200) fail("not idle while paused");
 
-      busy_prev = scan_busy;
+      busy_prev = scan_running;
       pause_prev = pause;
       cmd_prev = epoch_cmd;
       unknown_prev = bits_unknown;
@@ -786,6 +787,19 @@ module tb_scan;
       lookup_valid_prev = lookup_valid;
       epoch_cycles_prev = epoch_cycles;
     end
+  end
+
+  // The scoreboard follows the scanner's busy flop, which the busy output leads by one cycle
+  assign scan_running = u_dut.scan_busy_r;
+
+  // SCAN_BUSY is set in the cycle an epoch starts, whether the command or the timer started it
+  logic scan_busy_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && epoch_started && !scan_busy_last) begin
+      fail("scan busy clear in the cycle its epoch started");
+    end
+    scan_busy_last = scan_busy;
   end
 
   // ------------------------------------------------------------------------------------------
