@@ -275,7 +275,7 @@ module imc_hot_reqs
         wr_pending_r[free_slot] <= !new_immediate && i_req.req.write;
         seq_done_r[free_slot] <= 1'b0;
         err_r[free_slot] <= i_req.err;
-        mem_err_r[free_slot] <= 1'b0;
+        mem_err_r[free_slot] <= i_req.err;
         overflow_r[free_slot] <= 1'b0;
         zero_wr_r[free_slot] <= 1'b0;
         cold_r[free_slot] <= !i_req.err && !new_hot_or_zero;
@@ -350,6 +350,9 @@ module imc_hot_reqs
   a_commit_to_live_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit_valid |-> valid_r[i_commit_slot] && lines_left_r[i_commit_slot] != '0);
+  a_fill_err_is_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r & immediate_r & err_r & ~mem_err_r) == '0);
   a_read_lines_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_line_valid && i_line_host |-> lines_left_r[i_line_slot] != '0);

@@ -792,8 +792,9 @@ module tb_hot;
     p.r.err = lookup_err;
     p.r.entry = entries.exists(hpn) ? entries[hpn] : '0;
     p.cold = (p.r.entry.ptype == PAGE_COLD);
+    // A lookup error is a failed entry fill, so a memory error
     p.expect_err = lookup_err;
-    p.expect_mem_err = 0;
+    p.expect_mem_err = lookup_err;
     p.start = cycle;
     p.merged_zero_all = 1;
     for (int i = first; i <= last; i++) begin
@@ -1357,6 +1358,7 @@ module tb_hot;
     wait_idle();
     submit(NUM_PAGES, 1, 4, 9, 0, 0, 0, ok);
     wait_idle();
+    check_counters("lookup errors");
 
     // Writes: full lines, then partial strobes, then a mix with reads
     traffic(120, 100, 0);
