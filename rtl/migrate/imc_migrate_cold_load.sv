@@ -61,6 +61,10 @@ module imc_migrate_cold_load
     K_DONE
   } cold_state_e;
 
+  // Four raw blocks put 64 beats in flight
+  localparam int BLOCK_MAX_BEATS = 16;
+  localparam int OUT_W = $clog2(NUM_BLOCKS * BLOCK_MAX_BEATS + 1);
+
   typedef logic [NUM_BLOCKS-1:0][BLOCK_BEATS_W-1:0] block_counts_t;
 
   cold_state_e                    state_r;
@@ -68,7 +72,7 @@ module imc_migrate_cold_load
   block_counts_t                  landed_r;
   block_counts_t                  fed_r;
   logic          [           2:0] rd_pos_r;
-  logic          [           5:0] beats_out_r;
+  logic          [     OUT_W-1:0] beats_out_r;
   logic          [NUM_BLOCKS-1:0] done_r;
   logic          [NUM_BLOCKS-1:0] bad_r;
   logic                           started_r;
@@ -186,7 +190,8 @@ module imc_migrate_cold_load
       bad_r       <= '0;
       started_r   <= 1'b0;
     end else begin
-      beats_out_r <= beats_out_r + (rd_take ? 6'(beats[rd_block]) : 6'd0) - 6'(i_rdata_valid);
+      beats_out_r <= beats_out_r + (rd_take ? OUT_W'(beats[rd_block]) : '0) -
+          OUT_W'(i_rdata_valid);
       if (i_rdata_valid) begin
         landed_r[land_block] <= landed_r[land_block] + 5'd1;
         if (i_rdata.resp[1]) begin
@@ -262,6 +267,9 @@ module imc_migrate_cold_load
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rdata_valid |-> beats_out_r != '0 && land_row >= ROW_W'(STAGE_BASE));
+  a_beats_out_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beats_out_r <= OUT_W'(NUM_BLOCKS * BLOCK_MAX_BEATS));
   a_lines_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_out_valid != '0 |-> state_r == K_RUN && started_r);

@@ -1995,6 +1995,29 @@ module tb_migrate;
     end
   endtask
 
+  // A COLD page whose four blocks are all raw has 64 beats of block reads in flight
+  task automatic test_promote_raw(input logic [HPN_W-1:0] hpn, input int tenant);
+    page_t page;
+    int tags[$];
+    int before_promotions;
+    string what;
+    what = $sformatf("promote raw %0h", hpn);
+    for (int i = 0; i < 64; i++) page[i] = random_line();
+    store_cold_page(hpn, tenant, page, 4'b1111);
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      if (entries[hpn].layout.cold.block[b].len != 11'd1024) fail({what, ": block not stored raw"});
+    end
+    check_cold_page(hpn, tenant, {what, ", as stored"});
+    before_promotions = promotions[tenant];
+    tags.push_back(park_read(hpn, tenant, 37, 1));
+    wait_done(tags);
+    wait_idle();
+    check_resp(tags[0], RESP_OKAY, what);
+    check_page(hpn, tenant, what);
+    check_chunks(what);
+    if (promotions[tenant] != before_promotions + 1) fail({what, ": promotion not counted once"});
+  endtask
+
   // A promotion refused for quota leaves the page COLD: reads OKAY, the write SLVERR
   task automatic test_promote_skipped();
     page_t page;
@@ -2858,6 +2881,7 @@ module tb_migrate;
 
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
+    test_promote_raw(24'h1104, 1);
     test_promote_skipped();
     test_promote_alloc_error();
     test_tag_reuse();
