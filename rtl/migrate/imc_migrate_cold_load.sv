@@ -190,8 +190,7 @@ module imc_migrate_cold_load
       bad_r       <= '0;
       started_r   <= 1'b0;
     end else begin
-      beats_out_r <= beats_out_r + (rd_take ? OUT_W'(beats[rd_block]) : '0) -
-          OUT_W'(i_rdata_valid);
+      beats_out_r <= beats_out_r + (rd_take ? OUT_W'(beats[rd_block]) : '0) - OUT_W'(i_rdata_valid);
       if (i_rdata_valid) begin
         landed_r[land_block] <= landed_r[land_block] + 5'd1;
         if (i_rdata.resp[1]) begin

@@ -566,8 +566,9 @@ module imc_regs
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
   a_access_after_reset_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(i_rst_n) && access |-> o_pslverr && !write_access && !read_access);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_rst_n
+  ) && access |-> o_pslverr && !write_access && !read_access);
   a_enable_needs_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tenant_en != '0 |-> ready);
 

@@ -368,7 +368,9 @@ module imc_xlat_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !o_full);
   a_init_beat_rises :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_gen_r && wr_load |=> init_beat_r > $past(init_beat_r));
+    init_gen_r && wr_load |=> init_beat_r > $past(
+      init_beat_r
+  ));
   a_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_data |-> state_r[i_data_idx] == E_DATA);
