@@ -129,8 +129,9 @@ it.
 
 Init empties every list, sets the frontier to frame 0, clears the charges and
 chunk bytes, sets the free bytes to the size of the data area and clears the
-fence (see `Fence`_). It writes nothing to DRAM. Reset leaves the allocator in
-the same state.
+fence (see `Fence`_). Its only DRAM access is the closing write of the control
+block when the image flag is set (see `Image flag`_). Reset leaves the
+allocator in the same state, with the image flag set.
 
 Flush writes the control block in an order that never leaves a mixed image
 with a valid magic word. It first writes beat 0 with a magic word of 0 and
@@ -147,7 +148,9 @@ word. The flush completes when its last write has its B.
 Restore reads the control block back. A wrong magic word, or an error
 response on any of the five reads, ends the restore with ``o_restore_err``.
 After a wrong magic word nothing has been loaded. After an error response the
-state may be partly loaded, and software must init. While the allocator is
+state may be partly loaded, and software must init. A restore after the
+control block was closed finds a magic word of 0 and ends the same way. A
+restore that succeeds sets the image flag. While the allocator is
 fenced, a restore is refused at once with ``o_restore_err`` and reads
 nothing, because the lists of any earlier flush can give away a chunk that a
 page has taken since. The chunk bytes and the charges are loaded together,
@@ -158,6 +161,59 @@ pops read them from the headers.
 ``o_restore_err`` is asserted in the same cycle as ``o_restore_done``. A
 command that arrives during an operation waits for its end. Pending commands
 go first in the order init, restore, flush.
+
+Image flag
+~~~~~~~~~~
+
+A restore must never load lists that the allocator has changed since they were
+saved. After a flush, a pop hands out chunks whose headers the jobs then
+overwrite with page data, and a free rewrites headers and frame records, while
+the saved heads still name those chunks. So before the first change after a
+flush, we close the control block in DRAM.
+
+One flop, the image flag, is set while the control block may hold a valid
+magic word. It is set by reset, because we cannot know what DRAM holds, by a
+flush whose magic word is answered OKAY, and by a restore that succeeds. It is
+cleared only by an OKAY response to the closing write.
+
+When the flag is set and the allocator takes an allocation, a free or an init,
+it first writes a magic word of 0 to the control block (beat 0, strobes on
+bytes 0 to 3) and waits for its B. Only then does the operation begin, and the
+flag is cleared. The write therefore has its B before any read, record or
+header write, frontier or list change of the operation, and before the
+allocation response. AXI orders nothing between IDs, so it is the wait for the
+B, not the issue order, that keeps a job's data writes to a new chunk behind
+the closing write. No other allocator write is outstanding while the flag is
+set, so the closing write waits for nothing else.
+
+A failed allocation has closed the block as well (no space, a read error), so
+a restore after it is refused although no list changed. Reservations need no
+DRAM and do not close it.
+
+The closing write costs one write latency, once, on the first operation after
+a flush, a restore or reset. Every later operation finds the flag clear. The
+longest operation, a free of 64 B that merges up to 4 KB, then takes 23
+accesses instead of 22.
+
+An error response on the closing write fences the allocator like any write
+error, and the flag stays set, because the write may not have landed. The
+operation then runs fenced: an allocation is refused and a free changes only
+the lists on chip (see `Fence`_). Nothing in DRAM outside the control block is
+written until init, so if the write did not land, the saved image is still
+whole and a restore after reset loads it correctly.
+
+Init with the flag set makes the closing write after its drain and reports
+done only after the B. The register block starts the zeroing of the mapping
+table only after that report, so a reset during an init leaves either the
+saved image untouched or no valid magic word. An error on that write leaves
+the fence set at the end of the init.
+
+For example, take a flush followed by RESUME. A job of tenant 2 asks for a
+1 KB chunk. The allocator writes magic 0, and when its B returns OKAY the
+allocation starts as usual. If the block is reset at any point after that B, a
+restore reads magic 0 and ends with ``o_restore_err``. If it is reset before
+the B, nothing else has changed in DRAM, and the restore loads the flush
+image, whether the closing write landed or not.
 
 Quota reservations
 ~~~~~~~~~~~~~~~~~~
@@ -310,9 +366,9 @@ on a write that may have been lost:
   nothing, completes and is answered ``ok = 1`` with its chunk, even when the
   failing B is its own, because the lists on chip give that chunk to it
   alone.
-* A free reads nothing. It pushes the chunk unmerged onto the list of its
-  tenant and class (the shared list for a 4 KB chunk) and leaves the frame
-  record unwritten, as a free whose record read fails does. So a free that
+* A free reads and writes nothing. It pushes the chunk unmerged onto the list
+  of its tenant and class on chip (the shared list for a 4 KB chunk), writes
+  no header and leaves the frame record unwritten. So a free that
   would merge keeps its buddies apart, and the frame stays charged where a
   merge would have given it back.
 * A free under way stops merging at the level it has reached, as when a
@@ -330,8 +386,10 @@ on a write that may have been lost:
 Every chunk therefore stays on a list or with its owner, and the figures on
 chip stay exact for the chunks as they then lie. Only init and reset clear the
 fence. A further error response while fenced pulses ``o_meta_err`` and changes
-nothing else. The pushes made during the fence write headers as usual. They
-are never followed, because init empties the lists.
+nothing else. The pushes of frees taken during the fence write no header,
+because no list is followed through DRAM while fenced and init empties the
+lists. This also keeps DRAM outside the control block unchanged while the
+image flag is set (see `Image flag`_).
 
 An error on a B of the control block itself also fences the allocator, and
 the flush leaves magic 0 or, when beat 0 failed, the previous image untouched.
@@ -343,7 +401,7 @@ DRAM formats
 Fields are little-endian, and byte ``k`` of a 64 B beat is bits
 ``[8k+7:8k]``. All allocator traffic uses single-beat requests with
 ``mclass = CLASS_META`` and ``bg = 1``. The tenant field is the requester's
-tenant, and 0 for flush and restore.
+tenant, and 0 for every access to the control block.
 
 Data area
 ~~~~~~~~~
@@ -459,7 +517,8 @@ Structure
      - Top level, wiring and the watermark compares
    * - ``imc_alloc_ctrl``
      - Operation FSM: plan, pop, split, merge and unlink, push, record update,
-       hand-out check, flush, restore, frontier, free bytes and free frames
+       hand-out check, flush, restore, image flag and closing write,
+       frontier, free bytes and free frames
    * - ``imc_alloc_mem``
      - Single-beat read and write sequencer with the table of outstanding
        writes and its compares
@@ -656,7 +715,7 @@ The testbench checks:
    * - ``test_fence``
      - With the allocator fenced by an allocation's own write error (which
        still gets its chunk), allocations of every class are refused with
-       ``err = 1`` and no DRAM access, frees read nothing and push unmerged,
+       ``err = 1`` and no DRAM access, frees read and write nothing and push unmerged,
        a flush writes magic 0, a restore is refused without a read, and a
        further write error keeps the fence. Init clears it and random traffic
        follows. Then an error on each of the six writes of a flush in turn,

@@ -687,9 +687,10 @@ Reset
 Reset discards every on-chip state, including dirty mapping entries and cached list heads.
 During reset no port asserts a READY, and the block issues nothing on the memory port. After
 reset every tenant is disabled until software runs INIT or RESTORE and sets TENANT_EN. Reset
-also clears the allocator fence (STATUS.ALLOC_FENCED), and RESTORE is then accepted. The DRAM
-controller must be reset with the block, as AXI requires of both ends of a link. Data survives a
-reset only after a completed flush with the ports idle.
+also clears the allocator fence (STATUS.ALLOC_FENCED), and RESTORE is then accepted. It succeeds
+only if the allocator has changed nothing since the last completed flush (Start-up and restore).
+The DRAM controller must be reset with the block, as AXI requires of both ends of a link. Data
+survives a reset only after a completed flush with the ports idle.
 
 Flush
 ~~~~~
@@ -705,7 +706,9 @@ ended before the flush started. The allocator writes the magic word of the contr
 alone, and only once every other beat of the block has been answered OKAY. A flush while the
 allocator is fenced, or one in which an allocator write fails, therefore leaves no valid magic
 word in a partly written block, so a RESTORE of it fails with RESTORE_ERR (when the first write
-of the block fails, the previous block is left untouched instead).
+of the block fails, the previous block is left untouched instead). The image of a completed flush
+stays restorable only until the allocator's next allocation, free or INIT, which first writes the
+magic word to 0 (Start-up and restore).
 
 Start-up and restore
 ~~~~~~~~~~~~~~~~~~~~
@@ -715,14 +718,36 @@ has completed (STATUS.READY). INIT zeroes the mapping table of the programmed pa
 resets the allocator, so every page reads as zeros. RESTORE loads the allocator state that the
 last flush wrote to the control block: list heads and counts, the frontier, the free bytes and
 the usage of every tenant. A control block without its magic word sets STATUS.RESTORE_ERR and
-leaves READY clear. So after a flush and a reset, RESTORE brings back every page and every
-tenant's usage, and new chunks never land on live data.
+leaves READY clear.
+
+The saved lists are only right while nothing has been allocated or freed since the flush, because
+a chunk handed out since then holds page data over its header and a free rewrites headers and
+frame records. So the allocator closes the control block before its first change after a flush,
+a successful RESTORE or reset. Before that allocation, free or INIT it writes the magic word to 0
+and waits for the write's response, and only then does it change anything or answer the
+allocation. Software sees these outcomes after a completed flush and a reset:
+
+* With no allocation or free since the flush, RESTORE brings back every page and every tenant's
+  usage, and new chunks never land on live data. A successful RESTORE leaves the block restorable
+  again, so reset and RESTORE can be repeated.
+* After any allocation or free that the allocator took since the flush, a failed allocation
+  included, RESTORE sets RESTORE_ERR and leaves READY clear. Every page job that reached the
+  allocator and every page release that freed a chunk counts. The pages of that image cannot be
+  brought back, and software must run INIT, which drops every page's data.
+* A reset while the closing write is in flight gives either outcome. Both are right, because
+  nothing else has changed yet.
+
+Host writes to pages that keep their chunks do not reach the allocator and leave the block
+restorable. Lines written after the flush are undefined after RESTORE, and every page not written
+since the flush reads as it was at the flush.
 
 INIT and RESTORE first pause the jobs and wait, as FLUSH does, until no job, free, scanner
 lookup or allocator write is in flight, and only then rebuild anything (the busy bits and what
 software sees are in ``registers.rst``, Commands). While the allocator is fenced, RESTORE is
 refused: it reads nothing, sets STATUS.RESTORE_ERR, leaves READY clear and leaves the fence set.
-INIT is the only command that clears the fence, and it drops every page's data.
+INIT is the only command that clears the fence, and it drops every page's data. INIT closes the
+control block before the mapping table is zeroed, so a reset during INIT leaves either the flushed
+image or no restorable one.
 
 Background traffic
 ~~~~~~~~~~~~~~~~~~
@@ -1046,9 +1071,12 @@ Flush
 Reset
   A reset ends a release at once and clears RELEASE_BUSY, RELEASE_DONE, RELEASE_ERR, RELEASE_NEXT
   and the counters like every register. As for any job, DRAM keeps a consistent image only up to
-  the last completed flush, so the pages a release handled after that flush are lost with the
-  reset, and RESTORE brings back the image of that flush. After the reset every tenant is
-  disabled until INIT or RESTORE, so a RELEASE written before then is refused.
+  the last completed flush. The first free of a release after that flush closes the control block
+  like any free, so after the reset RESTORE is refused with RESTORE_ERR, and software runs INIT. A
+  reset that falls between a page's commit and its first free can leave the block restorable while
+  the page's ZERO entry has already been written back. That page then reads as zeros after
+  RESTORE, and its chunks stay charged to the tenant and on no list until INIT. After the reset
+  every tenant is disabled until INIT or RESTORE, so a RELEASE written before then is refused.
 
 Translation ceiling
 ~~~~~~~~~~~~~~~~~~~

@@ -188,8 +188,10 @@ allocator before the command rather than after it. The wait is as long as the ru
 
 INIT
   Clears READY and RESTORE_ERR at once and quiesces. It then starts the initialization of the
-  translation cache and of the allocator together, and completes when both units have reported
-  done, in either order. READY and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear. The
+  allocator, which closes the control block first (see RESTORE), and starts that of the
+  translation cache once the allocator has reported done. INIT completes when the translation
+  cache reports done. READY and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear unless the
+  write that closes the control block failed. The
   pause of INIT is released as it completes, so JOBS_PAUSED then reads as it did before the INIT.
 
 RESTORE
@@ -197,7 +199,10 @@ RESTORE
   the control block. When the allocator reports done, IRQ RESTORE_DONE is set, and READY is set
   if the restore succeeded or RESTORE_ERR if it failed. While ALLOC_FENCED is set the allocator
   refuses the restore without reading DRAM, so it completes with RESTORE_ERR and leaves the fence
-  set. The pause is released as for INIT.
+  set. Before its first allocation, free or INIT after a completed FLUSH, a successful RESTORE or
+  reset, the allocator writes the magic word of the control block to 0. So RESTORE succeeds only
+  if no allocation or free has been taken since the last FLUSH_DONE, and otherwise completes with
+  RESTORE_ERR, after which software runs INIT. The pause is released as for INIT.
 
 FLUSH
   Quiesces, then has the translation cache write back its dirty entries, and after that has the
