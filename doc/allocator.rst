@@ -130,8 +130,9 @@ it.
 Init empties every list, sets the frontier to frame 0, clears the charges and
 chunk bytes, sets the free bytes to the size of the data area and clears the
 fence (see `Fence`_). Its only DRAM access is the closing write of the control
-block when the image flag is set (see `Image flag`_). Reset leaves the
-allocator in the same state, with the image flag set.
+block when the image flag is set (see `Image flag`_), and an error response to
+that write sets the fence again. Reset leaves the allocator in the same state,
+with the image flag set.
 
 Flush writes the control block in an order that never leaves a mixed image
 with a valid magic word. It first writes beat 0 with a magic word of 0 and
@@ -157,6 +158,12 @@ page has taken since. The chunk bytes and the charges are loaded together,
 after the last beat. A restored list has no cached next nodes, so its first
 pops read them from the headers.
 
+Flush, restore and the closing write address the control block through a
+copy of ``i_ctrl_base`` that is taken at reset and when an init, a flush or a
+restore starts. Moving CTRL_BASE between a flush and a later restore makes the
+restore read a different block, and the closing write still goes to the block
+of the last command.
+
 ``o_init_done``, ``o_flush_done`` and ``o_restore_done`` are one-cycle pulses.
 ``o_restore_err`` is asserted in the same cycle as ``o_restore_done``. A
 command that arrives during an operation waits for its end. Pending commands
@@ -173,18 +180,37 @@ flush, we close the control block in DRAM.
 
 One flop, the image flag, is set while the control block may hold a valid
 magic word. It is set by reset, because we cannot know what DRAM holds, by a
-flush whose magic word is answered OKAY, and by a restore that succeeds. It is
-cleared only by an OKAY response to the closing write.
+flush when it issues its magic write, whatever the response, and by a restore
+that succeeds. It is cleared only by an OKAY response to the closing write.
 
-When the flag is set and the allocator takes an allocation, a free or an init,
-it first writes a magic word of 0 to the control block (beat 0, strobes on
-bytes 0 to 3) and waits for its B. Only then does the operation begin, and the
-flag is cleared. The write therefore has its B before any read, record or
+When the flag is set, the allocator is not fenced and it takes an allocation,
+a free or an init, it first writes a magic word of 0 to the control block
+(beat 0, strobes on bytes 0 to 3) and waits until that write has its B. The
+write carries the tenant of the operation (0 for an init), so it waits on the
+same grant bound as the rest of that tenant's operation. Only then does the
+operation begin. The write therefore has its B before any read, record or
 header write, frontier or list change of the operation, and before the
 allocation response. AXI orders nothing between IDs, so it is the wait for the
 B, not the issue order, that keeps a job's data writes to a new chunk behind
 the closing write. No other allocator write is outstanding while the flag is
 set, so the closing write waits for nothing else.
+
+The operation reads the response of its own closing write before it starts.
+On OKAY the flag is cleared and the operation runs as usual. On an error the
+fence rises (see `Fence`_) and the flag stays set, because the write may not
+have landed. The operation then runs fenced from its first step: an
+allocation is refused with ``ok = 0`` and ``err = 1``, also one that would
+carve a frame, and a free is pushed on chip with no header or record write.
+The rules of `Fence`_ for an operation under way never apply to it, since it
+has changed nothing when the response arrives. Nothing in DRAM outside the
+control block is then written until init, so if the closing write did not
+land, the saved image is still whole and a restore after reset loads it
+correctly.
+
+While the allocator is fenced no closing write is made. Fenced allocations
+write nothing and fenced frees write no header or record, so the saved image
+stays as it is, and the next init makes the closing write after it has
+cleared the fence.
 
 A failed allocation has closed the block as well (no space, a read error), so
 a restore after it is refused although no list changed. Reservations need no
@@ -195,18 +221,14 @@ a flush, a restore or reset. Every later operation finds the flag clear. The
 longest operation, a free of 64 B that merges up to 4 KB, then takes 23
 accesses instead of 22.
 
-An error response on the closing write fences the allocator like any write
-error, and the flag stays set, because the write may not have landed. The
-operation then runs fenced: an allocation is refused and a free changes only
-the lists on chip (see `Fence`_). Nothing in DRAM outside the control block is
-written until init, so if the write did not land, the saved image is still
-whole and a restore after reset loads it correctly.
-
 Init with the flag set makes the closing write after its drain and reports
 done only after the B. The register block starts the zeroing of the mapping
 table only after that report, so a reset during an init leaves either the
-saved image untouched or no valid magic word. An error on that write leaves
-the fence set at the end of the init.
+saved image untouched or no valid magic word. When that write is answered
+with an error, the init still empties the lists on chip but reports done with
+``o_fenced`` set. The register block then skips the mapping table and ends
+INIT with READY clear, so the flushed image stays whole and software repeats
+INIT or resets.
 
 For example, take a flush followed by RESUME. A job of tenant 2 asks for a
 1 KB chunk. The allocator writes magic 0, and when its B returns OKAY the
@@ -346,7 +368,7 @@ Fence
 ~~~~~
 
 An error response on any B fences the allocator. We do not send the write
-again. The cause can be permanent (a DECERR, or a failing part of the DRAM), a
+again, and a closing write that fails is made again only by the next init. The cause can be permanent (a DECERR, or a failing part of the DRAM), a
 retry would hold every job behind the one operation that the allocator runs,
 and after any bounded number of attempts we would need the fence anyway.
 
@@ -360,6 +382,9 @@ on a write that may have been lost:
 
 * An allocation is refused with ``ok = 0`` and ``err = 1``. It sends nothing
   and changes nothing.
+* An operation whose own closing write fails runs fenced from its start (see
+  `Image flag`_), and the rules for an operation under way below do not apply
+  to it.
 * An allocation under way whose reads are not all answered is refused the
   same way, with nothing changed, because it changes nothing before its last
   read. One that has had all its reads answered, or carves a frame and reads
@@ -385,7 +410,7 @@ on a write that may have been lost:
 
 Every chunk therefore stays on a list or with its owner, and the figures on
 chip stay exact for the chunks as they then lie. Only init and reset clear the
-fence. A further error response while fenced pulses ``o_meta_err`` and changes
+fence, and an init whose own closing write fails sets it again. A further error response while fenced pulses ``o_meta_err`` and changes
 nothing else. The pushes of frees taken during the fence write no header,
 because no list is followed through DRAM while fenced and init empties the
 lists. This also keeps DRAM outside the control block unchanged while the
@@ -393,7 +418,9 @@ image flag is set (see `Image flag`_).
 
 An error on a B of the control block itself also fences the allocator, and
 the flush leaves magic 0 or, when beat 0 failed, the previous image untouched.
-Software must not restore a flush that ended with the fence set.
+When only the magic write fails, it may have landed on a block whose other
+beats all have their OKAY, so that image is whole and the image flag is set
+for it. A restore after reset then loads it, and an init closes it.
 
 DRAM formats
 ------------
@@ -401,7 +428,8 @@ DRAM formats
 Fields are little-endian, and byte ``k`` of a 64 B beat is bits
 ``[8k+7:8k]``. All allocator traffic uses single-beat requests with
 ``mclass = CLASS_META`` and ``bg = 1``. The tenant field is the requester's
-tenant, and 0 for every access to the control block.
+tenant. Flush and restore carry tenant 0, and the closing write carries the
+tenant of the operation that makes it (0 for an init).
 
 Data area
 ~~~~~~~~~
@@ -601,7 +629,8 @@ Ports
      - Pulse on an error response to allocator traffic
    * - ``o_fenced``
      - out
-     - Level, from the first write error until init or reset
+     - Level, from the first write error until reset or an init whose closing
+       write, if it makes one, is answered OKAY
    * - ``o_free_bytes``
      - out
      - Free bytes, as saved in the control block
@@ -772,4 +801,12 @@ Limitations
   commits and that free may not release a frame.
 * Each level a free merges costs up to three more DRAM accesses (one header
   read and up to two link writes), so a 64 B chunk that completes its frame
-  costs up to 18, all one at a time.
+  costs up to 18 for its six merges and 22 in all, or 23 with a closing write,
+  all one at a time.
+* A job that commits its entry before its first allocator operation (a page
+  release, the demotion of an all-zero page and a promotion that makes the
+  page ZERO) can leave the control block restorable after its commit. If the
+  entry is written back and the block is reset before the job's first free
+  closes the control block, RESTORE succeeds, the page reads as the new entry
+  says, and its old chunks stay charged to the tenant and on no list until
+  INIT. No chunk has two owners.

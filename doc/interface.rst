@@ -665,8 +665,8 @@ Errors, space and quota
   STATUS.META_ERR and its interrupt. An allocation whose read fails is refused with an error, and
   its job fails as on any error response (Errors on migration jobs).
 * An error response on an allocator write fences the allocator. STATUS.ALLOC_FENCED and IRQ
-  ALLOC_FENCE are set, and until INIT or reset every allocation is refused with an error and no
-  free merges. A write that may not have landed is never read back, so no chunk is ever handed
+  ALLOC_FENCE are set, and until reset or an INIT that ends with READY set every allocation is
+  refused with an error and no free merges. A write that may not have landed is never read back, so no chunk is ever handed
   out from a stale header or record. Frees during the fence put their chunks on their own
   tenant's lists unmerged, so every chunk stays on a list or with its owner. A FLUSH during the
   fence leaves no control block that restores, and a RESTORE during the fence is refused with
@@ -708,7 +708,9 @@ allocator is fenced, or one in which an allocator write fails, therefore leaves 
 word in a partly written block, so a RESTORE of it fails with RESTORE_ERR (when the first write
 of the block fails, the previous block is left untouched instead). The image of a completed flush
 stays restorable only until the allocator's next allocation, free or INIT, which first writes the
-magic word to 0 (Start-up and restore).
+magic word to 0 (Start-up and restore). A flush whose magic write is answered with an error may
+still have written it, so the allocator treats its image as restorable: the fence refuses
+RESTORE until reset, and the next INIT closes the control block.
 
 Start-up and restore
 ~~~~~~~~~~~~~~~~~~~~
@@ -718,14 +720,19 @@ has completed (STATUS.READY). INIT zeroes the mapping table of the programmed pa
 resets the allocator, so every page reads as zeros. RESTORE loads the allocator state that the
 last flush wrote to the control block: list heads and counts, the frontier, the free bytes and
 the usage of every tenant. A control block without its magic word sets STATUS.RESTORE_ERR and
-leaves READY clear.
+leaves READY clear. The control block is the one at CTRL_BASE when the last INIT, FLUSH or RESTORE
+started (or at reset), so moving CTRL_BASE after a FLUSH makes a later RESTORE read a different
+block.
 
 The saved lists are only right while nothing has been allocated or freed since the flush, because
 a chunk handed out since then holds page data over its header and a free rewrites headers and
 frame records. So the allocator closes the control block before its first change after a flush,
 a successful RESTORE or reset. Before that allocation, free or INIT it writes the magic word to 0
 and waits for the write's response, and only then does it change anything or answer the
-allocation. Software sees these outcomes after a completed flush and a reset:
+allocation. If that response is an error, the allocator is fenced and the operation changes
+nothing in DRAM: an allocation is refused and a free stays on chip. While the allocator is fenced
+it makes no closing write, and the next INIT makes it. Software sees these outcomes after a
+completed flush and a reset:
 
 * With no allocation or free since the flush, RESTORE brings back every page and every tenant's
   usage, and new chunks never land on live data. A successful RESTORE leaves the block restorable
@@ -741,13 +748,22 @@ Host writes to pages that keep their chunks do not reach the allocator and leave
 restorable. Lines written after the flush are undefined after RESTORE, and every page not written
 since the flush reads as it was at the flush.
 
+Three kinds of job commit their entry before their first allocator operation: a page release, the
+demotion of an all-zero page and a promotion that makes the page ZERO. If such a commit is written
+back (by an eviction) and the block is reset before the job's first free has closed the control
+block, RESTORE succeeds. The page then reads as its new entry says, and the chunks it held before
+stay charged to its tenant and on no list until INIT. No chunk gets two owners, and every other
+page reads as it was at the flush.
+
 INIT and RESTORE first pause the jobs and wait, as FLUSH does, until no job, free, scanner
 lookup or allocator write is in flight, and only then rebuild anything (the busy bits and what
 software sees are in ``registers.rst``, Commands). While the allocator is fenced, RESTORE is
 refused: it reads nothing, sets STATUS.RESTORE_ERR, leaves READY clear and leaves the fence set.
 INIT is the only command that clears the fence, and it drops every page's data. INIT closes the
 control block before the mapping table is zeroed, so a reset during INIT leaves either the flushed
-image or no restorable one.
+image or no restorable one. If the closing write is answered with an error, INIT leaves the
+mapping table as it was and ends with READY clear and STATUS.ALLOC_FENCED and META_ERR set, so
+the flushed image stays whole. Software then repeats INIT or resets the block.
 
 Background traffic
 ~~~~~~~~~~~~~~~~~~
@@ -894,27 +910,30 @@ at most three operations of the other buffer's job (the one under way, one alloc
 free) and takes at most 22 accesses on the allocator's own paths. The longest is a free of 64 B
 that merges up to 4 KB: one record read, three accesses at each of the six levels it merges, two
 for the push onto the list and one record write. So each allocator operation costs at most
-4 x 22 = 88 P. The on-chip steps of a job that uses a buffer (merge, encoding, packing and the
+4 x 22 = 88 P. The first allocator operation after a flush, a RESTORE or reset also makes the
+closing write of the control block, with the tenant of that operation. A flush, RESTORE or INIT
+runs only with the jobs quiesced, so among the operations that one job waits for and makes, at
+most one carries this write, and a job's bound grows by at most 1 P. The on-chip steps of a job that uses a buffer (merge, encoding, packing and the
 cold codec) take at most 2,048 cycles. A job of tenant *t* ends within:
 
 ========================== =============== ====================================== =============
 Job                        Bound           Accesses counted                       Weights 1,
                                                                                   R = W = 64
 ========================== =============== ====================================== =============
-First write to a ZERO page 100 P + 2,048   Lookup, 1 allocation, 4 bursts           66,853,948
+First write to a ZERO page 101 P + 2,048   Lookup, 1 allocation, 4 bursts           67,522,467
                                            written, commit
-Overflow relayout          196 P + 2,048   Lookup, 4 bursts read, 1 allocation,    131,031,772
+Overflow relayout          197 P + 2,048   Lookup, 4 bursts read, 1 allocation,    131,700,291
                                            4 bursts written, commit, 1 free
-Promotion of a COLD page   460 P + 2,048   Lookup, 4 blocks read, 1 allocation,    307,520,788
+Promotion of a COLD page   461 P + 2,048   Lookup, 4 blocks read, 1 allocation,    308,189,307
                                            4 bursts written, commit, 4 frees
-Demotion                   460 P + 2,048   Lookup, 4 bursts read, 4 allocations,   307,520,788
+Demotion                   461 P + 2,048   Lookup, 4 bursts read, 4 allocations,   308,189,307
                                            4 blocks written, commit, 1 free
-Page release, one page     356 P           Lookup, commit, 4 frees                 237,992,764
+Page release, one page     357 P           Lookup, commit, 4 frees                 238,661,283
 ========================== =============== ====================================== =============
 
 For example, an overflow relayout counts 2P for its lookup, 8P for its four bursts read, 88P for
-its allocation, 8P for its four bursts written, 2P for its commit and 88P for its free, 196P in
-all. The commit counts one access because the entry may have to be filled again. The figures in
+its allocation, 8P for its four bursts written, 2P for its commit, 88P for its free and 1P for a
+closing write, 197P in all. The commit counts one access because the entry may have to be filled again. The figures in
 the last column are computed from P = 668,519, not measured. The wait for the hold itself is not
 included. It lasts until the requests ACTIVE on the page have completed, and those
 are host requests under the bounds above.
@@ -922,8 +941,8 @@ are host requests under the bounds above.
 **Parked requests.** A request that parks (a write that overflows or meets a ZERO page, or any
 request on a COLD page) completes when its job ends. From the cycle in which its park is taken into
 the migration engine's input register, it completes within 19 T, where T is the longest job bound of
-the tenants that have jobs queued (307,520,788 cycles with all weights at 1 and R = W = 64, so
-5,842,894,972, computed and not measured). The steps are these. The park enters the job table after
+the tenants that have jobs queued (308,189,307 cycles with all weights at 1 and R = W = 64, so
+5,855,596,833, computed and not measured). The steps are these. The park enters the job table after
 at most two entries have freed (one may go to the demotion or release that waits at the input),
 which takes at most 2 T because two buffers run. Entries of one tenant start oldest first and the
 starts go round robin over the tenants, so at most seven entries of its own tenant and three of
@@ -1073,9 +1092,10 @@ Reset
   and the counters like every register. As for any job, DRAM keeps a consistent image only up to
   the last completed flush. The first free of a release after that flush closes the control block
   like any free, so after the reset RESTORE is refused with RESTORE_ERR, and software runs INIT. A
-  reset that falls between a page's commit and its first free can leave the block restorable while
-  the page's ZERO entry has already been written back. That page then reads as zeros after
-  RESTORE, and its chunks stay charged to the tenant and on no list until INIT. After the reset
+  reset that falls between the first page's commit and its first free can leave the block
+  restorable while the page's ZERO entry has already been written back (Start-up and restore).
+  That page then reads as zeros after RESTORE, and its chunks stay charged to the tenant and on no
+  list until INIT. After the reset
   every tenant is disabled until INIT or RESTORE, so a RELEASE written before then is refused.
 
 Translation ceiling

@@ -64,7 +64,8 @@ wins, so the bit stays set. META_ERR and MIG_ERR in STATUS are sticky and cleare
 
 ALLOC_FENCED in STATUS shows the allocator's fence (see the allocator specification, Fence). An
 error response on any allocator write sets it, together with META_ERR. Only INIT and reset clear
-it. It is clear from the INIT_DONE of an INIT on, and a RESTORE leaves it as it was. IRQ
+it. An INIT clears it at its start, and it is set again at the end of that INIT only when the
+write that closes the control block fails (see INIT). A RESTORE leaves it as it was. IRQ
 ALLOC_FENCE is set in the cycle after ALLOC_FENCED goes from 0 to 1, and not again while it stays
 set. While the fence holds, every allocation of a migration job is refused with an error, so
 every rewrite, promotion and demotion that needs a chunk fails and counts in JOB_ERRORS, while
@@ -188,10 +189,12 @@ allocator before the command rather than after it. The wait is as long as the ru
 
 INIT
   Clears READY and RESTORE_ERR at once and quiesces. It then starts the initialization of the
-  allocator, which closes the control block first (see RESTORE), and starts that of the
-  translation cache once the allocator has reported done. INIT completes when the translation
-  cache reports done. READY and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear unless the
-  write that closes the control block failed. The
+  allocator, which clears ALLOC_FENCED and closes the control block first (see RESTORE), and
+  starts that of the translation cache once the allocator has reported done. INIT completes when
+  the translation cache reports done, and READY and IRQ INIT_DONE are then set. If the write that
+  closes the control block fails, the allocator reports done with ALLOC_FENCED set. INIT then
+  completes at once with IRQ INIT_DONE and READY clear, and the mapping table is not zeroed, so
+  the flushed image stays whole. Software repeats INIT or resets the block. The
   pause of INIT is released as it completes, so JOBS_PAUSED then reads as it did before the INIT.
 
 RESTORE
@@ -199,17 +202,23 @@ RESTORE
   the control block. When the allocator reports done, IRQ RESTORE_DONE is set, and READY is set
   if the restore succeeded or RESTORE_ERR if it failed. While ALLOC_FENCED is set the allocator
   refuses the restore without reading DRAM, so it completes with RESTORE_ERR and leaves the fence
-  set. Before its first allocation, free or INIT after a completed FLUSH, a successful RESTORE or
-  reset, the allocator writes the magic word of the control block to 0. So RESTORE succeeds only
-  if no allocation or free has been taken since the last FLUSH_DONE, and otherwise completes with
-  RESTORE_ERR, after which software runs INIT. The pause is released as for INIT.
+  set. Before its first allocation, free or INIT after a FLUSH, a successful RESTORE or reset,
+  the allocator writes the magic word of the control block to 0, and while ALLOC_FENCED is set
+  only an INIT makes that write. So after a FLUSH_DONE with ALLOC_FENCED clear, RESTORE succeeds
+  only if no allocation, free or INIT has been taken since. A FLUSH that ends with ALLOC_FENCED
+  set may still have written the magic word, and after a reset with no INIT in between its image
+  is restored. In every other case RESTORE completes with RESTORE_ERR, after which software runs
+  INIT. The control block is the one at CTRL_BASE when the last INIT, FLUSH or RESTORE started,
+  or at reset, so moving CTRL_BASE after a FLUSH makes a later RESTORE read a different block.
+  The pause is released as for INIT.
 
 FLUSH
   Quiesces, then has the translation cache write back its dirty entries, and after that has the
   allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. While
   ALLOC_FENCED is set, or if an allocator write fails during the flush, the control block is left
   without a valid magic word, so a later RESTORE of it fails with RESTORE_ERR. A FLUSH that ends
-  with ALLOC_FENCED set leaves no image that may be restored, and software runs INIT after it.
+  with ALLOC_FENCED set leaves no image that may be restored until reset, and software runs INIT
+  or resets after it.
   The jobs stay paused after the flush.
 
 RESUME
@@ -266,7 +275,9 @@ checks that read-only and reserved words ignore writes and that unmapped and una
 give PSLVERR, and checks that the configuration outputs follow the registers. It counts random
 increments on both event inputs of all 88 counters, two events in one cycle on each counter, two
 on ERR_MEMORY as its low word wraps, and reads one counter while it carries from the low into the
-high word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
+high word. It runs INIT and checks that the translation cache starts only in the cycle after the
+allocator's done report, and that an allocator done report with ALLOC_FENCED set ends INIT with
+IRQ INIT_DONE, READY clear and no translation cache start. It runs RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
 while another runs are ignored. INIT and RESTORE are also held with the migration engine and then
 the allocator busy, and it checks that neither starts its units until the jobs are paused and
