@@ -226,6 +226,7 @@ module imc_regs
       .i_xlat_init_done     (i_xlat_init_done),
       .o_alloc_init_start   (o_alloc_init_start),
       .i_alloc_init_done    (i_alloc_init_done),
+      .i_alloc_fenced       (i_alloc_fenced),
       .o_alloc_restore_start(o_alloc_restore_start),
       .i_alloc_restore_done (i_alloc_restore_done),
       .i_alloc_restore_err  (i_alloc_restore_err),

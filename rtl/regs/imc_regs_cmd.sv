@@ -1,8 +1,9 @@
 // Command sequencer for INIT, RESTORE and FLUSH. One command runs at a time and a
 // command written while another runs is dropped. Every command first pauses the jobs and waits
 // for the migration engine and the allocator to go idle, so no job, free or allocator write is
-// in flight when the translation cache or the allocator is rebuilt or saved. INIT and RESTORE
-// then release their own pause, while FLUSH leaves the jobs paused until RESUME.
+// in flight when the translation cache or the allocator is rebuilt or saved. INIT starts the
+// translation cache only once the allocator has closed the saved image. INIT and RESTORE then
+// release their own pause, while FLUSH leaves the jobs paused until RESUME.
 module imc_regs_cmd
   import imc_pkg::*;
 (
@@ -18,6 +19,7 @@ module imc_regs_cmd
     input  logic i_xlat_init_done,
     output logic o_alloc_init_start,
     input  logic i_alloc_init_done,
+    input  logic i_alloc_fenced,
     output logic o_alloc_restore_start,
     input  logic i_alloc_restore_done,
     input  logic i_alloc_restore_err,
@@ -56,7 +58,6 @@ module imc_regs_cmd
   } cmd_state_e;
 
   cmd_state_e state_r;
-  logic xlat_done_r;
   logic alloc_done_r;
   logic [SETTLE_W-1:0] settle_r;
   logic quiesce;
@@ -71,7 +72,6 @@ module imc_regs_cmd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= CMD_IDLE;
-      xlat_done_r <= 1'b0;
       alloc_done_r <= 1'b0;
       settle_r <= '0;
       pause_r <= 1'b0;
@@ -124,23 +124,29 @@ module imc_regs_cmd
         CMD_INIT_QUIESCE: begin
           if (quiet) begin
             state_r <= CMD_INIT;
-            xlat_done_r <= 1'b0;
             alloc_done_r <= 1'b0;
-            o_xlat_init_start <= 1'b1;
             o_alloc_init_start <= 1'b1;
           end
         end
 
-        // Both init done pulses, in either order
+        // Allocator first. A fence at its done means the close failed, and the mapping table is
+        // left alone so that the saved image stays whole.
         CMD_INIT: begin
-          if ((xlat_done_r || i_xlat_init_done) && (alloc_done_r || i_alloc_init_done)) begin
+          if (!alloc_done_r) begin
+            if (i_alloc_init_done && i_alloc_fenced) begin
+              state_r <= CMD_IDLE;
+              hold_r <= 1'b0;
+              o_init_done <= 1'b1;
+            end else if (i_alloc_init_done) begin
+              alloc_done_r <= 1'b1;
+              o_xlat_init_start <= 1'b1;
+            end
+          end else if (i_xlat_init_done) begin
             state_r <= CMD_IDLE;
             hold_r <= 1'b0;
             o_ready <= 1'b1;
             o_init_done <= 1'b1;
           end
-          xlat_done_r  <= xlat_done_r || i_xlat_init_done;
-          alloc_done_r <= alloc_done_r || i_alloc_init_done;
         end
 
         CMD_RESTORE_QUIESCE: begin
@@ -207,6 +213,11 @@ module imc_regs_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_init_start || o_alloc_restore_start |-> $past(
       i_migrate_idle && i_alloc_idle && o_job_pause
+  ));
+  a_xlat_init_after_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_xlat_init_start |-> $past(
+      i_alloc_init_done && !i_alloc_fenced && state_r == CMD_INIT
   ));
   a_ready_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

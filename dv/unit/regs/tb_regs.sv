@@ -254,6 +254,10 @@ module tb_regs;
     alloc_flush_done = 1'b0;
   end
 
+  // The allocator's done report without its fence, a cycle late
+  logic alloc_init_done_q;
+  always @(posedge clk) alloc_init_done_q <= alloc_init_done && !alloc_fenced;
+
   int xlat_init_wait = 0;
   int alloc_init_wait = 0;
   int restore_wait = 0;
@@ -287,6 +291,7 @@ module tb_regs;
       alloc_flush_wait = 0;
     end
     if (rst_n && xlat_init_start) begin
+      if (!alloc_init_done_q) fail("translation cache init not in the cycle after the allocator's done");
       xlat_init_starts++;
       xlat_init_wait = init_xlat_delay;
     end
@@ -991,7 +996,7 @@ module tb_regs;
     run_command(32'h21);
     wait_cycles(1);
     if (release_cmds != 2 || release_refusals != 1) fail("RELEASE with INIT not refused");
-    wait_status_clear(0, 20);
+    wait_status_clear(0, 40);
     run_command(32'h24);
     wait_cycles(1);
     if (release_cmds != 3 || release_refusals != 2) fail("RELEASE with RESTORE not refused");
@@ -1035,6 +1040,50 @@ module tb_regs;
 
   // ALLOC_FENCED and its interrupt, then INIT and RESTORE held until the jobs are paused and the
   // migration engine and the allocator are idle
+  // INIT starts the translation cache only after the allocator, and not at all when the
+  // allocator reports done with its fence up
+  task automatic test_init_order();
+    int xlat_before;
+    int alloc_before;
+    wr(16'h00C, 32'h1FF);
+    init_xlat_delay  = 3;
+    init_alloc_delay = 10;
+    xlat_before  = xlat_init_starts;
+    alloc_before = alloc_init_starts;
+    run_command(32'h1);
+    while (alloc_init_starts == alloc_before) @(posedge clk);
+    repeat (8) begin
+      @(posedge clk);
+      if (xlat_init_starts != xlat_before) fail("translation cache init started before the allocator's done");
+    end
+    wait_status_clear(0, 20);
+    if (xlat_init_starts != xlat_before + 1) fail("INIT did not start the translation cache once");
+    expect_read(16'h008, status_word(0, 0, 0, 1, 0, 0, 0, 0), "STATUS after an ordered INIT");
+
+    // The allocator's close failed: READY stays clear and the mapping table is left alone
+    xlat_before  = xlat_init_starts;
+    alloc_before = alloc_init_starts;
+    run_command(32'h1);
+    while (alloc_init_starts == alloc_before) @(posedge clk);
+    alloc_fenced <= 1'b1;
+    wait_status_clear(0, 20);
+    repeat (init_xlat_delay + 4) @(posedge clk);
+    if (xlat_init_starts != xlat_before) fail("INIT started the translation cache after a failed close");
+    expect_read(16'h008, status_word(0, 0, 0, 0, 0, 0, 0, 0), "STATUS after INIT with a failed close");
+    expect_read(16'h00C, 32'h120, "IRQ INIT_DONE and ALLOC_FENCE after a failed close");
+    if (tenant_en != '0) fail("tenant enabled after INIT with a failed close");
+
+    // The next INIT with the fence cleared by the allocator succeeds
+    alloc_before = alloc_init_starts;
+    run_command(32'h1);
+    while (alloc_init_starts == alloc_before) @(posedge clk);
+    alloc_fenced <= 1'b0;
+    wait_status_clear(0, 20);
+    expect_read(16'h008, status_word(0, 0, 0, 1, 0, 0, 0, 0), "STATUS after INIT that follows a failed one");
+    wr(16'h00C, 32'h1FF);
+    $display("init order: checked");
+  endtask
+
   task automatic test_fence_and_quiesce();
     logic [31:0] status;
     logic [31:0] value;
@@ -1158,6 +1207,7 @@ module tb_regs;
     test_counters();
     test_counter_two_events();
     test_commands();
+    test_init_order();
     test_interrupts();
     test_fence_and_quiesce();
     test_watermarks();
