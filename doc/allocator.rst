@@ -679,6 +679,8 @@ The testbench checks:
 * that no chunk is handed out while a write into it or onto its record beat
   is in flight, and that the control block is written only when no other write
   is;
+* that nothing outside the control block is written, and no chunk handed out,
+  while the magic word that has landed in the DRAM model is valid;
 * that every buddy the model merges has its header read, and that no write
   into the whole buddy is in flight at that read;
 * that a frame split for one tenant never serves another until it has merged
@@ -746,7 +748,7 @@ The testbench checks:
        still gets its chunk), allocations of every class are refused with
        ``err = 1`` and no DRAM access, frees read and write nothing and push unmerged,
        a flush writes magic 0, a restore is refused without a read, and a
-       further write error keeps the fence. Init clears it and random traffic
+       further write error, on a fenced flush, keeps the fence. Init clears it and random traffic
        follows. Then an error on each of the six writes of a flush in turn,
        lost or landed: a lost beat 0 ends the flush with the previous image
        whole, and every other case leaves magic 0, a fence and a refused
@@ -779,6 +781,37 @@ The testbench checks:
    * - ``test_reset_mid_op``
      - Reset with an allocation in flight, then an allocation held valid
        through reset and taken in the first cycle after it
+   * - ``test_restore_after_change``
+     - After a flush, one pop (whose header then holds page data), free,
+       carve, merge or failed allocation. Each must leave magic 0, and a
+       restore after reset is refused
+   * - ``test_restore_unchanged``
+     - With only a reservation since the flush, reset and restore succeed
+       twice in a row with the right figures, and an allocation after the
+       second restore closes the image again
+   * - ``test_close_order``
+     - With the closing B held 300 cycles, an allocation, a free and an init
+       each end only after it. The first write after the flush is the close,
+       with the tenant of the operation (0 for the init)
+   * - ``test_close_error``
+     - An error on the closing write of a carve (refused with ``err = 1``)
+       and of a free (one write in all), landed and lost. A lost close
+       restores the flush image with its figures and ownership, a landed one
+       is refused
+   * - ``test_magic_error``
+     - The magic write of a flush answered with an error but landed. The next
+       init closes it, and a restore after traffic and reset is refused
+   * - ``test_init_close``
+     - Init after a flush closes the block before its done, and a restore
+       after it is refused. An init whose closing write fails and is lost
+       ends fenced, and the flush image then restores after reset
+   * - ``test_ctrl_base_moved``
+     - CTRL_BASE moved after a flush. The close still goes to the flushed
+       block and leaves the new one untouched
+   * - ``test_close_reset``
+     - Reset every third cycle from 0 to 57 into an allocation whose close is
+       delayed. The restore succeeds with the flush image exactly when the
+       close had not landed
 
 Not covered yet: a reservation racing an allocation for the last bytes of a
 quota. The restart path is exercised through reservation ends only, and a

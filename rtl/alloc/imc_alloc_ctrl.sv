@@ -6,7 +6,8 @@
 // buddy from the middle of its list. Each operation ends with one record write, and an allocation
 // answers only once no write into the chunk or record is in flight. An error B fences the unit
 // until init: allocations are refused, frees push unmerged without reading, and a flush leaves the
-// control block without its magic word.
+// control block without its magic word. While the control block may hold a valid image, the first
+// allocation, free or init writes its magic word to 0 and waits for that B before it starts.
 module imc_alloc_ctrl
   import imc_pkg::*;
 #(
@@ -118,7 +119,7 @@ module imc_alloc_ctrl
     OP_INIT
   } op_e;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     S_IDLE,
     S_PLAN,
     S_FREE,
@@ -150,7 +151,9 @@ module imc_alloc_ctrl
     S_UNLINK_READ,
     S_UNLINK_PREV,
     S_UNLINK_NEXT,
-    S_UNLINK_UPDATE
+    S_UNLINK_UPDATE,
+    S_CLOSE,
+    S_CLOSE_WAIT
   } state_e;
 
   state_e                         state_r;
@@ -193,6 +196,12 @@ module imc_alloc_ctrl
   logic         [CHUNK_PTR_W-1:0] unlink_prev_r;
   logic         [CHUNK_PTR_W-1:0] unlink_next_r;
   logic         [      FRAME_W:0] free_frames_r;
+  logic                           quiet_r;
+
+  // Control block image
+  logic                           image_valid_r;
+  logic         [DRAM_ADDR_W-1:12] ctrl_base_r;
+  logic                           command_start;
 
   // Push operands
   logic         [CHUNK_PTR_W-1:0] push_ptr_r;
@@ -245,6 +254,7 @@ module imc_alloc_ctrl
   endfunction
 
   assign command_pending = init_pending_r || restore_pending_r || flush_pending_r;
+  assign command_start = running_r && (state_r == S_IDLE) && command_pending;
   assign accept = running_r && (state_r == S_IDLE) && !command_pending;
   assign o_free_ready = accept;
   assign o_alloc_ready = accept && !i_free_valid;
@@ -299,6 +309,13 @@ module imc_alloc_ctrl
     record_slot_r  <= frame_r[1:0];
   end
 
+  // Control block base of the last command, so a later close writes the block that was saved
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || command_start) begin
+      ctrl_base_r <= i_ctrl_base;
+    end
+  end
+
   // The shared list never holds more frames than the data area has
   if (COUNT_W > FRAME_W + 1) begin : g_count_high
     logic unused_count_high;
@@ -331,6 +348,8 @@ module imc_alloc_ctrl
       err_r             <= 1'b0;
       read_err_r        <= 1'b0;
       fenced_r          <= 1'b0;
+      image_valid_r     <= 1'b1;
+      quiet_r           <= 1'b0;
       magic_sent_r      <= 1'b0;
       flush_failed_r    <= 1'b0;
       o_cmd_valid       <= 1'b0;
@@ -398,12 +417,14 @@ module imc_alloc_ctrl
           read_err_r     <= 1'b0;
           magic_sent_r   <= 1'b0;
           flush_failed_r <= 1'b0;
+          quiet_r        <= 1'b0;
           if (!running_r) begin
             // Out of reset the allocator starts as after an init
             free_bytes_r <= {1'b0, frames_total_r, 12'd0};
           end else if (init_pending_r) begin
             init_pending_r <= 1'b0;
             op_r           <= OP_INIT;
+            tenant_r       <= '0;
             state_r        <= S_DRAIN;
           end else if (restore_pending_r) begin
             restore_pending_r <= 1'b0;
@@ -423,13 +444,13 @@ module imc_alloc_ctrl
             class_r    <= i_free.cclass;
             ptr_r      <= i_free.ptr;
             push_ptr_r <= i_free.ptr;
-            state_r    <= S_FREE;
+            state_r    <= image_valid_r ? S_CLOSE : S_FREE;
           end else if (i_alloc_valid) begin
             op_r     <= OP_ALLOC;
             job_r    <= i_alloc.job;
             tenant_r <= i_alloc.tenant;
             class_r  <= i_alloc.cclass;
-            state_r  <= S_PLAN;
+            state_r  <= image_valid_r ? S_CLOSE : S_PLAN;
           end
         end
 
@@ -545,6 +566,7 @@ module imc_alloc_ctrl
           set_mask_r    <= '0;
           clear_mask_r  <= '0;
           record_ok_r   <= 1'b0;
+          quiet_r       <= fenced_r;
           state_r       <= fenced_r ? S_MERGE : S_RECORD_PREP;
         end
 
@@ -630,7 +652,7 @@ module imc_alloc_ctrl
         S_PUSH_HEADER: begin
           old_head_r <= i_list_head;
           old_count_r <= i_list_count;
-          o_cmd_valid <= 1'b1;
+          o_cmd_valid <= !quiet_r;
           o_cmd_write <= 1'b1;
           o_cmd_beat <= push_ptr_r;
           o_cmd_data <= DATA_W'({
@@ -644,11 +666,11 @@ module imc_alloc_ctrl
           o_cmd_strb <= STRB_W'(16'hFFFF);
           o_cmd_tenant <= tenant_r;
           resume_r <= S_PUSH_PREV;
-          state_r <= S_WRITE_WAIT;
+          state_r <= quiet_r ? S_PUSH_PREV : S_WRITE_WAIT;
         end
 
         S_PUSH_PREV: begin
-          if (old_count_r != '0) begin
+          if (old_count_r != '0 && !quiet_r) begin
             o_cmd_valid  <= 1'b1;
             o_cmd_write  <= 1'b1;
             o_cmd_beat   <= old_head_r;
@@ -774,12 +796,7 @@ module imc_alloc_ctrl
           if (i_table_empty) begin
             case (op_r)
               OP_INIT: begin
-                o_list_clear  <= 1'b1;
-                o_usage_clear <= 1'b1;
-                frontier_r    <= '0;
-                free_bytes_r  <= {1'b0, frames_total_r, 12'd0};
-                o_init_done   <= 1'b1;
-                state_r       <= S_IDLE;
+                state_r <= S_CLOSE;
               end
               OP_RESTORE: begin
                 // The lists on chip hold chunks freed since that flush, so a fence refuses it
@@ -809,7 +826,7 @@ module imc_alloc_ctrl
         S_FLUSH_WRITE: begin
           o_cmd_valid  <= 1'b1;
           o_cmd_write  <= 1'b1;
-          o_cmd_beat   <= {i_ctrl_base, 6'd0} + CHUNK_PTR_W'(beat_index_r);
+          o_cmd_beat   <= {ctrl_base_r, 6'd0} + CHUNK_PTR_W'(beat_index_r);
           o_cmd_strb   <= '1;
           o_cmd_tenant <= '0;
           if (beat_index_r == 3'd0) begin
@@ -858,11 +875,13 @@ module imc_alloc_ctrl
           end
         end
 
+        // An error B does not say the word missed DRAM, so the image counts as valid from here
         S_FLUSH_MAGIC: begin
-          magic_sent_r <= 1'b1;
-          o_cmd_valid  <= 1'b1;
-          o_cmd_write  <= 1'b1;
-          o_cmd_beat   <= {i_ctrl_base, 6'd0};
+          magic_sent_r  <= 1'b1;
+          image_valid_r <= 1'b1;
+          o_cmd_valid   <= 1'b1;
+          o_cmd_write   <= 1'b1;
+          o_cmd_beat    <= {ctrl_base_r, 6'd0};
           o_cmd_data   <= DATA_W'(MAGIC);
           o_cmd_strb   <= STRB_W'(4'hF);
           o_cmd_tenant <= '0;
@@ -874,7 +893,7 @@ module imc_alloc_ctrl
         S_RESTORE_READ: begin
           o_cmd_valid  <= 1'b1;
           o_cmd_write  <= 1'b0;
-          o_cmd_beat   <= {i_ctrl_base, 6'd0} + CHUNK_PTR_W'(beat_index_r);
+          o_cmd_beat   <= {ctrl_base_r, 6'd0} + CHUNK_PTR_W'(beat_index_r);
           o_cmd_tenant <= '0;
           state_r      <= S_RESTORE_WAIT;
         end
@@ -912,10 +931,50 @@ module imc_alloc_ctrl
         S_RESTORE_NEXT: begin
           beat_index_r <= beat_index_r + 1'b1;
           if (beat_index_r == 3'(LAST_CTRL_BEAT)) begin
+            image_valid_r  <= 1'b1;
             o_restore_done <= 1'b1;
             state_r        <= S_IDLE;
           end else begin
             state_r <= S_RESTORE_READ;
+          end
+        end
+
+        // Close the control block, with nothing else in flight. While fenced nothing outside the
+        // block is written, so the close is left to the next init.
+        S_CLOSE: begin
+          if (image_valid_r && !fenced_r) begin
+            o_cmd_valid  <= 1'b1;
+            o_cmd_write  <= 1'b1;
+            o_cmd_beat   <= {ctrl_base_r, 6'd0};
+            o_cmd_data   <= '0;
+            o_cmd_strb   <= STRB_W'(4'hF);
+            o_cmd_tenant <= tenant_r;
+            resume_r     <= S_CLOSE_WAIT;
+            state_r      <= S_WRITE_WAIT;
+          end else begin
+            state_r <= S_CLOSE_WAIT;
+          end
+        end
+
+        // The held entry of an error B leaves the table as the fence rises, so an empty table
+        // shows the answer to the close
+        S_CLOSE_WAIT: begin
+          if (i_table_empty) begin
+            if (!fenced_r) begin
+              image_valid_r <= 1'b0;
+            end
+            case (op_r)
+              OP_INIT: begin
+                o_list_clear  <= 1'b1;
+                o_usage_clear <= 1'b1;
+                frontier_r    <= '0;
+                free_bytes_r  <= {1'b0, frames_total_r, 12'd0};
+                o_init_done   <= 1'b1;
+                state_r       <= S_IDLE;
+              end
+              OP_FREE: state_r <= S_FREE;
+              default: state_r <= S_PLAN;
+            endcase
           end
         end
 
@@ -959,6 +1018,28 @@ module imc_alloc_ctrl
     fenced_r && !(state_r == S_DRAIN && op_r == OP_INIT) |=> fenced_r);
   a_fenced_no_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fenced_r |-> state_r != S_RESTORE_READ);
+  a_closed_before_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmd_valid && o_cmd_write && image_valid_r |->
+      (o_cmd_beat - {ctrl_base_r, 6'd0}) <= CHUNK_PTR_W'(LAST_CTRL_BEAT));
+  a_closed_before_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_rsp_valid && o_alloc_rsp.ok |-> !image_valid_r);
+  a_closed_before_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    image_valid_r && !fenced_r |-> !(o_list_push || o_list_pop || o_list_unlink || o_usage_update));
+  a_close_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == S_CLOSE && image_valid_r && !fenced_r |-> i_table_empty);
+  a_image_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(image_valid_r) |-> $past(
+      state_r == S_FLUSH_MAGIC ||
+      (state_r == S_RESTORE_NEXT && beat_index_r == 3'(LAST_CTRL_BEAT))
+  ));
+  a_quiet_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    quiet_r |-> !(o_cmd_valid && o_cmd_write));
   a_free_in_area :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid && o_free_ready |->

@@ -61,6 +61,8 @@ module alloc_dram_model
   logic      [CHUNK_PTR_W-1:0] failed_beat;
   // A write answered with an error is dropped instead of landing
   bit                          lose_failed_write;
+  // Cycles added to the B of the next write
+  int                          extra_delay_next;
 
   initial begin
     errors         = 0;
@@ -75,6 +77,7 @@ module alloc_dram_model
     failed_write   = 0;
     failed_beat    = '0;
     lose_failed_write = 0;
+    extra_delay_next = 0;
   end
 
   // Contents, never-written beats read as fixed random bytes
@@ -215,7 +218,8 @@ module alloc_dram_model
         write.data = payload.data;
         write.strb = payload.strb;
         write.ctx  = request.ctx;
-        write.due  = cycle + $urandom_range(WRITE_DELAY_MAX, WRITE_DELAY_MIN);
+        write.due  = cycle + $urandom_range(WRITE_DELAY_MAX, WRITE_DELAY_MIN) + extra_delay_next;
+        extra_delay_next = 0;
         access_count++;
         write.fail = (access_count == fail_access_at);
         if (write.fail) begin

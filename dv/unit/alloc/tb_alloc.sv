@@ -7,6 +7,8 @@ module tb_alloc;
   localparam logic [DRAM_ADDR_W-1:12] REC_BASE = 23'h2_0000;
   localparam logic [DRAM_ADDR_W-1:12] CTRL_BASE = 23'h2_8000;
   localparam logic [DRAM_ADDR_W-1:12] DATA_BASE = 23'h2_8001;
+  localparam logic [DRAM_ADDR_W-1:12] MOVED_BASE = 23'h2_7FFF;
+  localparam logic [31:0] MAGIC = 32'h4143_4D49;
   localparam longint WATCHDOG_CYCLES = 20_000_000;
 
   logic clk;
@@ -62,6 +64,13 @@ module tb_alloc;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] chunk_bytes;
   logic low_space;
   logic [NUM_TENANTS-1:0] usage_over;
+  logic [DRAM_ADDR_W-1:12] ctrl_base_in;
+
+  // First allocator write after each flush
+  bit first_write_seen;
+  logic [DRAM_ADDR_W-1:0] first_write_addr;
+  logic [TENANT_W-1:0] first_write_tenant;
+  logic [DATA_W-1:0] first_write_data;
 
   // Reference model
   logic [CHUNK_PTR_W-1:0] model_list[NUM_LISTS][$];
@@ -83,12 +92,22 @@ module tb_alloc;
   bit beats_read[logic [CHUNK_PTR_W-1:0]];
   int record_writes;
 
+  // Model as at the last flush, for a restore of that image
+  logic [CHUNK_PTR_W-1:0] saved_list[NUM_LISTS][$];
+  int saved_frontier;
+  longint saved_free_bytes;
+  longint saved_usage[NUM_TENANTS];
+  int saved_unit_owner[logic [CHUNK_PTR_W-1:0]];
+  int saved_frame_tenant[int];
+  bit saved_unmarked[logic [CHUNK_PTR_W-1:0]];
+
   typedef struct {
     logic [CHUNK_PTR_W-1:0] ptr;
     int tenant;
     int cclass;
   } chunk_t;
   chunk_t     owned            [          $];
+  chunk_t     saved_owned      [          $];
 
   // Bookkeeping
   longint     cycle;
@@ -146,7 +165,7 @@ module tb_alloc;
       .i_mem_b_valid      (mem_b_valid),
       .i_mem_b            (mem_b),
       .i_rec_base         (REC_BASE),
-      .i_ctrl_base        (CTRL_BASE),
+      .i_ctrl_base        (ctrl_base_in),
       .i_data_base        (DATA_BASE),
       .i_data_limit       (data_limit),
       .i_quota            (quota),
@@ -228,6 +247,30 @@ module tb_alloc;
       model_resv_live[job]  = 1'b0;
       model_resv_bytes[job] = 0;
     end
+  endfunction
+
+  function automatic void model_save();
+    for (int list = 0; list < NUM_LISTS; list++) saved_list[list] = model_list[list];
+    saved_frontier     = model_frontier;
+    saved_free_bytes   = model_free_bytes;
+    saved_usage        = model_usage;
+    saved_unit_owner   = unit_owner;
+    saved_frame_tenant = frame_tenant;
+    saved_unmarked     = unmarked;
+    saved_owned        = owned;
+  endfunction
+
+  function automatic void model_load();
+    for (int list = 0; list < NUM_LISTS; list++) model_list[list] = saved_list[list];
+    model_frontier   = saved_frontier;
+    model_free_bytes = saved_free_bytes;
+    model_usage      = saved_usage;
+    unit_owner       = saved_unit_owner;
+    frame_tenant     = saved_frame_tenant;
+    unmarked         = saved_unmarked;
+    owned            = saved_owned;
+    merged_buddy.delete();
+    model_fenced = 1'b0;
   endfunction
 
   // Charge: 4 KB for every frame in which the tenant holds a chunk or has one on its own lists
@@ -453,6 +496,23 @@ module tb_alloc;
             {CTRL_BASE, 6'd0}, 64
         ) != 0) begin
       fail("control block written with other writes outstanding");
+    end
+    // Nothing outside the control block is written, and no chunk handed out, while DRAM holds
+    // a restorable image
+    if (rst_n && mem_wr_valid && mem_wr_ready &&
+        mem_wr.addr[DRAM_ADDR_W-1:12] != CTRL_BASE && mem_wr.addr[DRAM_ADDR_W-1:12] != MOVED_BASE &&
+        u_dram.peek({CTRL_BASE, 6'd0}) [31:0] == MAGIC) begin
+      fail($sformatf("write to %h while the control block holds a valid magic word", mem_wr.addr));
+    end
+    if (rst_n && alloc_rsp_valid && alloc_rsp.ok && u_dram.peek({CTRL_BASE, 6'd0}) [31:0] == MAGIC) begin
+      fail("chunk handed out while the control block holds a valid magic word");
+    end
+    if (rst_n && flush_done) begin
+      first_write_seen = 1'b0;
+    end else if (rst_n && mem_wr_valid && mem_wr_ready && !first_write_seen) begin
+      first_write_seen   = 1'b1;
+      first_write_addr   = mem_wr.addr;
+      first_write_tenant = mem_wr.tenant;
     end
     if (rst_n && meta_err) begin
       meta_errs_seen++;
@@ -1381,15 +1441,15 @@ module tb_alloc;
     end
     check_counters("fenced allocations");
 
-    // Frees read nothing, write no record and push unmerged, the 4 KB one onto the shared list
+    // Frees read and write nothing and push unmerged, the 4 KB one onto the shared list
     reads_before  = u_dram.reads_seen;
-    writes_before = record_writes;
+    writes_before = u_dram.writes_seen;
     for (index = owned.size() - 1; index >= 0; index--) begin
       if (owned[index].tenant != 3) do_free(index);
     end
     wait_idle();
     if (u_dram.reads_seen != reads_before) fail("fence: a free read DRAM");
-    if (record_writes != writes_before) fail("fence: a free wrote a frame record");
+    if (u_dram.writes_seen != writes_before) fail("fence: a free wrote DRAM");
     check_counters("fenced frees");
     check_ownership("fenced frees");
 
@@ -1402,10 +1462,11 @@ module tb_alloc;
     if (u_dram.reads_seen != reads_before) fail("fence: refused restore read DRAM");
     check_counters("refused restore");
 
-    // A further error keeps the fence and is reported
+    // A further error, on a fenced flush, keeps the fence and is reported
     errors_before = meta_errs_seen;
-    u_dram.fail_next_b = 1'b1;
     do_free(owned.size() - 1);
+    u_dram.fail_next_b = 1'b1;
+    do_flush();
     check_counters("error while fenced");
     check_ownership("error while fenced");
     if (meta_errs_seen == errors_before) fail("fence: error while fenced not reported");
@@ -1511,6 +1572,271 @@ module tb_alloc;
     check_counters("reset");
   endtask
 
+
+  function automatic logic [31:0] magic_now();
+    logic [DATA_W-1:0] beat;
+    beat = u_dram.peek({CTRL_BASE, 6'd0});
+    return beat[31:0];
+  endfunction
+
+  function automatic int owned_of(input int tenant, input int cclass);
+    foreach (owned[index]) begin
+      if (owned[index].tenant == tenant && owned[index].cclass == cclass) return index;
+    end
+    return -1;
+  endfunction
+
+  // After a flush, one change of each kind closes the image, so a restore after reset is refused:
+  // a pop whose header then holds page data, a free, a carve, a merge and a failed allocation
+  task automatic test_restore_after_change();
+    bit ok;
+    bit failed;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    string names[5] = '{"pop", "free", "carve", "merge", "failed allocation"};
+    for (int variant = 0; variant < 5; variant++) begin
+      do_init();
+      repeat (2) do_alloc(0, 6, ok, ptr);
+      repeat (2) do_alloc(1, 2, ok, ptr);
+      do_free(owned_of(1, 2));
+      if (variant != 2 && variant != 4) do_free(owned_of(0, 6));
+      do_flush();
+      check_image($sformatf("before a %s", names[variant]));
+      case (variant)
+        0: begin
+          do_alloc(2, 6, ok, ptr);
+          wait_idle();
+          u_dram.poke(ptr, {(DATA_W / 32) {32'h5A5A_A5A5}});
+        end
+        1: do_free(owned_of(0, 6));
+        2: do_alloc(3, 0, ok, ptr);
+        3: do_free(owned_of(1, 2));
+        default: begin
+          data_limit = DATA_BASE + 23'(model_frontier);
+          do_alloc(3, 6, ok, ptr);
+          if (ok) fail("allocation with no space answered ok");
+          data_limit = DATA_BASE + 24;
+        end
+      endcase
+      wait_idle();
+      if (magic_now() != 0) fail($sformatf("a %s after a flush left the magic word", names[variant]));
+      do_reset(3);
+      do_restore(failed);
+      if (!failed) fail($sformatf("restore accepted after a %s since the flush", names[variant]));
+    end
+    do_init();
+  endtask
+
+  // With nothing but a reservation since the flush, the image restores, and restores again
+  task automatic test_restore_unchanged();
+    bit ok;
+    bit failed;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    do_init();
+    random_ops(30, 40);
+    do_flush();
+    check_image("unchanged");
+    do_reserve(0, 1, 4096, ok);
+    end_reservation(0);
+    for (int round = 0; round < 2; round++) begin
+      do_reset(3);
+      do_restore(failed);
+      if (failed) fail($sformatf("restore %0d of an unchanged image refused", round));
+      check_counters("unchanged image restored");
+    end
+    do_alloc(2, 0, ok, ptr);
+    wait_idle();
+    do_reset(3);
+    do_restore(failed);
+    if (!failed) fail("restore accepted after an allocation since the last restore");
+    do_init();
+  endtask
+
+  // The closing write goes first, alone, with the operation's tenant, and the answer waits for
+  // its B. Init closes with tenant 0.
+  task automatic test_close_order();
+    bit ok;
+    longint start;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    do_init();
+    random_ops(20, 40);
+    do_alloc(3, 3, ok, ptr);
+    for (int step = 0; step < 3; step++) begin
+      do_flush();
+      u_dram.extra_delay_next = 300;
+      start = cycle;
+      case (step)
+        0: do_alloc(2, 1, ok, ptr);
+        1: begin
+          do_free(owned_of(3, 3));
+          wait_idle();
+        end
+        default: do_init();
+      endcase
+      if (cycle - start < 300) fail($sformatf("operation %0d ended before its closing B", step));
+      if (!first_write_seen || first_write_addr != {CTRL_BASE, 12'd0} ||
+          first_write_tenant != TENANT_W'((step == 0) ? 2 : (step == 1) ? 3 : 0)) begin
+        fail($sformatf("first write after flush %0d is to %h for tenant %0d", step,
+                       first_write_addr, first_write_tenant));
+      end
+      if (magic_now() != 0) fail($sformatf("operation %0d did not close the control block", step));
+    end
+  endtask
+
+  // An error on the closing write fences the operation from its start: a carve is refused and a
+  // free writes nothing. A lost close leaves the flush image to restore, a landed one does not.
+  task automatic test_close_error();
+    bit ok;
+    bit failed;
+    int writes_before;
+    string where;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    alloc_rsp_t rsp;
+    for (int lose = 0; lose < 2; lose++) begin
+      for (int variant = 0; variant < 2; variant++) begin
+        where = $sformatf("%s with a %s closing write", variant ? "free" : "carve",
+                          lose ? "lost" : "landed");
+        do_init();
+        repeat (2) do_alloc(0, 6, ok, ptr);
+        do_alloc(1, 0, ok, ptr);
+        do_flush();
+        model_save();
+        u_dram.lose_failed_write = lose;
+        u_dram.fail_next_b = 1'b1;
+        writes_before = u_dram.writes_seen;
+        model_fenced = 1'b1;
+        if (variant == 0) begin
+          raw_alloc(3, 6, rsp);
+          check_alloc(3, 6, rsp, ok, ptr);
+        end else begin
+          do_free(owned_of(0, 6));
+        end
+        wait_idle();
+        u_dram.lose_failed_write = 1'b0;
+        if (u_dram.writes_seen != writes_before + 1) begin
+          fail($sformatf("%s: %0d writes", where, u_dram.writes_seen - writes_before));
+        end
+        check_counters(where);
+        do_reset(3);
+        do_restore(failed);
+        if (lose) begin
+          if (failed) fail($sformatf("%s: the flush image was refused", where));
+          model_load();
+          check_counters({where, ", restored"});
+          check_ownership({where, ", restored"});
+        end else if (!failed) begin
+          fail($sformatf("%s: restore accepted", where));
+        end
+      end
+    end
+    do_init();
+  endtask
+
+  // A magic write answered with an error may have landed, so init closes that image
+  task automatic test_magic_error();
+    bit failed;
+    do_init();
+    random_ops(30, 40);
+    wait_idle();
+    u_dram.failed_write = 1'b0;
+    u_dram.access_count = 0;
+    u_dram.fail_access_at = 6;
+    do_flush();
+    u_dram.fail_access_at = 0;
+    if (!u_dram.failed_write || magic_now() != MAGIC) fail("magic write error not injected");
+    do_init();
+    if (magic_now() != 0) fail("init left the image of a failed magic write restorable");
+    random_ops(20, 30);
+    wait_idle();
+    do_reset(3);
+    do_restore(failed);
+    if (!failed) fail("restore accepted after init and traffic");
+    do_init();
+  endtask
+
+  // Init closes before it reports done, and a failed close leaves it fenced with the image whole
+  task automatic test_init_close();
+    bit failed;
+    do_init();
+    random_ops(20, 40);
+    do_flush();
+    do_init();
+    if (magic_now() != 0) fail("init done before the control block was closed");
+    do_reset(3);
+    do_restore(failed);
+    if (!failed) fail("restore accepted after init");
+
+    do_init();
+    random_ops(20, 40);
+    do_flush();
+    model_save();
+    u_dram.lose_failed_write = 1'b1;
+    u_dram.fail_next_b = 1'b1;
+    do_init();
+    u_dram.lose_failed_write = 1'b0;
+    model_fenced = 1'b1;
+    if (!fenced) fail("init with a failed closing write ended without the fence");
+    check_counters("init with a failed close");
+    do_reset(3);
+    do_restore(failed);
+    if (failed) fail("flush image refused after init with a failed close");
+    model_load();
+    check_counters("restored after init with a failed close");
+    do_init();
+  endtask
+
+  // The close goes to the block that the flush wrote, even after CTRL_BASE has moved
+  task automatic test_ctrl_base_moved();
+    bit ok;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    logic [DATA_W-1:0] moved_before;
+    do_init();
+    random_ops(10, 40);
+    do_flush();
+    ctrl_base_in = MOVED_BASE;
+    moved_before = u_dram.peek({MOVED_BASE, 6'd0});
+    do_alloc(1, 0, ok, ptr);
+    wait_idle();
+    if (magic_now() != 0) fail("closing write missed the flushed control block");
+    if (u_dram.peek({MOVED_BASE, 6'd0}) != moved_before) fail("closing write went to the moved base");
+    ctrl_base_in = CTRL_BASE;
+    do_init();
+  endtask
+
+  // Reset at many points around the closing write: the restore succeeds with the flush image
+  // exactly when the close had not landed
+  task automatic test_close_reset();
+    bit failed;
+    bit landed;
+    for (int offset = 0; offset < 60; offset += 3) begin
+      do_init();
+      random_ops(10, 40);
+      do_flush();
+      model_save();
+      u_dram.extra_delay_next = 20;
+      @(negedge clk);
+      alloc_valid      = 1'b1;
+      alloc_req.job    = '0;
+      alloc_req.tenant = 2;
+      alloc_req.cclass = CHUNK_128B;
+      current_class    = 1;
+      @(posedge clk);
+      while (!alloc_ready) @(posedge clk);
+      #0.1;
+      alloc_valid = 1'b0;
+      repeat (offset) @(negedge clk);
+      landed = (magic_now() == 0);
+      do_reset(3);
+      rsp_queue.delete();
+      do_restore(failed);
+      if (landed && !failed) fail($sformatf("restore accepted %0d cycles into a closing allocation", offset));
+      if (!landed && failed) fail($sformatf("restore refused %0d cycles into a closing allocation", offset));
+      if (!failed) begin
+        model_load();
+        check_counters($sformatf("restored %0d cycles into a closing allocation", offset));
+      end
+    end
+    do_init();
+  endtask
 
   // Largest class of a non-empty list of the tenant, or -1
   function automatic int largest_free(input int tenant);
@@ -1861,6 +2187,8 @@ module tb_alloc;
     frames_returned  = 0;
     resv_checked     = 0;
     data_limit       = DATA_BASE + 24;
+    ctrl_base_in     = CTRL_BASE;
+    first_write_seen = 1'b1;
     resv_rsp_seen    = 1'b0;
     resv_rsp_ok_seen = 1'b0;
     repeat (5) @(negedge clk);
@@ -1910,6 +2238,22 @@ module tb_alloc;
     test_quota_jobs(ops);
     $display("tb_alloc: cycle %0d, test_reset_mid_op", cycle);
     test_reset_mid_op();
+    $display("tb_alloc: cycle %0d, test_restore_after_change", cycle);
+    test_restore_after_change();
+    $display("tb_alloc: cycle %0d, test_restore_unchanged", cycle);
+    test_restore_unchanged();
+    $display("tb_alloc: cycle %0d, test_close_order", cycle);
+    test_close_order();
+    $display("tb_alloc: cycle %0d, test_close_error", cycle);
+    test_close_error();
+    $display("tb_alloc: cycle %0d, test_magic_error", cycle);
+    test_magic_error();
+    $display("tb_alloc: cycle %0d, test_init_close", cycle);
+    test_init_close();
+    $display("tb_alloc: cycle %0d, test_ctrl_base_moved", cycle);
+    test_ctrl_base_moved();
+    $display("tb_alloc: cycle %0d, test_close_reset", cycle);
+    test_close_reset();
     do_alloc(0, 0, ok, ptr);
     check_counters("end");
 
