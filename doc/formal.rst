@@ -28,7 +28,7 @@ Page locks       imc_ingress  3 trackers, all shared, port 0,  Unbounded,     sm
                               2 pages, both hold slots         k-induction,
                                                                depth 8
 Chunk ownership  imc_alloc    1 frame, 2 KB and 4 KB chunks,   Bounded,       smtbmc yices
-                              4 tenants, 2-bit list counts,    depth 20 (the
+                              4 tenants, 2-bit list counts,    depth 26 (the
                               1 cached node, 2 write entries   step tasks run
                                                                by hand)
 Grant bound      imc_memport  Quantum of 1 beat per unit of    Unbounded      smtbmc
@@ -258,18 +258,18 @@ longer than its time limit (see `Status of the step`_):
 ============== =============================== ============== ======= =========================
 Task           Start                           Memory         Depth   Shows
 ============== =============================== ============== ======= =========================
-``reset``      Reset                           Free delays    20      The first rest state is
+``reset``      Reset                           Free delays    26      The first rest state is
                                                                       in the table, and the
-                                                                      checks hold for 20 cycles
-``step_alloc`` Any rest state of the table,    Fixed latency  45      Every check holds until
+                                                                      checks hold for 26 cycles
+``step_alloc`` Any rest state of the table,    Fixed latency  59      Every check holds until
                with an allocation or nothing                          the next rest, which is
                offered in the first cycle                             in the table again
-``step_free``  Any rest state of the table,    Fixed latency  45      The same, for a free
+``step_free``  Any rest state of the table,    Fixed latency  59      The same, for a free
                with a free offered in the
                first cycle
 ============== =============================== ============== ======= =========================
 
-The two step tasks also assert that an operation started in the first cycle ends within 44 cycles,
+The two step tasks also assert that an operation started in the first cycle ends within 58 cycles,
 so their depth holds every operation whole. Requests offered while the allocator works are ignored
 until it rests, and a request offered at a rest starts the next step, so one request per step loses
 no trace. Together the tasks show that every check holds on every trace from reset that rests
@@ -289,23 +289,28 @@ Assumptions:
 * A job has one allocation open at a time, and frees only chunks that its tenant holds, with
   their class. Requests are for 2 KB and 4 KB chunks only.
 * No reservation, flush, restore or init command is issued. Reset leaves the allocator as init
-  does.
+  does, with the image flag set, so the first operation writes the magic word of the control
+  block to 0 before it starts. That write (beat 0, bytes 0 to 3, data 0) is the only one the
+  harness allows outside the headers and the record.
 
 The proof does not reach chunks below 2 KB, so splits and merges of more than one level, or a
 second frame, so lists of more than one chunk, pops that take the next node from a header or from
 the cache, unlinks from the middle of a list and pushes in front of another chunk. Nor does it
-reach error responses, commands, or free memory delays past the first 20 cycles. These are left
+reach error responses, commands, or free memory delays past the first 26 cycles. These are left
 to ``tb_alloc`` and to the concurrent assertions in the top-level tests.
 
 Status of the step
 ~~~~~~~~~~~~~~~~~~
 
-Both step tasks passed at depth 45 when run by hand with SymbiYosys on the shared machine, at a
+Both step tasks passed at depth 45, with an operation limit of 44 cycles, when run by hand with SymbiYosys on the shared machine, at a
 load average of 20 to 90 on its 8 cores. ``step_free`` took 2,985 s of wall clock
 (1,050 s of processor time) and ``step_alloc`` 3,439 s (1,497 s). That is past the limit of
 ``make formal``, which therefore runs the ``reset`` task alone. An earlier version of the step
 found a counterexample in the harness, not in the allocator (a free of the chunk handed out in
 the first cycle, before the shadow map held it), which the first-cycle assumption now excludes.
+Those runs predate the closing write of the control block. The first operation of a step whose
+image flag is set now takes up to about a dozen cycles more, so the limit is 58 cycles and the
+depth 59, and the step tasks have not been run at these values.
 
 The induction still has a gap, which these passes do not close. The allocator takes a new request as
 soon as its FSM is idle, while the last B of the previous operation may still be outstanding, and
@@ -319,7 +324,8 @@ Cover
 
 ``ownership-cover`` runs the ``reset_cover`` task of ``formal/alloc.sby`` in cover mode, in the
 environment of the ``reset`` task and at its depth. It passes when a chunk is handed out within the
-20 cycles, so the bounded proof is not vacuous. The first hand-out is reached at step 16.
+26 cycles, so the bounded proof is not vacuous. The first hand-out is reached at step 23, after
+the closing write that follows reset.
 
 A longer cover, the ``cover`` task, runs from reset with the fixed-latency memory and one schedule
 of requests: tenant 0 takes a 2 KB chunk from a new frame and frees it, which merges it with its
@@ -797,26 +803,29 @@ Run               Outcome                        Step   Wall clock
 ================= ============================== ====== ==========
 responses         Pass, k-induction              4      86 s
 locks             Pass, k-induction              7      54 s
-ownership         Pass, bounded at depth 20      19     111 s
+ownership         Pass, bounded at depth 26      25     334 s
 grant             Pass, k-induction              5      99 s
 responses-cover   Pass, every cover reached             106 s
 locks-cover       Pass, every cover reached             59 s
-ownership-cover   Pass, every cover reached             32 s
+ownership-cover   Pass, every cover reached             63 s
 grant-cover       Pass, every cover reached             54 s
 F1                Counterexample                 4      60 s
 F2                Counterexample                 5      47 s
-F3                Counterexample                 16     42 s
+F3                Counterexample                 23     165 s
 F4                Counterexample                 4      39 s
-F5                No counterexample, known issue 19     114 s
+F5                No counterexample, known issue 25     334 s
 ================= ============================== ====== ==========
 
-The target passed with F5 as its one known issue: 13 runs, none failed.
+The target passed with F5 as its one known issue: 13 runs, none failed. The rows of
+``ownership``, ``ownership-cover``, F3 and F5 are from a later run of those four alone
+(``formal/run.py --only ownership ownership-cover``), after the closing write was added, on a
+machine at a load average of about 15. It passed with F5 as its known issue.
 
 Known issues
 ------------
 
-* The chunk-ownership proof in ``make formal`` is bounded at 20 cycles from reset, which holds one
-  allocation. Its step tasks, which carry it over allocations and frees between rest states, ran
+* The chunk-ownership proof in ``make formal`` is bounded at 26 cycles from reset, which holds one
+  allocation with the closing write before it. Its step tasks, which carry it over allocations and frees between rest states, ran
   only by hand (about 50 minutes each), and their induction misses operations that start before
   the previous one's last B has arrived (see `Status of the step`_). Its deliberate test bug F5
   (a merge of a held buddy) is therefore not caught in ``make formal`` and is listed in

@@ -7,13 +7,13 @@ cover
 
 [options]
 step: mode bmc
-step: depth 45
+step: depth 59
 reset: mode bmc
-reset: depth 20
+reset: depth 26
 cover: mode cover
 cover: depth 110
 reset_cover: mode cover
-reset_cover: depth 20
+reset_cover: depth 26
 
 [engines]
 smtbmc yices

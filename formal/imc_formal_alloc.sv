@@ -30,11 +30,12 @@ module imc_formal_alloc (
   localparam UNIT_BYTES = 64 * UNIT;
   localparam DATA_PTR = 2 * 64;
   localparam REC_PTR = 1 * 64;
+  localparam CTRL_PTR = 0;
   localparam TABLE_DEPTH = 2;
   localparam COUNT_W = 2;
   localparam LISTS = 25;
   localparam SHARED_LIST = 24;
-  localparam OP_LIMIT = 44;
+  localparam OP_LIMIT = 58;
   localparam B_LATENCY = 5;
 
   reg init = 1'b1;
@@ -326,7 +327,7 @@ module imc_formal_alloc (
         b_owed[now_ctx[0]] <= 1'b1;
         owed_beat[now_ctx[0]] <= now_beat;
         if (now_beat == REC_PTR) record <= record_next;
-        else header[now_rel >> MIN_CLASS] <= header_next;
+        else if (now_beat != CTRL_PTR) header[now_rel >> MIN_CLASS] <= header_next;
       end
       if (mem_b_valid) b_owed[mem_b_ctx[0]] <= 1'b0;
     end
@@ -355,8 +356,8 @@ module imc_formal_alloc (
     end
   end
 
-  // DRAM accesses go to the header of a chunk nobody holds, or to a record that marks no node
-  // over a held unit as free. A header read is a pop or a merge, so it never names a held chunk.
+  // DRAM accesses go to the header of a chunk nobody holds, to a record that marks no node over a
+  // held unit as free, or to the magic word of the control block. A header read is a pop or a merge, so it never names a held chunk.
   integer f;
   integer c;
   integer o;
@@ -385,6 +386,9 @@ module imc_formal_alloc (
               end
             end
           end
+        end else if (now_beat == CTRL_PTR) begin
+          // Only the close of the control block reaches it, as no command is issued
+          assert(now_strb == 64'hF && now_data[31:0] == 0);
         end else begin
           assert(now_beat >= DATA_PTR && now_rel < UNITS * UNIT && now_rel % UNIT == 0);
           assert(now_strb[63:16] == 0);
