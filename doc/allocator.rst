@@ -129,8 +129,10 @@ it.
 
 Init empties every list, sets the frontier to frame 0, clears the charges and
 chunk bytes, sets the free bytes to the size of the data area and clears the
-fence (see `Fence`_). It writes nothing to DRAM. Reset leaves the allocator in
-the same state.
+fence (see `Fence`_). Its only DRAM access is the closing write of the control
+block when the image flag is set (see `Image flag`_), and an error response to
+that write sets the fence again. Reset leaves the allocator in the same state,
+with the image flag set.
 
 Flush writes the control block in an order that never leaves a mixed image
 with a valid magic word. It first writes beat 0 with a magic word of 0 and
@@ -147,17 +149,93 @@ word. The flush completes when its last write has its B.
 Restore reads the control block back. A wrong magic word, or an error
 response on any of the five reads, ends the restore with ``o_restore_err``.
 After a wrong magic word nothing has been loaded. After an error response the
-state may be partly loaded, and software must init. While the allocator is
+state may be partly loaded, and software must init. A restore after the
+control block was closed finds a magic word of 0 and ends the same way. A
+restore that succeeds sets the image flag. While the allocator is
 fenced, a restore is refused at once with ``o_restore_err`` and reads
 nothing, because the lists of any earlier flush can give away a chunk that a
 page has taken since. The chunk bytes and the charges are loaded together,
 after the last beat. A restored list has no cached next nodes, so its first
 pops read them from the headers.
 
+Flush, restore and the closing write address the control block through a
+copy of ``i_ctrl_base`` that is taken at reset and when an init, a flush or a
+restore starts. Moving CTRL_BASE between a flush and a later restore makes the
+restore read a different block, and the closing write still goes to the block
+of the last command.
+
 ``o_init_done``, ``o_flush_done`` and ``o_restore_done`` are one-cycle pulses.
 ``o_restore_err`` is asserted in the same cycle as ``o_restore_done``. A
 command that arrives during an operation waits for its end. Pending commands
 go first in the order init, restore, flush.
+
+Image flag
+~~~~~~~~~~
+
+A restore must never load lists that the allocator has changed since they were
+saved. After a flush, a pop hands out chunks whose headers the jobs then
+overwrite with page data, and a free rewrites headers and frame records, while
+the saved heads still name those chunks. So before the first change after a
+flush, we close the control block in DRAM.
+
+One flop, the image flag, is set while the control block may hold a valid
+magic word. It is set by reset, because we cannot know what DRAM holds, by a
+flush when it issues its magic write, whatever the response, and by a restore
+that succeeds. It is cleared only by an OKAY response to the closing write.
+
+When the flag is set, the allocator is not fenced and it takes an allocation,
+a free or an init, it first writes a magic word of 0 to the control block
+(beat 0, strobes on bytes 0 to 3) and waits until that write has its B. The
+write carries the tenant of the operation (0 for an init), so it waits on the
+same grant bound as the rest of that tenant's operation. Only then does the
+operation begin. The write therefore has its B before any read, record or
+header write, frontier or list change of the operation, and before the
+allocation response. AXI orders nothing between IDs, so it is the wait for the
+B, not the issue order, that keeps a job's data writes to a new chunk behind
+the closing write. No other allocator write is outstanding while the flag is
+set, so the closing write waits for nothing else.
+
+The operation reads the response of its own closing write before it starts.
+On OKAY the flag is cleared and the operation runs as usual. On an error the
+fence rises (see `Fence`_) and the flag stays set, because the write may not
+have landed. The operation then runs fenced from its first step: an
+allocation is refused with ``ok = 0`` and ``err = 1``, also one that would
+carve a frame, and a free is pushed on chip with no header or record write.
+The rules of `Fence`_ for an operation under way never apply to it, since it
+has changed nothing when the response arrives. Nothing in DRAM outside the
+control block is then written until init, so if the closing write did not
+land, the saved image is still whole and a restore after reset loads it
+correctly.
+
+While the allocator is fenced no closing write is made. Fenced allocations
+write nothing and fenced frees write no header or record, so the saved image
+stays as it is, and the next init makes the closing write after it has
+cleared the fence.
+
+A failed allocation has closed the block as well (no space, a read error), so
+a restore after it is refused although no list changed. Reservations need no
+DRAM and do not close it.
+
+The closing write costs one write latency, once, on the first operation after
+a flush, a restore or reset. Every later operation finds the flag clear. The
+longest operation, a free of 64 B that merges up to 4 KB, then takes 23
+accesses instead of 22.
+
+Init with the flag set makes the closing write after its drain and reports
+done only after the B. The register block starts the zeroing of the mapping
+table only after that report, so a reset during an init leaves either the
+saved image untouched or no valid magic word. When that write is answered
+with an error, the init still empties the lists on chip but reports done with
+``o_fenced`` set. The register block then skips the mapping table and ends
+INIT with READY clear, so the flushed image stays whole and software repeats
+INIT or resets.
+
+For example, take a flush followed by RESUME. A job of tenant 2 asks for a
+1 KB chunk. The allocator writes magic 0, and when its B returns OKAY the
+allocation starts as usual. If the block is reset at any point after that B, a
+restore reads magic 0 and ends with ``o_restore_err``. If it is reset before
+the B, nothing else has changed in DRAM, and the restore loads the flush
+image, whether the closing write landed or not.
 
 Quota reservations
 ~~~~~~~~~~~~~~~~~~
@@ -290,7 +368,7 @@ Fence
 ~~~~~
 
 An error response on any B fences the allocator. We do not send the write
-again. The cause can be permanent (a DECERR, or a failing part of the DRAM), a
+again, and a closing write that fails is made again only by the next init. The cause can be permanent (a DECERR, or a failing part of the DRAM), a
 retry would hold every job behind the one operation that the allocator runs,
 and after any bounded number of attempts we would need the fence anyway.
 
@@ -304,15 +382,18 @@ on a write that may have been lost:
 
 * An allocation is refused with ``ok = 0`` and ``err = 1``. It sends nothing
   and changes nothing.
+* An operation whose own closing write fails runs fenced from its start (see
+  `Image flag`_), and the rules for an operation under way below do not apply
+  to it.
 * An allocation under way whose reads are not all answered is refused the
   same way, with nothing changed, because it changes nothing before its last
   read. One that has had all its reads answered, or carves a frame and reads
   nothing, completes and is answered ``ok = 1`` with its chunk, even when the
   failing B is its own, because the lists on chip give that chunk to it
   alone.
-* A free reads nothing. It pushes the chunk unmerged onto the list of its
-  tenant and class (the shared list for a 4 KB chunk) and leaves the frame
-  record unwritten, as a free whose record read fails does. So a free that
+* A free reads and writes nothing. It pushes the chunk unmerged onto the list
+  of its tenant and class on chip (the shared list for a 4 KB chunk), writes
+  no header and leaves the frame record unwritten. So a free that
   would merge keeps its buddies apart, and the frame stays charged where a
   merge would have given it back.
 * A free under way stops merging at the level it has reached, as when a
@@ -329,13 +410,17 @@ on a write that may have been lost:
 
 Every chunk therefore stays on a list or with its owner, and the figures on
 chip stay exact for the chunks as they then lie. Only init and reset clear the
-fence. A further error response while fenced pulses ``o_meta_err`` and changes
-nothing else. The pushes made during the fence write headers as usual. They
-are never followed, because init empties the lists.
+fence, and an init whose own closing write fails sets it again. A further error response while fenced pulses ``o_meta_err`` and changes
+nothing else. The pushes of frees taken during the fence write no header,
+because no list is followed through DRAM while fenced and init empties the
+lists. This also keeps DRAM outside the control block unchanged while the
+image flag is set (see `Image flag`_).
 
 An error on a B of the control block itself also fences the allocator, and
 the flush leaves magic 0 or, when beat 0 failed, the previous image untouched.
-Software must not restore a flush that ended with the fence set.
+When only the magic write fails, it may have landed on a block whose other
+beats all have their OKAY, so that image is whole and the image flag is set
+for it. A restore after reset then loads it, and an init closes it.
 
 DRAM formats
 ------------
@@ -343,7 +428,8 @@ DRAM formats
 Fields are little-endian, and byte ``k`` of a 64 B beat is bits
 ``[8k+7:8k]``. All allocator traffic uses single-beat requests with
 ``mclass = CLASS_META`` and ``bg = 1``. The tenant field is the requester's
-tenant, and 0 for flush and restore.
+tenant. Flush and restore carry tenant 0, and the closing write carries the
+tenant of the operation that makes it (0 for an init).
 
 Data area
 ~~~~~~~~~
@@ -459,7 +545,8 @@ Structure
      - Top level, wiring and the watermark compares
    * - ``imc_alloc_ctrl``
      - Operation FSM: plan, pop, split, merge and unlink, push, record update,
-       hand-out check, flush, restore, frontier, free bytes and free frames
+       hand-out check, flush, restore, image flag and closing write,
+       frontier, free bytes and free frames
    * - ``imc_alloc_mem``
      - Single-beat read and write sequencer with the table of outstanding
        writes and its compares
@@ -542,7 +629,8 @@ Ports
      - Pulse on an error response to allocator traffic
    * - ``o_fenced``
      - out
-     - Level, from the first write error until init or reset
+     - Level, from the first write error until reset or an init whose closing
+       write, if it makes one, is answered OKAY
    * - ``o_free_bytes``
      - out
      - Free bytes, as saved in the control block
@@ -591,6 +679,8 @@ The testbench checks:
 * that no chunk is handed out while a write into it or onto its record beat
   is in flight, and that the control block is written only when no other write
   is;
+* that nothing outside the control block is written, and no chunk handed out,
+  while the magic word that has landed in the DRAM model is valid;
 * that every buddy the model merges has its header read, and that no write
   into the whole buddy is in flight at that read;
 * that a frame split for one tenant never serves another until it has merged
@@ -656,9 +746,9 @@ The testbench checks:
    * - ``test_fence``
      - With the allocator fenced by an allocation's own write error (which
        still gets its chunk), allocations of every class are refused with
-       ``err = 1`` and no DRAM access, frees read nothing and push unmerged,
+       ``err = 1`` and no DRAM access, frees read and write nothing and push unmerged,
        a flush writes magic 0, a restore is refused without a read, and a
-       further write error keeps the fence. Init clears it and random traffic
+       further write error, on a fenced flush, keeps the fence. Init clears it and random traffic
        follows. Then an error on each of the six writes of a flush in turn,
        lost or landed: a lost beat 0 ends the flush with the previous image
        whole, and every other case leaves magic 0, a fence and a refused
@@ -691,6 +781,37 @@ The testbench checks:
    * - ``test_reset_mid_op``
      - Reset with an allocation in flight, then an allocation held valid
        through reset and taken in the first cycle after it
+   * - ``test_restore_after_change``
+     - After a flush, one pop (whose header then holds page data), free,
+       carve, merge or failed allocation. Each must leave magic 0, and a
+       restore after reset is refused
+   * - ``test_restore_unchanged``
+     - With only a reservation since the flush, reset and restore succeed
+       twice in a row with the right figures, and an allocation after the
+       second restore closes the image again
+   * - ``test_close_order``
+     - With the closing B held 300 cycles, an allocation, a free and an init
+       each end only after it. The first write after the flush is the close,
+       with the tenant of the operation (0 for the init)
+   * - ``test_close_error``
+     - An error on the closing write of a carve (refused with ``err = 1``)
+       and of a free (one write in all), landed and lost. A lost close
+       restores the flush image with its figures and ownership, a landed one
+       is refused
+   * - ``test_magic_error``
+     - The magic write of a flush answered with an error but landed. The next
+       init closes it, and a restore after traffic and reset is refused
+   * - ``test_init_close``
+     - Init after a flush closes the block before its done, and a restore
+       after it is refused. An init whose closing write fails and is lost
+       ends fenced, and the flush image then restores after reset
+   * - ``test_ctrl_base_moved``
+     - CTRL_BASE moved after a flush. The close still goes to the flushed
+       block and leaves the new one untouched
+   * - ``test_close_reset``
+     - Reset every third cycle from 0 to 57 into an allocation whose close is
+       delayed. The restore succeeds with the flush image exactly when the
+       close had not landed
 
 Not covered yet: a reservation racing an allocation for the last bytes of a
 quota. The restart path is exercised through reservation ends only, and a
@@ -713,4 +834,12 @@ Limitations
   commits and that free may not release a frame.
 * Each level a free merges costs up to three more DRAM accesses (one header
   read and up to two link writes), so a 64 B chunk that completes its frame
-  costs up to 18, all one at a time.
+  costs up to 18 for its six merges and 22 in all, or 23 with a closing write,
+  all one at a time.
+* A job that commits its entry before its first allocator operation (a page
+  release, the demotion of an all-zero page and a promotion that makes the
+  page ZERO) can leave the control block restorable after its commit. If the
+  entry is written back and the block is reset before the job's first free
+  closes the control block, RESTORE succeeds, the page reads as the new entry
+  says, and its old chunks stay charged to the tenant and on no list until
+  INIT. No chunk has two owners.
