@@ -253,20 +253,20 @@ package tb_dram_pkg;
 
     // A beat is stray when a strobed byte lies outside every range, or when no byte of it lies
     // inside one, so that a write of empty strobes to a wrong address is caught too
-    function void check_stray(longint unsigned beat_addr, bit [STRB_W-1:0] strb);
+    function void check_stray(longint unsigned address, bit [STRB_W-1:0] strb);
       bit touches = 1'b0;
       bit stray = 1'b0;
       for (int b = 0; b < STRB_W; b++) begin
         bit inside_range;
         inside_range = 1'b0;
         foreach (allowed_low[i])
-          if (beat_addr + b >= allowed_low[i] && beat_addr + b < allowed_high[i]) inside_range = 1'b1;
+          if (address + b >= allowed_low[i] && address + b < allowed_high[i]) inside_range = 1'b1;
         if (inside_range) touches = 1'b1;
         if (strb[b] && !inside_range) stray = 1'b1;
       end
       if (stray || !touches) begin
-        if (stray_beats == 0) stray_first = beat_addr;
-        stray_last = beat_addr;
+        if (stray_beats == 0) stray_first = address;
+        stray_last = address;
         stray_beats++;
       end
     endfunction

@@ -322,7 +322,7 @@ package tb_tests_faults_pkg;
     bit ok;
 
     env.setup(64);
-    env.cycles(HOT_BIT_WORDS + 100);
+    env.cycles(int'(HOT_BIT_WORDS) + 100);
     env.read_reg(REG_EPOCH_COUNT, count);
     if (count != 0) tb_error($sformatf("epoch_scan_busy: EPOCH_COUNT %0d before the write", count));
 
