@@ -128,7 +128,7 @@ all its beats, and for a write only when all its beats can follow at once. Two c
 usual. ``imc_xlat`` computes its host ready from the offered tenant, so ``imc_ingress`` may
 withdraw a refused request and offer another tenant's in the next cycle. The memory port also
 expects a requester to hold its valid high back to back while it has work, because a tenant with
-nothing pending loses its positive deficit.
+nothing pending and no burst in flight loses its turn.
 
 Request flows
 -------------

@@ -114,17 +114,27 @@ Tenant arbitration
 
 One deficit round robin over the four tenants gates every request of every class on both
 channels. Each tenant has a signed deficit counter in beats. The turn moves round the tenants
-that have a request pending. When the turn arrives at tenant t, we add its quantum
-(``max(weight, 1) * 64`` beats) to its deficit, capped at one quantum, so a tenant never banks
-more than one turn's worth. A granted request subtracts its ``len + 1`` beats from its tenant,
-whichever channel it uses. The turn moves on when the turn tenant's deficit is zero or below, or
-when it has nothing pending. A tenant with nothing pending loses a positive deficit at once. A
-debt is kept.
+that are busy. A tenant is busy while it has a request pending on one of its paths or a burst
+in flight at the port (a read until its last R beat, a write until its last W beat). When the
+turn arrives at tenant t, we add its quantum (``max(weight, 1) * 64`` beats) to its deficit,
+capped at one quantum, so a tenant never banks more than one turn's worth. A granted request
+subtracts its ``len + 1`` beats from its tenant, whichever channel it uses. The turn moves on when
+the turn tenant's deficit is zero or below, or when it is no longer busy. A debt is kept, and so
+is a positive deficit, which the cap holds to one quantum.
+
+We count the bursts in flight because a unit refills a tenant's path only as its buffers come
+back. A tenant with 16-line reads has at most four of them past the ingress (its 64-line read
+buffer), so its path is empty for a while after its fourth grant even though its host keeps
+asking. Had the turn moved on and the deficit been dropped in that gap, every tenant would have
+received about four bursts per turn, whatever its weight.
 
 Per channel, the issue stage picks one request among the candidates of its requesters:
 
 1. Tenants with a positive deficit come before tenants that borrow (below).
-2. Within that, the turn tenant comes first, then the others in round robin order after it.
+2. Within that, tenants with credit are taken from the turn tenant on in round robin order, and
+   borrowers from the borrow pointer on. The borrow pointer moves past every tenant granted
+   without credit, so the borrowers take turns. Ordered from the turn, the tenant after the
+   turn tenant would take nearly every borrowed grant and carry the whole debt limit.
 3. Within a tenant, foreground comes before background, except while the tenant's background
    turn is due (see `Background turn`_).
 4. Among a tenant's foreground requests, metadata before migration and data, then the lower
@@ -134,11 +144,11 @@ Per channel, the issue stage picks one request among the candidates of its reque
 A tenant that is not at its turn but still has a positive deficit may use a channel the turn
 tenant leaves idle. When no tenant with a positive deficit can use a channel, a tenant with a
 deficit above ``-DEBT_MAX`` (512 beats) may borrow it, and repays the debt out of its next turns.
-Borrowing is what keeps the port busy when the turn tenant is blocked. For example, when the turn
-tenant only has data reads waiting for a shared slot, another tenant's metadata read still goes
-out at once through its reserved slot. If the turn tenant is blocked and some tenant with a
-pending request cannot even borrow, the turn moves on, so a blocked tenant cannot stall the others
-for long.
+Borrowing is what keeps the port busy when the turn tenant is blocked or waiting for its bursts
+in flight. For example, when the turn tenant only has data reads waiting for a shared slot,
+another tenant's metadata read still goes out at once through its reserved slot. If the turn
+tenant has nothing ready and some tenant with a ready request cannot even borrow, the turn moves
+on, so the turn tenant cannot stall the others for long.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
@@ -232,7 +242,8 @@ goes first again.
 
 Note that a requester must hold its valid signal high back to back while it has work. A
 requester that drops valid for a cycle between bursts has nothing pending in that cycle, so its
-tenant loses its positive deficit and possibly its turn.
+tenant loses its turn when it also has no burst in flight, and other tenants use the channel
+before it in that cycle.
 
 Timing
 ~~~~~~
@@ -271,7 +282,7 @@ Second, every cycle before that grant is one of two kinds:
 * A cycle without a grant to another tenant. While *t* may borrow or has credit it is a candidate,
   so some request is granted on its channel, and that is one of the cycles above. Otherwise the
   turn tenant is granted (it holds credit and is ready), or the turn moves on because it has no
-  credit, nothing pending, or nothing ready while *t* is ready and cannot borrow. So each turn has
+  credit, is no longer busy, or has nothing ready while *t* is ready and cannot borrow. So each turn has
   at most two cycles without a grant, the one that moves the turn and the refill cycle that
   follows. The interval holds the turn in progress and at most four turns per round of *t*.
 

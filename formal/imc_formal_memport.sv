@@ -21,7 +21,13 @@ module imc_formal_memport (
     input wire [13:0] bg_rd_room,
     input wire [13:0] bg_wr_room,
     input wire        claim_valid,
-    input wire [4:0]  claim_path
+    input wire [4:0]  claim_path,
+
+    // Bursts leaving the port, free, so the arbiter sees any tenant in flight or not
+    input wire       rd_done,
+    input wire [1:0] rd_done_tenant,
+    input wire       wr_done,
+    input wire [1:0] wr_done_tenant
 );
 
   localparam RD_SRC = 11;
@@ -159,6 +165,10 @@ module imc_formal_memport (
       .i_claim_valid     (claim_valid),
       .i_claim_path      (claim_path),
       .i_weight          (weights),
+      .i_rd_done         (rd_done),
+      .i_rd_done_tenant  (rd_done_tenant),
+      .i_wr_done         (wr_done),
+      .i_wr_done_tenant  (wr_done_tenant),
       .o_deficit         (deficit),
       .o_turn            (turn),
       .o_refill          (refill),

@@ -33,6 +33,10 @@ module imc_formal_memport_shell
     input logic [    PATH_W-1:0] i_claim_path,
 
     input logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] i_weight,
+    input logic                                 i_rd_done,
+    input logic [TENANT_W-1:0]                  i_rd_done_tenant,
+    input logic                                 i_wr_done,
+    input logic [TENANT_W-1:0]                  i_wr_done_tenant,
 
     // Arbiter state for the proof's invariants
     output logic [NUM_TENANTS-1:0][DEFICIT_W-1:0] o_deficit,
@@ -71,6 +75,7 @@ module imc_formal_memport_shell
   logic [NUM_TENANTS-1:0] allow;
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
+  logic [TENANT_W-1:0] borrow_turn;
   logic [NUM_MEM_RD_SRC-1:0] rd_grant;
   logic [NUM_MEM_WR_SRC-1:0] wr_grant;
   logic [MEM_RD_SRC_W-1:0] rd_grant_src;
@@ -145,6 +150,7 @@ module imc_formal_memport_shell
       .i_allow         (allow),
       .i_borrow        (borrow),
       .i_turn          (turn),
+      .i_borrow_turn   (borrow_turn),
       .i_bg_first      (bg_first),
       .i_served        (rd_served),
       .i_fg_hold       (fg_hold),
@@ -184,6 +190,7 @@ module imc_formal_memport_shell
       .i_allow         (allow),
       .i_borrow        (borrow),
       .i_turn          (turn),
+      .i_borrow_turn   (borrow_turn),
       .i_bg_first      (bg_first),
       .i_served        (wr_served),
       .i_fg_hold       (fg_hold),
@@ -223,6 +230,10 @@ module imc_formal_memport_shell
       .i_wr_charge(wr_grant_valid),
       .i_wr_tenant(wr_grant_req.tenant),
       .i_wr_beats (BEATS_W'(wr_grant_req.len) + 1'b1),
+      .i_rd_done  (i_rd_done),
+      .i_rd_done_tenant(i_rd_done_tenant),
+      .i_wr_done  (i_wr_done),
+      .i_wr_done_tenant(i_wr_done_tenant),
       .i_rd_src   (rd_grant_src),
       .i_rd_bg    (rd_grant_req.bg),
       .i_wr_src   (wr_grant_src),
@@ -232,6 +243,7 @@ module imc_formal_memport_shell
       .o_allow    (allow),
       .o_borrow   (borrow),
       .o_turn     (turn),
+      .o_borrow_turn(borrow_turn),
       .o_bg_first (bg_first),
       .o_rd_served(rd_served),
       .o_wr_served(wr_served)

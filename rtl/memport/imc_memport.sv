@@ -104,6 +104,7 @@ module imc_memport
   logic [NUM_TENANTS-1:0] allow;
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
+  logic [TENANT_W-1:0] borrow_turn;
   logic [BG_USED_W-1:0] bg_rd_room;
   logic [BG_USED_W-1:0] bg_wr_room;
   logic [BG_USED_W-1:0] bg_room_all;
@@ -153,6 +154,7 @@ module imc_memport
   logic wr_beat;
   logic wr_beat_bg;
   logic [TENANT_W-1:0] wr_beat_tenant;
+  logic wr_beat_last;
   logic wr_busy_pipe;
 
   // Slot pools
@@ -205,6 +207,7 @@ module imc_memport
     .i_allow         (allow),
     .i_borrow        (borrow),
     .i_turn          (turn),
+    .i_borrow_turn   (borrow_turn),
     .i_bg_first      (bg_first),
     .i_served        (rd_served),
     .i_fg_hold       (fg_hold),
@@ -244,6 +247,7 @@ module imc_memport
     .i_allow         (allow),
     .i_borrow        (borrow),
     .i_turn          (turn),
+    .i_borrow_turn   (borrow_turn),
     .i_bg_first      (bg_first),
     .i_served        (wr_served),
     .i_fg_hold       (fg_hold),
@@ -282,6 +286,10 @@ module imc_memport
     .i_wr_charge(wr_grant_valid),
     .i_wr_tenant(wr_grant_req.tenant),
     .i_wr_beats (BEATS_W'(wr_grant_req.len) + 1'b1),
+    .i_rd_done  (rd_beat && o_rdata.last),
+    .i_rd_done_tenant(rd_beat_tenant),
+    .i_wr_done  (wr_beat && wr_beat_last),
+    .i_wr_done_tenant(wr_beat_tenant),
     .i_rd_src   (rd_grant_src),
     .i_rd_bg    (rd_grant_req.bg),
     .i_wr_src   (wr_grant_src),
@@ -291,6 +299,7 @@ module imc_memport
     .o_allow    (allow),
     .o_borrow   (borrow),
     .o_turn     (turn),
+    .o_borrow_turn(borrow_turn),
     .o_bg_first (bg_first),
     .o_rd_served(rd_served),
     .o_wr_served(wr_served)
@@ -433,6 +442,7 @@ module imc_memport
     .o_beat        (wr_beat),
     .o_beat_bg     (wr_beat_bg),
     .o_beat_tenant (wr_beat_tenant),
+    .o_beat_last   (wr_beat_last),
     .o_busy        (wr_busy_pipe)
   );
 

@@ -1,7 +1,8 @@
 // Deficit round robin over tenants, shared by the read and write channels. The turn
 // tenant is refilled with its quantum when the turn arrives and keeps the turn while
-// its deficit is above zero. A channel that no tenant with deficit left can use goes to
-// a tenant that borrows against its next turns, down to DEBT_MAX. Charges are applied
+// its deficit is above zero and it has a request pending or a burst in flight. A channel
+// that no tenant with deficit left can use goes to a tenant that borrows against its next
+// turns, down to DEBT_MAX, and the borrowers take turns among themselves. Charges are applied
 // one cycle after the grant, so a tenant can overdraw by a few bursts, and every debt
 // is carried into the tenant's next turn. The same registered grants count each tenant's
 // foreground grant cycles while it has background waiting, give its background one grant
@@ -27,6 +28,11 @@ module imc_memport_drr
   input  logic [TENANT_W-1:0] i_wr_tenant,
   input  logic [BEATS_W-1:0]  i_wr_beats,
 
+  input  logic                i_rd_done,
+  input  logic [TENANT_W-1:0] i_rd_done_tenant,
+  input  logic                i_wr_done,
+  input  logic [TENANT_W-1:0] i_wr_done_tenant,
+
   input  logic [MEM_RD_SRC_W-1:0] i_rd_src,
   input  logic                    i_rd_bg,
   input  logic [MEM_WR_SRC_W-1:0] i_wr_src,
@@ -37,6 +43,7 @@ module imc_memport_drr
   output logic [NUM_TENANTS-1:0] o_allow,
   output logic [NUM_TENANTS-1:0] o_borrow,
   output logic [TENANT_W-1:0]    o_turn,
+  output logic [TENANT_W-1:0]    o_borrow_turn,
 
   output logic [NUM_TENANTS-1:0]                     o_bg_first,
   output logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] o_rd_served,
@@ -71,6 +78,9 @@ module imc_memport_drr
   logic [NUM_TENANTS-1:0][NUM_MEM_WR_SRC-1:0] wr_served_r;
   logic [NUM_TENANTS-1:0] fg_cycle;
   logic [NUM_TENANTS-1:0] bg_cycle;
+  logic [NUM_TENANTS-1:0][FLIGHT_W-1:0] flight_r;
+  logic [NUM_TENANTS-1:0] busy;
+  logic [TENANT_W-1:0] borrow_turn_r;
 
   // Charge register
   always_ff @(posedge i_clk) begin
@@ -96,6 +106,30 @@ module imc_memport_drr
     wr_bg_r     <= i_wr_bg;
   end
 
+  // Bursts in flight per tenant
+  // A read counts from its registered grant to its last R beat and a write to its last W beat.
+  // A tenant whose paths are empty while its bursts are in flight is still backlogged: its next
+  // request is on the way from the units, which can only refill a path as buffers come back.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        flight_r[tenant] <= flight_r[tenant] +
+            FLIGHT_W'(rd_charge_r && rd_tenant_r == TENANT_W'(tenant)) +
+            FLIGHT_W'(wr_charge_r && wr_tenant_r == TENANT_W'(tenant)) -
+            FLIGHT_W'(i_rd_done && i_rd_done_tenant == TENANT_W'(tenant)) -
+            FLIGHT_W'(i_wr_done && i_wr_done_tenant == TENANT_W'(tenant));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      busy[tenant] = i_pending[tenant] || flight_r[tenant] != '0;
+    end
+  end
+
   // Deficit update
   always_comb begin
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
@@ -116,9 +150,6 @@ module imc_memport_drr
         refilled = value + quantum_value;
         value = (refilled > quantum_value) ? quantum_value : refilled;
       end
-      if (!i_pending[tenant] && value > 0) begin
-        value = '0;
-      end
       deficit_nxt[tenant] = value;
     end
   end
@@ -131,19 +162,18 @@ module imc_memport_drr
   end
 
   // Turn
-  // The turn also moves on when its tenant is blocked (no slot, limiter) while a
-  // tenant that has run out of credit could issue, so a blocked tenant never stalls
-  // the others for long.
-  assign starved = i_pending[turn_r] && !i_issuable[turn_r] &&
-      ((i_issuable & ~can_borrow) != '0);
-  assign advance = !refill_r && (!i_pending[turn_r] || !positive[turn_r] || starved);
+  // The turn also moves on when its tenant has nothing ready (blocked, or waiting for its
+  // bursts in flight) while a tenant that has run out of credit could issue, so the turn
+  // tenant never stalls the others for long.
+  assign starved = !i_issuable[turn_r] && ((i_issuable & ~can_borrow) != '0);
+  assign advance = !refill_r && (!busy[turn_r] || !positive[turn_r] || starved);
 
   always_comb begin
     turn_nxt = turn_r + 1'b1;
     for (int step = NUM_TENANTS; step >= 1; step--) begin
       logic [TENANT_W-1:0] tenant;
       tenant = turn_r + TENANT_W'(step);
-      if (i_pending[tenant]) begin
+      if (busy[tenant]) begin
         turn_nxt = tenant;
       end
     end
@@ -160,6 +190,20 @@ module imc_memport_drr
       if (advance) begin
         turn_r <= turn_nxt;
       end
+    end
+  end
+
+  // Borrowers' order
+  // Borrowers take turns among themselves from their own pointer, which moves past every
+  // tenant granted without credit. Ordered from the turn, the tenant after the turn tenant would
+  // take nearly every borrowed grant, and its debt would swing by the whole limit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      borrow_turn_r <= '0;
+    end else if (rd_charge_r && !positive[rd_tenant_r]) begin
+      borrow_turn_r <= rd_tenant_r + 1'b1;
+    end else if (wr_charge_r && !positive[wr_tenant_r]) begin
+      borrow_turn_r <= wr_tenant_r + 1'b1;
     end
   end
 
@@ -221,12 +265,17 @@ module imc_memport_drr
   assign o_allow = positive;
   assign o_borrow = can_borrow;
   assign o_turn  = turn_r;
+  assign o_borrow_turn = borrow_turn_r;
 
   // Assertions
   for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_assert
     a_deficit_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       deficit_r[tenant] > -deficit_t'(2048) && deficit_r[tenant] < deficit_t'(1024));
+    a_flight_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flight_r[tenant] >= FLIGHT_W'(i_rd_done && i_rd_done_tenant == TENANT_W'(tenant)) +
+          FLIGHT_W'(i_wr_done && i_wr_done_tenant == TENANT_W'(tenant)));
   end
 
 endmodule

@@ -2,7 +2,7 @@
 // or a shared slot is free, a background request fits the limiter's room and no other
 // path holds the claim, and its tenant has deficit left or may still borrow. Tenants with
 // deficit left win over borrowers, then the turn tenant and the others in round robin
-// order, then foreground before background (turned round while the tenant's background
+// order (borrowers from their own pointer), then foreground before background (turned round while the tenant's background
 // turn is due), unserved background paths before served ones, and metadata first. The
 // per-tenant paths are ranked first among themselves in a tenant order taken from flops, and
 // their winner meets the shared paths in a four-leaf tree of pairwise compares.
@@ -35,6 +35,7 @@ module imc_memport_issue
   input  logic [NUM_TENANTS-1:0] i_allow,
   input  logic [NUM_TENANTS-1:0] i_borrow,
   input  logic [TENANT_W-1:0]    i_turn,
+  input  logic [TENANT_W-1:0]    i_borrow_turn,
 
   input logic [NUM_TENANTS-1:0]              i_bg_first,
   input logic [NUM_TENANTS-1:0][NUM_SRC-1:0] i_served,
@@ -156,7 +157,7 @@ module imc_memport_issue
       served[src] = i_req[src].bg && i_served[tenant][src];
       candidate[src] = ready_ok[src] && (i_allow[tenant] || i_borrow[tenant]) &&
           (i_req[src].bg ? !(served[src] && i_served_hold[tenant]) : !i_fg_hold[tenant]);
-      distance = tenant - i_turn;
+      distance = tenant - (i_allow[tenant] ? i_turn : i_borrow_turn);
       first = i_req[src].bg ^ i_bg_first[tenant];
       rank[src] = {
         !i_allow[tenant], distance, first, served[src], i_req[src].mclass != CLASS_META, SRC_W'(src)
@@ -191,8 +192,8 @@ module imc_memport_issue
       for (int u = 0; u < NUM_TENANTS; u++) begin
         logic [TENANT_W:0] key_u;
         logic [TENANT_W:0] key_t;
-        key_u = {!i_allow[u], TENANT_W'(u) - i_turn};
-        key_t = {!i_allow[t], TENANT_W'(t) - i_turn};
+        key_u = {!i_allow[u], TENANT_W'(u) - (i_allow[u] ? i_turn : i_borrow_turn)};
+        key_t = {!i_allow[t], TENANT_W'(t) - (i_allow[t] ? i_turn : i_borrow_turn)};
         ahead[t][u] = key_u < key_t;
       end
     end
@@ -302,6 +303,7 @@ module imc_memport_issue
   function automatic logic [SRC_W:0] flat_choice(
       input logic [NUM_SRC-1:0] valid, input mem_req_t [NUM_SRC-1:0] req,
       input logic [NUM_TENANTS-1:0] allow, input logic [TENANT_W-1:0] turn,
+      input logic [TENANT_W-1:0] borrow_turn,
       input logic [NUM_TENANTS-1:0] bg_first,
       input logic [NUM_TENANTS-1:0][NUM_SRC-1:0] served_set);
     logic found;
@@ -315,7 +317,7 @@ module imc_memport_issue
       logic [TENANT_W-1:0] tenant;
       tenant = req[src].tenant;
       value = {
-        !allow[tenant], tenant - turn, req[src].bg ^ bg_first[tenant],
+        !allow[tenant], tenant - (allow[tenant] ? turn : borrow_turn), req[src].bg ^ bg_first[tenant],
         req[src].bg && served_set[tenant][src], req[src].mclass != CLASS_META, SRC_W'(src)
       };
       if (valid[src] && (!found || value < best_rank)) begin
@@ -331,7 +333,7 @@ module imc_memport_issue
   a_two_level_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     {o_grant_valid, o_grant_valid ? o_grant_src : SRC_W'(0)} ==
-      flat_choice(candidate, i_req, i_allow, i_turn, i_bg_first, i_served));
+      flat_choice(candidate, i_req, i_allow, i_turn, i_borrow_turn, i_bg_first, i_served));
 
   for (genvar src = NUM_SHARED_PATHS; src < NUM_SRC; src++) begin : g_assert_own
     a_path_tenant :

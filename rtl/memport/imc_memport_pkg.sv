@@ -34,6 +34,7 @@ package imc_memport_pkg;
   localparam int QUANTUM_W = WEIGHT_W + QUANTUM_SHIFT;
   localparam int DEFICIT_W = 13;
   localparam int DEBT_MAX = 512;
+  localparam int FLIGHT_W = $clog2(NUM_RD_SLOTS + NUM_WR_SLOTS + 1);
 
   // Background turn, one grant cycle in BG_EVERY of a tenant's while it has background waiting
   localparam int BG_EVERY = 4;

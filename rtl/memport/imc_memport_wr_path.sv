@@ -41,6 +41,7 @@ module imc_memport_wr_path
   output logic                 o_beat,
   output logic                 o_beat_bg,
   output logic [TENANT_W-1:0]  o_beat_tenant,
+  output logic                 o_beat_last,
   output logic                 o_busy
 );
 
@@ -178,6 +179,7 @@ module imc_memport_wr_path
   always_ff @(posedge i_clk) begin
     o_beat_bg     <= beat_out.bg;
     o_beat_tenant <= beat_out.tenant;
+    o_beat_last   <= beat_out.last;
   end
 
   // B channel
