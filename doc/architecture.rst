@@ -69,7 +69,7 @@ Units
        buffer, the table initialization
      - All features
    * - ``imc_hot``
-     - A 16-slot request table, a read address generator per tenant, a 128-beat buffer, the line
+     - A 16-slot request table, a read address generator per tenant, a 256-beat buffer, the line
        encoder and decoder, the write sequencer and the commit stage
      - All features
    * - ``imc_migrate``
@@ -375,7 +375,7 @@ generator, which walks one request's line range at a time. A zero line goes to a
 becomes a one-beat read, and a run of stored slots becomes one burst of up to 16 beats, ending
 before the next zero line or exception. Each tenant has its own read and write path to the memory
 port, so a burst that waits for its tenant's turn there holds up no other tenant. Reads are issued
-only with room for all their beats in the 128-beat buffer, so R data needs no backpressure, and
+only with room for all their beats in the 256-beat buffer, so R data needs no backpressure, and
 every tenant keeps a reservation of 16 beats and one burst record of its own. A beat that finds the buffer
 empty goes straight to the head register, the slot is shifted out and decoded in two stages, and the line is written
 into the read buffer.
@@ -600,8 +600,8 @@ wide register-file macros with a bit write mask.
      - Read and write buffers, 8 of 64 x 512
      - 64 x ``fakeregfile_64x64``
    * - ``imc_hot``
-     - Beat buffer, 128 x 512
-     - 8 x ``fakeregfile_128x64``
+     - Beat buffer, 256 x 512
+     - 16 x ``fakeregfile_128x64``
    * - ``imc_hot``
      - Write burst entries, 12 of 4 x 576 (data and strobes)
      - 9 x ``fakeregfile_64x64`` (48 of their 64 rows)

@@ -107,13 +107,20 @@ request stage ahead of the tenant's next host burst. The write sequencer asks fo
 when its tenant's old-line register is free, so its one old-line request register never waits on
 a busy path.
 
-The generators share the beat buffer (128 beats) and 64 burst records, and one burst enters a
+The generators share the beat buffer (256 beats) and 64 burst records, and one burst enters a
 request stage per cycle, the generators taking turns. A burst is issued only when the buffer has
 room for all its beats, so R data needs no backpressure. Every tenant has a fixed reservation of
-16 beats and one burst record, and the shared pool is the rest (64 beats and 60 records). A burst
+16 beats and one burst record, and the shared pool is the rest (192 beats and 60 records). A burst
 takes beats from its tenant's reservation first and the rest from the shared pool, and a record
 likewise. So a tenant always has room for one 16-beat burst of its own once its earlier bursts have
-returned, whatever the others hold. For example, tenant 1 with 10 beats in use issues a 16-beat
+returned, whatever the others hold.
+
+The buffer is sized for the weights. While a tenant waits for its turn at the memory port, both
+its staged bursts hold their beats, so the four tenants can hold 4 x 2 x 16 = 128 beats without a
+burst in flight. The turn tenant must keep its path valid on top of that, with up to four 16-line
+reads in flight (its 64-line read buffer), which takes another 64 beats. With 128 beats the
+weight-4 tenant could not stage its next burst and got about 30 % instead of 40 % at weights 1
+to 4 (``weighted_reads``). For example, tenant 1 with 10 beats in use issues a 16-beat
 burst with 6 beats of its reservation and 10 shared ones.
 
 An R beat that finds the beat buffer empty goes straight into the head
@@ -164,7 +171,7 @@ Commit credits (8)              One per tenant, the rest shared
 Write sequencer                 A request steps aside for another tenant's request at once when its
                                 tenant's old-line register is busy, or after 16 cycles without a
                                 pool entry, and later resumes from the line it stopped at
-Beat buffer (128 beats)         16 beats per tenant, 64 shared
+Beat buffer (256 beats)         16 beats per tenant, 192 shared
 Burst records (64)              One per tenant, 60 shared
 Write burst entries (12)        Two per tenant, four shared
 =============================== ==================================================================
@@ -207,19 +214,19 @@ test the per-tenant paths (seed 1 figures):
 =============== ================================================================== ===============
 Case            What it does                                                       Seed 1
 =============== ================================================================== ===============
-``hol``         Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 162
+``hol``         Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 141
                 Tenants 1 to 3 keep two 16-line reads or 4-line writes each in     cycles, none of
                 flight, and each must finish within 200 cycles.                    tenant 0's
-``reserve``     Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 165
+``reserve``     Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 178
                 read 16 lines at a time within the same bound.                     cycles
-``step_aside``  Tenant 0's partial write waits for old lines on a read path        141 cycles
+``step_aside``  Tenant 0's partial write waits for old lines on a read path        133 cycles
                 granted once in 300 cycles. A full-line write of tenant 1 must
                 finish within 300 cycles.
-``zero_starve`` Tenants 1 to 3 keep the decoder busy with beats while tenant 0     10 cycles
+``zero_starve`` Tenants 1 to 3 keep the decoder busy with beats while tenant 0     9 cycles
                 reads one zero line, which must finish within 60 cycles.
-``weights_hot`` Reads granted in the ratio 1:2:3:4 once in about 33 cycles, 24 to  12.4, 22.4,
-                40 cycles of latency. Each tenant's share of the beats must be     30.3 and 34.9 %
-                within two points of 10, 20, 30 and 40 %.                          (known issue)
+``weights_hot`` Reads granted in the ratio 1:2:3:4 once in about 33 cycles, 24 to  10.2, 20.5,
+                40 cycles of latency. Each tenant's share of the beats must be     30.0 and 39.3 %
+                within two points of 10, 20, 30 and 40 %.
 =============== ================================================================== ===============
 
 The testbench also checks the encoder
@@ -233,9 +240,6 @@ spread of others in 0 B, 16 B and 32 B slots, against the same model.
 Known limits
 ------------
 
-- With weights 1 to 4 and a slow port, the weight-4 tenant's read path is valid in only about
-  84 % of cycles (``weights_hot``), because the other tenants' second staged bursts hold the
-  shared beats it needs for a burst in flight. A 256-beat buffer gave 39.0 % in the same run.
 - ``step_aside`` also passes with one shared read path, so it does not show the sequencer
   waiting on another tenant's turn at the memory port. That case needs the port's weights.
 
