@@ -192,7 +192,9 @@ module imc_hot_wr_burst
   assign ram_wr_en   = i_offer;
   assign ram_wr_addr = RAM_ADDR_W'(wr_entry * MAX_WR_BEATS) + RAM_ADDR_W'(wr_beat);
   assign ram_wr_data = {i_offer_strb, i_offer_data};
-  assign ram_wr_mask = (append && same_beat) ? {i_offer_strb, byte_mask(i_offer_strb)} : '1;
+  // The mask is taken from the gather state and the head line alone, so the offer, which depends
+  // on the field update's ready in the same cycle, reaches only the write enable.
+  assign ram_wr_mask = (can_append && same_beat) ? {i_offer_strb, byte_mask(i_offer_strb)} : '1;
 
   imc_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
