@@ -864,10 +864,10 @@ request in the block, and let every other tenant either have its field updates h
 miss registers or have at most one request in the block. Its B follows the handshake that
 completes it (its AW or its last W beat, whichever is later) within
 
-  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
+  B\ :sub:`t` = 5,376 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before. With all weights at 1 and no zero line this is 48,683 + R + W cycles. The
+was a zero line before. With all weights at 1 and no zero line this is 52,011 + R + W cycles. The
 fills cover the lookup and each field update whose entry was evicted in between.
 
 The hot unit sends the slot data of 16 lines in at most four bursts on the write path of *t*,
@@ -879,9 +879,15 @@ write burst entries for every tenant, and the beats of every granted burst are a
 another tenant's burst that waits for its own turn never holds up the bursts of *t*.
 
 The constant covers the stages that all tenants share one line per cycle (the write sequencer and
-the encoder) and the pipelines. The write sequencer works on one request at a time, and a request
-steps aside for the others at once when its tenant's old-line register is busy, and after 16
-cycles without a pool entry. The old-line register of a tenant is busy only while that tenant's
+the encoder) and the pipelines. The write sequencer works on one request at a time and takes the
+waiting requests in round robin order, so at most one request of each other tenant is loaded
+ahead of the write of *t*, and each of them has at most 64 lines. A request steps aside for the
+others at once when its tenant's old-line register is busy, and after 16 cycles without a pool
+entry. A request whose pool entries come back slowly can therefore hold the sequencer for up to
+16 stall cycles before each of its lines without ever stepping aside. That gives at most
+3 x 64 + 16 = 208 lines through the sequencer ahead of and including the last line of *t*, each
+behind up to 16 stall cycles, so 3,328 cycles on top of the 2,048 that cover the lines at one per
+cycle and the pipelines. The old-line register of a tenant is busy only while that tenant's
 old-line read waits for its tenant's turn at the memory port, so no other tenant's turn enters
 the wait of *t* at the sequencer. A write that overflows its page and parks is not covered here,
 because it completes with its rewrite job, whose bound follows.
