@@ -1052,22 +1052,21 @@ carry about 0.16 beats per cycle. The tenants therefore do not saturate both cha
 specification's example of the shares assumes. Each tenant's reads follow its writes, because
 it has only ten requests in flight, so we expect the weighted shares of all beats here as well.
 
-Results of ``make measure-weights`` (seed 1, simulator) on this tree, where every tenant's data
-bursts reach the port through one read and one write path of the hot unit:
+Results of the four tests (seed 1, simulator, ``make test-top`` with these names) on this tree:
 
 ===================== ========= ========= ========= ========= ======== ==================
 Test                  Tenant 0  Tenant 1  Tenant 2  Tenant 3  Beats    Address wait
 ===================== ========= ========= ========= ========= ======== ==================
-weighted_reads        25.05 %   24.89 %   24.96 %   25.10 %   12,050   AR 91.0 %
-weighted_mixed        23.10 %   26.44 %   25.11 %   25.36 %   8,313    AR 7.7 %, AW 87.8 %
-weighted_equal        25.05 %   24.89 %   24.96 %   25.10 %   12,050   AR 91.0 %
-weighted_equal_mixed  23.10 %   26.44 %   25.11 %   25.36 %   8,313    AR 7.7 %, AW 87.8 %
+weighted_reads        10.03 %   19.98 %   30.64 %   39.34 %   12,810   AR 96.9 %
+weighted_mixed        25.16 %   23.60 %   25.63 %   25.60 %   6,308    AR 5.7 %, AW 87.9 %
+weighted_equal        25.00 %   25.21 %   25.08 %   24.71 %   12,886   AR 96.9 %
+weighted_equal_mixed  26.29 %   24.71 %   24.15 %   24.85 %   6,359    AR 5.7 %, AW 87.8 %
 ===================== ========= ========= ========= ========= ======== ==================
 
-The weights have no effect on this tree, so weighted_reads and weighted_mixed fail and are listed
-in ``dv/tests/known_issues.txt``. weighted_equal_mixed also ran on seeds 2 and 3 (by hand, outside
-the list), with shares from 23.99 to 26.95 % and from 23.24 to 26.63 %. An earlier form of the
-load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
+weighted_mixed fails and is listed in ``dv/tests/known_issues.txt``. Its 255 host writes of 16
+full lines reach the port as about 3,900 write bursts of 1.3 beats, so the port runs out of AW
+handshakes long before any tenant runs out of deficit, and the weights, which count beats, hold
+no tenant back. An earlier form of the load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
 21.86 to 28.16 %, because requests on one page and a mix that differs by tenant stall the tenants
 unevenly.
 
