@@ -68,6 +68,20 @@ module imc_hot_wr_burst
   logic       [NUM_WR_ENTRIES-1:0][    SLOT_W-1:0]  ent_slot_r;
   logic       [NUM_WR_ENTRIES-1:0][BEAT_PTR_W-1:0]  ent_addr_r;
   logic       [NUM_WR_ENTRIES-1:0][BEAT_CNT_W-1:0]  ent_beats_r;
+
+  // Read views padded to a power of two, since an entry index is a register the tools cannot
+  // bound
+  localparam int ENTRY_SPAN = 1 << WR_ENTRY_W;
+
+  logic [ENTRY_SPAN-1:0][  TENANT_W-1:0] ent_tenant_span;
+  logic [ENTRY_SPAN-1:0][    SLOT_W-1:0] ent_slot_span;
+  logic [ENTRY_SPAN-1:0][BEAT_PTR_W-1:0] ent_addr_span;
+  logic [ENTRY_SPAN-1:0][BEAT_CNT_W-1:0] ent_beats_span;
+
+  assign ent_tenant_span = $bits(ent_tenant_span)'(ent_tenant_r);
+  assign ent_slot_span   = $bits(ent_slot_span)'(ent_slot_r);
+  assign ent_addr_span   = $bits(ent_addr_span)'(ent_addr_r);
+  assign ent_beats_span  = $bits(ent_beats_span)'(ent_beats_r);
   logic       [   NUM_TENANTS-1:0][   COUNT_W-1:0]  ent_count_r;
   logic       [    WR_ENTRY_W:0]                    free_entry;
 
@@ -261,12 +275,12 @@ module imc_hot_wr_burst
       if (closed_pop[t]) begin
         req_entry_r[t]     <= closed_entry[t];
         o_mem_wr[t]        <= '0;
-        o_mem_wr[t].addr   <= {ent_addr_r[closed_entry[t]], 6'd0};
-        o_mem_wr[t].len    <= MEM_LEN_W'(ent_beats_r[closed_entry[t]] - 1'b1);
+        o_mem_wr[t].addr   <= {ent_addr_span[closed_entry[t]], 6'd0};
+        o_mem_wr[t].len    <= MEM_LEN_W'(ent_beats_span[closed_entry[t]] - 1'b1);
         o_mem_wr[t].tenant <= TENANT_W'(t);
         o_mem_wr[t].mclass <= CLASS_DATA;
         o_mem_wr[t].bg     <= 1'b0;
-        o_mem_wr[t].ctx    <= MEM_CTX_W'(ent_slot_r[closed_entry[t]]);
+        o_mem_wr[t].ctx    <= MEM_CTX_W'(ent_slot_span[closed_entry[t]]);
       end
     end
   end
@@ -332,7 +346,7 @@ module imc_hot_wr_burst
   assign consume  = o_mem_wdata_valid && i_mem_wdata_ready;
   assign out_free = !o_mem_wdata_valid || i_mem_wdata_ready;
   assign held     = 2'(o_mem_wdata_valid) + 2'(skid_valid_r) + 2'(ahead_valid_r) - 2'(consume);
-  assign rd_last  = (BEAT_CNT_W'(rd_beat_r) == ent_beats_r[order_entry] - 1'b1);
+  assign rd_last  = (BEAT_CNT_W'(rd_beat_r) == ent_beats_span[order_entry] - 1'b1);
 
   assign ram_rd_en   = order_valid && (held <= 2'd1);
   assign ram_rd_addr = RAM_ADDR_W'(order_entry * MAX_WR_BEATS) + RAM_ADDR_W'(rd_beat_r);
@@ -405,7 +419,7 @@ module imc_hot_wr_burst
       for (int t = 0; t < NUM_TENANTS; t++) begin
         ent_count_r[t] <= ent_count_r[t] +
             COUNT_W'(o_open && i_offer_tenant == TENANT_W'(t)) -
-            COUNT_W'(free_now && ent_tenant_r[out_tag_r.entry] == TENANT_W'(t));
+            COUNT_W'(free_now && ent_tenant_span[out_tag_r.entry] == TENANT_W'(t));
       end
     end
   end

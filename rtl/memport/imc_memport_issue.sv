@@ -295,8 +295,14 @@ module imc_memport_issue
   assign o_grant_src = node_src[LEAF_W][0];
   assign o_grant = o_grant_valid ? NUM_SRC'(1) << o_grant_src : '0;
 
-  assign o_grant_slot = slot[o_grant_src];
-  assign o_grant_req = i_req[o_grant_src];
+  // Read through views padded to a power of two, since the tools cannot bound the chosen index
+  logic [(1 << SRC_W)-1:0][SLOT_W-1:0] slot_span;
+  mem_req_t [(1 << SRC_W)-1:0] req_span;
+
+  assign slot_span = $bits(slot_span)'(slot);
+  assign req_span = $bits(req_span)'(i_req);
+  assign o_grant_slot = slot_span[o_grant_src];
+  assign o_grant_req = req_span[o_grant_src];
 
   // Reference choice for the assertion below, a linear search over every candidate with the
   // rank rebuilt from the request fields
