@@ -70,7 +70,13 @@ module imc_hot_rd_data
   logic       [  PTR_W-1:0] wr_ptr_r;
   logic       [  PTR_W-1:0] rd_ptr_r;
   logic       [    PTR_W:0] count_r;
-  beat_desc_t               desc_r       [BEAT_BUF_DEPTH];
+  // Beat records in two halves, by the top pointer bit, so that neither exceeds the flow's
+  // limit for a register array and both stay flops, which the head load reads in its own cycle
+  localparam int DESC_HALF = BEAT_BUF_DEPTH / 2;
+
+  beat_desc_t               desc_lo_r    [DESC_HALF];
+  beat_desc_t               desc_hi_r    [DESC_HALF];
+  beat_desc_t               desc_at_rd;
   logic                     head_read;
   logic                     bypass;
   logic                     buffer_write;
@@ -133,10 +139,19 @@ module imc_hot_rd_data
   );
 
   always_ff @(posedge i_clk) begin
-    if (buffer_write) begin
-      desc_r[wr_ptr_r] <= arrive_desc;
+    if (buffer_write && !wr_ptr_r[PTR_W-1]) begin
+      desc_lo_r[wr_ptr_r[PTR_W-2:0]] <= arrive_desc;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (buffer_write && wr_ptr_r[PTR_W-1]) begin
+      desc_hi_r[wr_ptr_r[PTR_W-2:0]] <= arrive_desc;
+    end
+  end
+
+  assign desc_at_rd = rd_ptr_r[PTR_W-1] ? desc_hi_r[rd_ptr_r[PTR_W-2:0]] :
+      desc_lo_r[rd_ptr_r[PTR_W-2:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,7 +187,7 @@ module imc_hot_rd_data
   beat_desc_t              next_desc;
   burst_t                  next_burst;
 
-  assign next_desc  = (count_r == '0) ? arrive_desc : desc_r[rd_ptr_r];
+  assign next_desc  = (count_r == '0) ? arrive_desc : desc_at_rd;
   assign next_burst = i_bursts[next_desc.burst];
 
   // Full line range of the beat about to be loaded, for the assertions only
