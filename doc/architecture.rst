@@ -382,9 +382,10 @@ into the read buffer.
 
 Writes go through the write sequencer, one request at a time, which holds its lines in a pool of
 eight entries while partial lines wait for their old contents. Encoded lines enter an eight-entry
-commit queue against credits, so the three-stage encoder does not need to stall. The commit stage
-gathers slot writes of one request that land in the same or the next beat into bursts of up to four
-beats, each in a write burst entry of its tenant. The entries are sent on the tenant's write
+commit queue against credits, so the three-stage encoder does not need to stall. Lines are encoded
+oldest first. The commit stage gathers slot writes of one request that land in the same or the next
+beat into bursts of up to four beats, each in a write burst entry of its tenant, and every tenant
+has its own open gather. The entries are sent on the tenant's write
 path, and their beats go out in the order in which the port granted them. A line that needs an
 exception claim waits until its request has no other update
 outstanding, so the next response carrying that tag is the claim's. The encoding and the codec

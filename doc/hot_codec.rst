@@ -134,7 +134,8 @@ head beat then waits, and its beats already have their room in the buffer. The l
 to the next boundary or the last line) are worked out as the beat arrives and kept with it, so
 loading the head is a select.
 
-On the write side, ready lines are picked into a register in front of the encoder. The encoder
+On the write side, ready lines are picked into a register in front of the encoder, oldest first,
+so the lines of a request reach the commit stage in address order and can be gathered. The encoder
 output goes into an eight-entry commit store, and the pick holds one credit for every entry, so
 the encoder never needs to stall. Each tenant keeps the order of its own lines in the store, and
 the write rules are applied to the tenant heads in turn. A head that needs a zero-bit update or an
@@ -148,9 +149,30 @@ valid when it is used.
 
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
 their strobes. There are twelve entries, two for every tenant and four shared, kept in a register
-file. A tenant takes an entry when its first line opens a burst, so the choice among the tenant
-heads only names a tenant that can get an entry, and a gathered burst never waits for room. Each
-tenant keeps its closed entries in order, and the oldest drives the request register of the
+file. Every tenant has its own open gather, so the commit stage can take the tenants' lines in
+turn and each tenant's lines still build up its own burst. A line is appended to its tenant's
+gather when it belongs to the same request and lands in the last beat of the gather or the next
+one. The gather closes when one of these happens:
+
+- it holds four beats and the top byte of the fourth one is written;
+- it holds the last line of its request;
+- the head of its tenant's commit queue does not land in it (another request, an exception
+  line, a zero line, or a break in the slot addresses);
+- its tenant's commit queue and write path have both been empty for 256 cycles.
+
+The last rule keeps a burst open while the write sequencer serves other tenants' requests, each
+of which can take 16 cycles before it steps aside, so the wait can last a few hundred cycles.
+The request needs the rest of its lines before it completes anyway, and while the tenant's path
+still has a burst to send, a longer wait costs it nothing, so the count starts only once the
+path is empty. For
+example, four tenants writing 16 full lines each to 64 B slot pages send four bursts of four
+beats each, whatever the order in which their lines reach the commit stage.
+
+A tenant takes an entry when its first line opens a burst, so the choice among the tenant heads
+only names a tenant that can get an entry or whose head lands in its open gather, and a gathered
+burst never waits for room. A head of the tenant applied in the current cycle may still open a
+burst, so it is chosen again in the next cycle only with room. Each tenant keeps its closed
+entries in order, and the oldest drives the request register of the
 tenant's write path while the next one waits behind it, so the path stays valid back to back.
 When the port grants a path, the entry joins a grant-order queue, and the write data stream sends
 the beats of the entry at its head, read from the register file one beat ahead into the output
@@ -205,29 +227,33 @@ Verification
 The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update of tenant 0 for about
 a thousand cycles while tenant 0 has up to ten writes (four in the seed 1 run) that need zero-bit
 updates and exception claims, and tenants 1 to 3 write four full lines at a time, one write each.
-Each of those writes must finish within 200 cycles (seed 1: 74, 100 and 116 cycles worst), and none
+Each of those writes must finish within 200 cycles (seed 1: 80, 100 and 121 cycles worst), and none
 of tenant 0's may finish while its updates are refused. The memory model of the testbench grants the four read and the four write paths in a random
 order, at most one read and one write per cycle, and applies the W beats in grant order, so a
 beat sent out of that order lands on the wrong address and fails the page checks. These cases
 test the per-tenant paths (seed 1 figures):
 
-=============== ================================================================== ===============
-Case            What it does                                                       Seed 1
-=============== ================================================================== ===============
-``hol``         Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 141
-                Tenants 1 to 3 keep two 16-line reads or 4-line writes each in     cycles, none of
-                flight, and each must finish within 200 cycles.                    tenant 0's
-``reserve``     Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 178
-                read 16 lines at a time within the same bound.                     cycles
-``step_aside``  Tenant 0's partial write waits for old lines on a read path        133 cycles
-                granted once in 300 cycles. A full-line write of tenant 1 must
-                finish within 300 cycles.
-``zero_starve`` Tenants 1 to 3 keep the decoder busy with beats while tenant 0     9 cycles
-                reads one zero line, which must finish within 60 cycles.
-``weights_hot`` Reads granted in the ratio 1:2:3:4 once in about 33 cycles, 24 to  10.2, 20.5,
-                40 cycles of latency. Each tenant's share of the beats must be     30.0 and 39.3 %
-                within two points of 10, 20, 30 and 40 %.
-=============== ================================================================== ===============
+=================== ================================================================== ===============
+Case                What it does                                                       Seed 1
+=================== ================================================================== ===============
+``gather_tenants``  All four tenants write lines 0 to 15, then 16 to 31, of a 64 B     8 bursts per
+                    slot page each at once, with write addresses taken in 12 % of      tenant, all of
+                    cycles and write data in every cycle. Every tenant's 32 lines      four beats
+                    must leave in exactly 8 bursts.
+``hol``             Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 160
+                    Tenants 1 to 3 keep two 16-line reads or 4-line writes each in     cycles, none of
+                    flight, and each must finish within 200 cycles.                    tenant 0's
+``reserve``         Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 163
+                    read 16 lines at a time within the same bound.                     cycles
+``step_aside``      Tenant 0's partial write waits for old lines on a read path        113 cycles
+                    granted once in 300 cycles. A full-line write of tenant 1 must
+                    finish within 300 cycles.
+``zero_starve``     Tenants 1 to 3 keep the decoder busy with beats while tenant 0     8 cycles
+                    reads one zero line, which must finish within 60 cycles.
+``weights_hot``     Reads granted in the ratio 1:2:3:4 once in about 33 cycles, 24 to  10.0, 20.5,
+                    40 cycles of latency. Each tenant's share of the beats must be     30.4 and 39.0 %
+                    within two points of 10, 20, 30 and 40 %.
+=================== ================================================================== ===============
 
 The testbench also checks the encoder
 against a reference model written from the interface specification, flag by flag and byte by byte,
@@ -239,6 +265,10 @@ spread of others in 0 B, 16 B and 32 B slots, against the same model.
 
 Known limits
 ------------
+
+- A gather whose request stopped on an overflow gets no more lines and keeps its beats for 256
+  cycles after its tenant's write path has emptied, which delays that request's last write
+  response by as much. Closing it at the overflow mark would avoid that.
 
 - ``step_aside`` also passes with one shared read path, so it does not show the sequencer
   waiting on another tenant's turn at the memory port. That case needs the port's weights.

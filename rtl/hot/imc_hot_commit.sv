@@ -481,22 +481,36 @@ module imc_hot_commit
   end
 
   // Write burst entries
-  logic                gather_open;
-  logic                gather_valid;
-  logic [  SLOT_W-1:0] gather_slot;
-  logic                burst_idle;
+  logic                                   gather_open;
+  logic [NUM_TENANTS-1:0]                 gather_valid;
+  logic [NUM_TENANTS-1:0][    SLOT_W-1:0] gather_slot;
+  logic [NUM_TENANTS-1:0]                 head_plain;
+  logic [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] head_addr;
+  logic                                   burst_idle;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      head_plain[t] = lane_valid[t] && !lane_free[t] && !lane_head[t].zero &&
+          !lane_head[t].exc_hit && lane_head[t].fits;
+      head_addr[t]  = lane_head[t].slot_addr;
+    end
+  end
 
   imc_hot_wr_burst u_burst (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_lane_active    (lane_ok_r),
       .i_lane           (lane_r),
+      .i_head_valid     (lane_valid),
+      .i_head_plain     (head_plain),
+      .i_head_slot      (lane_slot),
+      .i_head_addr      (head_addr),
       .o_pick_room      (pick_room),
       .o_open_room      (open_room),
       .i_offer          (offer),
       .i_offer_exc      (offer_exc),
+      .i_offer_final    (line == info.last_line),
       .i_offer_slot     (slot),
-      .i_offer_tenant   (info.tenant),
       .i_offer_addr     (offer_addr),
       .i_offer_data     (offer_data),
       .i_offer_strb     (offer_strb),
@@ -585,8 +599,14 @@ module imc_hot_commit
   a_upd_rsp_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_upd_rsp_valid |-> rsp_found && upd_out_r[rsp_slot] != '0);
-  a_gather_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gather_valid |-> i_valid[gather_slot]);
+  a_offer_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer |-> info.tenant == lane);
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_check
+    a_gather_one_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gather_valid[t] |-> i_valid[gather_slot[t]] &&
+          i_info[gather_slot[t]].tenant == TENANT_W'(t));
+  end
 
 endmodule

@@ -1,8 +1,9 @@
-// Write burst entries of the hot unit. Slot writes of one request that land in the same or
-// the next beat are gathered straight into an entry of up to four beats, kept in a register
-// file. A burst stays open for more lines while its tenant already has a closed one waiting. Closed entries wait in order per tenant, and the oldest drives the tenant's write
-// path. Granted entries join one grant-order queue, and their beats are read one ahead into
-// the registered write data output, so the beats leave in the order the port granted them.
+// Write burst entries of the hot unit. Every tenant has its own open gather, and slot writes
+// of one request that land in the same or the next beat are written straight into it, up to
+// four beats, in a register file. Closed entries wait in order per tenant, and the oldest
+// drives the tenant's write path. Granted entries join one grant-order queue, and their beats
+// are read one ahead into the registered write data output, so the beats leave in the order
+// the port granted them.
 module imc_hot_wr_burst
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -11,30 +12,34 @@ module imc_hot_wr_burst
     input logic i_rst_n,
 
     // Entry room, for the choice of the next commit head
-    input  logic                   i_lane_active,
-    input  logic [   TENANT_W-1:0] i_lane,
-    output logic [NUM_TENANTS-1:0] o_pick_room,
-    output logic [NUM_TENANTS-1:0] o_open_room,
+    input  logic                                   i_lane_active,
+    input  logic [   TENANT_W-1:0]                 i_lane,
+    input  logic [NUM_TENANTS-1:0]                 i_head_valid,
+    input  logic [NUM_TENANTS-1:0]                 i_head_plain,
+    input  logic [NUM_TENANTS-1:0][    SLOT_W-1:0] i_head_slot,
+    input  logic [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] i_head_addr,
+    output logic [NUM_TENANTS-1:0]                 o_pick_room,
+    output logic [NUM_TENANTS-1:0]                 o_open_room,
 
     // Slot write of the head line
-    input  logic                  i_offer,
-    input  logic                  i_offer_exc,
-    input  logic [    SLOT_W-1:0] i_offer_slot,
-    input  logic [  TENANT_W-1:0] i_offer_tenant,
-    input  logic [BEAT_PTR_W-1:0] i_offer_addr,
-    input  logic [    DATA_W-1:0] i_offer_data,
-    input  logic [    STRB_W-1:0] i_offer_strb,
-    output logic                  o_open,
-    output logic                  o_gather_valid,
-    output logic [    SLOT_W-1:0] o_gather_slot,
+    input  logic                               i_offer,
+    input  logic                               i_offer_exc,
+    input  logic                               i_offer_final,
+    input  logic [     SLOT_W-1:0]             i_offer_slot,
+    input  logic [ BEAT_PTR_W-1:0]             i_offer_addr,
+    input  logic [     DATA_W-1:0]             i_offer_data,
+    input  logic [     STRB_W-1:0]             i_offer_strb,
+    output logic                               o_open,
+    output logic [NUM_TENANTS-1:0]             o_gather_valid,
+    output logic [NUM_TENANTS-1:0][SLOT_W-1:0] o_gather_slot,
 
     // Memory write paths, one per tenant, and the shared data stream
-    output logic     [NUM_TENANTS-1:0] o_mem_wr_valid,
-    input  logic     [NUM_TENANTS-1:0] i_mem_wr_ready,
-    output mem_req_t [NUM_TENANTS-1:0] o_mem_wr,
-    output logic                       o_mem_wdata_valid,
-    input  logic                       i_mem_wdata_ready,
-    output mem_wdata_t                 o_mem_wdata,
+    output logic       [NUM_TENANTS-1:0] o_mem_wr_valid,
+    input  logic       [NUM_TENANTS-1:0] i_mem_wr_ready,
+    output mem_req_t   [NUM_TENANTS-1:0] o_mem_wr,
+    output logic                         o_mem_wdata_valid,
+    input  logic                         i_mem_wdata_ready,
+    output mem_wdata_t                   o_mem_wdata,
 
     output logic o_idle
 );
@@ -122,62 +127,136 @@ module imc_hot_wr_burst
     end
   end
 
-  assign o_open_room = room(ent_count_r);
-  assign o_pick_room = room(count_if_open);
+  // Gathers, one per tenant
+  // A gather stays open while the head of its tenant's commit queue lands in it, so other
+  // tenants' lines in between do not break it. It closes at four complete beats, after the
+  // last line of its request, at the first head that does not land in it, or once its
+  // tenant's queue and write path have both been empty for GATHER_WAIT cycles. While the path
+  // still has a burst to send, waiting for more lines costs the tenant nothing. The wait is
+  // long because the write sequencer may serve stalled requests of the other tenants for a few
+  // hundred cycles before it returns to this one, and the request needs those lines anyway.
+  // Only a request stopped by an overflow sends no more lines and waits out the full time.
+  localparam int GATHER_WAIT = 256;
+  localparam int WAIT_W = $clog2(GATHER_WAIT);
 
-  // Gather
-  logic                  gather_valid_r;
-  logic                  gather_exc_r;
-  logic [WR_ENTRY_W-1:0] gather_entry_r;
-  logic [    SLOT_W-1:0] gather_slot_r;
-  logic [  TENANT_W-1:0] gather_tenant_r;
-  logic [BEAT_PTR_W-1:0] gather_addr_r;
-  logic [BEAT_CNT_W-1:0] gather_beats_r;
-  logic [BEAT_PTR_W-1:0] gather_last_r;
-  logic [BEAT_PTR_W-1:0] gather_next_r;
-  logic                  same_beat;
-  logic                  next_beat;
-  logic                  can_append;
-  logic                  append;
-  logic                  close;
-  logic [NUM_TENANTS-1:0] closed_valid;
+  logic [NUM_TENANTS-1:0]                 gather_valid_r;
+  logic [NUM_TENANTS-1:0]                 gather_exc_r;
+  logic [NUM_TENANTS-1:0]                 gather_top_r;
+  logic [NUM_TENANTS-1:0]                 gather_final_r;
+  logic [NUM_TENANTS-1:0][WR_ENTRY_W-1:0] gather_entry_r;
+  logic [NUM_TENANTS-1:0][    SLOT_W-1:0] gather_slot_r;
+  logic [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] gather_addr_r;
+  logic [NUM_TENANTS-1:0][BEAT_CNT_W-1:0] gather_beats_r;
+  logic [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] gather_last_r;
+  logic [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] gather_next_r;
+  logic [NUM_TENANTS-1:0][    WAIT_W-1:0] gather_wait_r;
+  logic [NUM_TENANTS-1:0]                 gather_done;
+  logic [NUM_TENANTS-1:0]                 head_fits;
+  logic [NUM_TENANTS-1:0]                 gather_hold;
+  logic [NUM_TENANTS-1:0]                 offer_here;
+  logic [NUM_TENANTS-1:0]                 append_here;
+  logic [NUM_TENANTS-1:0]                 open_here;
+  logic [NUM_TENANTS-1:0]                 close;
+  logic [NUM_TENANTS-1:0]                 closed_valid;
 
-  assign same_beat = (i_offer_addr == gather_last_r);
-  assign next_beat = (i_offer_addr == gather_next_r) &&
-                     (gather_beats_r != BEAT_CNT_W'(MAX_WR_BEATS));
-  assign can_append = gather_valid_r && !gather_exc_r && !i_offer_exc &&
-                      (gather_slot_r == i_offer_slot) && (same_beat || next_beat);
+  // Heads that land in their tenant's gather
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      gather_done[t] = (gather_beats_r[t] == BEAT_CNT_W'(MAX_WR_BEATS)) && gather_top_r[t];
+      head_fits[t] = i_head_plain[t] && gather_valid_r[t] && !gather_exc_r[t] &&
+          !gather_done[t] && !gather_final_r[t] &&
+          (i_head_slot[t] == gather_slot_r[t]) &&
+          ((i_head_addr[t] == gather_last_r[t]) ||
+           ((i_head_addr[t] == gather_next_r[t]) &&
+            (gather_beats_r[t] != BEAT_CNT_W'(MAX_WR_BEATS))));
+      gather_hold[t] = !gather_done[t] && !gather_final_r[t] &&
+          (i_head_valid[t] ? head_fits[t] : (gather_wait_r[t] != WAIT_W'(GATHER_WAIT - 1)));
+    end
+  end
+
+  // Offer against the gather of its lane
+  logic same_beat;
+  logic next_beat;
+  logic can_append;
+  logic append;
+
+  assign same_beat = (i_offer_addr == gather_last_r[i_lane]);
+  assign next_beat = (i_offer_addr == gather_next_r[i_lane]) &&
+                     (gather_beats_r[i_lane] != BEAT_CNT_W'(MAX_WR_BEATS));
+  assign can_append = gather_valid_r[i_lane] && !gather_exc_r[i_lane] && !gather_done[i_lane] &&
+                      !gather_final_r[i_lane] && !i_offer_exc &&
+                      (gather_slot_r[i_lane] == i_offer_slot) && (same_beat || next_beat);
   assign append = i_offer && can_append;
   assign o_open = i_offer && !can_append;
-  assign close = gather_valid_r && !append && (o_open || !closed_valid[gather_tenant_r]);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gather_valid_r <= 1'b0;
-    end else if (o_open || close) begin
-      gather_valid_r <= o_open;
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      offer_here[t]  = (i_lane == TENANT_W'(t));
+      append_here[t] = append && offer_here[t];
+      open_here[t]   = o_open && offer_here[t];
+      close[t]       = gather_valid_r[t] && !append_here[t] && (open_here[t] || !gather_hold[t]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_open) begin
-      gather_exc_r    <= i_offer_exc;
-      gather_entry_r  <= free_entry[WR_ENTRY_W-1:0];
-      gather_slot_r   <= i_offer_slot;
-      gather_tenant_r <= i_offer_tenant;
-      gather_addr_r   <= i_offer_addr;
-      gather_last_r   <= i_offer_addr;
-      gather_next_r   <= i_offer_addr + 1'b1;
-      gather_beats_r  <= BEAT_CNT_W'(1);
-    end else if (append && !same_beat) begin
-      gather_beats_r <= gather_beats_r + 1'b1;
-      gather_last_r  <= gather_next_r;
-      gather_next_r  <= gather_next_r + 1'b1;
+    if (!i_rst_n) begin
+      gather_valid_r <= '0;
+      gather_wait_r  <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (open_here[t] || close[t]) begin
+          gather_valid_r[t] <= open_here[t];
+        end
+        if (open_here[t] || append_here[t] || i_head_valid[t] || o_mem_wr_valid[t] ||
+            closed_valid[t]) begin
+          gather_wait_r[t] <= '0;
+        end else if (gather_valid_r[t]) begin
+          gather_wait_r[t] <= gather_wait_r[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (open_here[t]) begin
+        gather_exc_r[t]   <= i_offer_exc;
+        gather_final_r[t] <= i_offer_final;
+        gather_top_r[t]   <= i_offer_strb[STRB_W-1];
+        gather_entry_r[t] <= free_entry[WR_ENTRY_W-1:0];
+        gather_slot_r[t]  <= i_offer_slot;
+        gather_addr_r[t]  <= i_offer_addr;
+        gather_last_r[t]  <= i_offer_addr;
+        gather_next_r[t]  <= i_offer_addr + 1'b1;
+        gather_beats_r[t] <= BEAT_CNT_W'(1);
+      end else if (append_here[t] && same_beat) begin
+        gather_final_r[t] <= i_offer_final;
+        gather_top_r[t]   <= gather_top_r[t] || i_offer_strb[STRB_W-1];
+      end else if (append_here[t]) begin
+        gather_final_r[t] <= i_offer_final;
+        gather_top_r[t]   <= i_offer_strb[STRB_W-1];
+        gather_beats_r[t] <= gather_beats_r[t] + 1'b1;
+        gather_last_r[t]  <= gather_next_r[t];
+        gather_next_r[t]  <= gather_next_r[t] + 1'b1;
+      end
     end
   end
 
   assign o_gather_valid = gather_valid_r;
   assign o_gather_slot  = gather_slot_r;
+
+  // A head that lands in its tenant's open gather needs no entry. The head of the lane applied
+  // in this cycle may open instead, so it is chosen again only with room.
+  logic [NUM_TENANTS-1:0] pick_fits;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      pick_fits[t] = head_fits[t] && !(i_lane_active && i_lane == TENANT_W'(t));
+    end
+  end
+
+  assign o_open_room = room(ent_count_r);
+  assign o_pick_room = room(count_if_open) | pick_fits;
 
   // Beat store
   // A new beat is written whole, so no strobe of an earlier use of the entry survives. A line
@@ -193,13 +272,13 @@ module imc_hot_wr_burst
   logic [BEAT_IDX_W-1:0] wr_beat;
 
   always_comb begin
-    wr_entry = gather_entry_r;
-    wr_beat  = BEAT_IDX_W'(gather_beats_r);
+    wr_entry = gather_entry_r[i_lane];
+    wr_beat  = BEAT_IDX_W'(gather_beats_r[i_lane]);
     if (o_open) begin
       wr_entry = free_entry[WR_ENTRY_W-1:0];
       wr_beat  = '0;
     end else if (same_beat) begin
-      wr_beat = BEAT_IDX_W'(gather_beats_r - 1'b1);
+      wr_beat = BEAT_IDX_W'(gather_beats_r[i_lane] - 1'b1);
     end
   end
 
@@ -240,9 +319,9 @@ module imc_hot_wr_burst
     ) u_closed (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(close && gather_tenant_r == TENANT_W'(t)),
+        .i_valid(close[t]),
         .o_ready(closed_ready[t]),
-        .i_data (gather_entry_r),
+        .i_data (gather_entry_r[t]),
         .o_valid(closed_valid[t]),
         .i_ready(closed_pop[t]),
         .o_data (closed_entry[t]),
@@ -396,9 +475,19 @@ module imc_hot_wr_burst
   end
 
   // Entry state and counts
-  logic free_now;
+  logic                      free_now;
+  logic [NUM_WR_ENTRIES-1:0] close_hit;
 
   assign free_now = consume && out_tag_r.last;
+
+  always_comb begin
+    close_hit = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (close[t]) begin
+        close_hit[gather_entry_r[t]] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -408,7 +497,7 @@ module imc_hot_wr_burst
       for (int e = 0; e < NUM_WR_ENTRIES; e++) begin
         if (o_open && free_entry[WR_ENTRY_W-1:0] == WR_ENTRY_W'(e)) begin
           ent_state_r[e] <= ENT_GATHER;
-        end else if (close && gather_entry_r == WR_ENTRY_W'(e)) begin
+        end else if (close_hit[e]) begin
           ent_state_r[e] <= ENT_CLOSED;
         end else if (grant_any && grant_entry == WR_ENTRY_W'(e)) begin
           ent_state_r[e] <= ENT_GRANTED;
@@ -418,7 +507,7 @@ module imc_hot_wr_burst
       end
       for (int t = 0; t < NUM_TENANTS; t++) begin
         ent_count_r[t] <= ent_count_r[t] +
-            COUNT_W'(o_open && i_offer_tenant == TENANT_W'(t)) -
+            COUNT_W'(open_here[t]) -
             COUNT_W'(free_now && ent_tenant_span[out_tag_r.entry] == TENANT_W'(t));
       end
     end
@@ -426,17 +515,18 @@ module imc_hot_wr_burst
 
   always_ff @(posedge i_clk) begin
     if (o_open) begin
-      ent_tenant_r[free_entry[WR_ENTRY_W-1:0]] <= i_offer_tenant;
+      ent_tenant_r[free_entry[WR_ENTRY_W-1:0]] <= i_lane;
     end
-    if (close) begin
-      ent_slot_r[gather_entry_r]  <= gather_slot_r;
-      ent_addr_r[gather_entry_r]  <= gather_addr_r;
-      ent_beats_r[gather_entry_r] <= (append && !same_beat) ? gather_beats_r + 1'b1 :
-                                                              gather_beats_r;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (close[t]) begin
+        ent_slot_r[gather_entry_r[t]]  <= gather_slot_r[t];
+        ent_addr_r[gather_entry_r[t]]  <= gather_addr_r[t];
+        ent_beats_r[gather_entry_r[t]] <= gather_beats_r[t];
+      end
     end
   end
 
-  assign o_idle = !gather_valid_r && (ent_count_r == '0);
+  assign o_idle = (gather_valid_r == '0) && (ent_count_r == '0);
 
   // Assertions
   logic [COUNT_W-1:0] shared_used;
@@ -464,8 +554,18 @@ module imc_hot_wr_burst
       o_mem_wr_valid[t] |-> ent_tenant_r[req_entry_r[t]] == TENANT_W'(t) &&
           ent_state_r[req_entry_r[t]] == ENT_CLOSED);
     a_closed_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) close[t] |-> closed_ready[t]);
+    a_gather_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close && gather_tenant_r == TENANT_W'(t) |-> closed_ready[t]);
+      gather_valid_r[t] |-> ent_state_r[gather_entry_r[t]] == ENT_GATHER &&
+          ent_tenant_r[gather_entry_r[t]] == TENANT_W'(t));
+    a_gather_beats :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gather_valid_r[t] |-> gather_beats_r[t] != '0 &&
+          gather_beats_r[t] <= BEAT_CNT_W'(MAX_WR_BEATS));
+    a_fits_appends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_offer && offer_here[t] && !i_offer_exc && head_fits[t] |-> can_append);
   end
 
   a_one_grant :
@@ -480,7 +580,7 @@ module imc_hot_wr_burst
     ram_rd_en |-> ent_state_r[order_entry] == ENT_GRANTED);
   a_open_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_open |-> free_entry[WR_ENTRY_W] && o_open_room[i_offer_tenant]);
+    o_open |-> free_entry[WR_ENTRY_W] && o_open_room[i_lane]);
   a_skid_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ahead_valid_r && !out_free |-> !skid_valid_r);

@@ -1,8 +1,8 @@
 // Write sequencer. One request at a time reads its lines from the write buffer into a
 // small pool of line entries, one line per cycle. A line with a full mask, or one whose
 // old contents are zero, is ready at once. Any other partial line asks for its old line,
-// which comes back decoded and is merged under the byte mask. Ready lines are encoded in
-// order of readiness, against per-tenant credits for the commit store behind the encoder.
+// which comes back decoded and is merged under the byte mask. Ready lines are encoded oldest
+// first, against per-tenant credits for the commit store behind the encoder.
 // Every tenant keeps one pool entry and one credit of its own, so a tenant whose lines stop
 // at the commit stage never holds all of them. A request steps aside for other tenants'
 // requests once it has waited for an entry for a while, or at once while its tenant's
@@ -122,11 +122,22 @@ module imc_hot_wr_seq
     end
   end
 
-  // First ready line whose tenant may take a commit credit
+  // Oldest ready line whose tenant may take a commit credit
+  // Lines are picked in the order they were read from the write buffer, because the commit
+  // stage gathers a tenant's slot writes only while they arrive in address order. Each entry
+  // keeps a mask of the entries in use that are older than it.
+  logic [NUM_LINE_ENTRIES-1:0][NUM_LINE_ENTRIES-1:0] older_r;
+  logic [NUM_LINE_ENTRIES-1:0]                       in_use;
+  logic [NUM_LINE_ENTRIES-1:0]                       candidate;
+
   always_comb begin
+    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+      in_use[e]    = (le_state_r[e] != LE_FREE);
+      candidate[e] = (le_state_r[e] == LE_READY) && can_take[le_tenant_r[e]];
+    end
     ready_entry = '0;
-    for (int e = NUM_LINE_ENTRIES - 1; e >= 0; e--) begin
-      if (le_state_r[e] == LE_READY && can_take[le_tenant_r[e]]) begin
+    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+      if (candidate[e] && ((older_r[e] & candidate) == '0)) begin
         ready_entry = {1'b1, LE_W'(e)};
       end
     end
@@ -435,6 +446,22 @@ module imc_hot_wr_seq
     end
   end
 
+  // Entry age
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+        if (issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
+          older_r[e] <= in_use;
+        end
+        if (pick) begin
+          older_r[e][pick_entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Entry state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -551,6 +578,17 @@ module imc_hot_wr_seq
     o_rmw_valid |-> !i_rmw_busy[rmw_tenant_r]);
   a_step_aside_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && suspend));
+  for (genvar e = 0; e < NUM_LINE_ENTRIES; e++) begin : g_age
+    for (genvar o = e + 1; o < NUM_LINE_ENTRIES; o++) begin : g_pair
+      a_age_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        in_use[e] && in_use[o] |-> older_r[e][o] != older_r[o][e]);
+    end
+    a_age_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (older_r[e] & ~in_use) == '0 && !older_r[e][e]);
+  end
+
   a_grant_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arb_valid |-> arb_grant[arb_slot]);
 

@@ -460,6 +460,10 @@ module tb_hot;
   b_job_t b_jobs[$];
   int wr_bursts = 0;
   int wr_beats = 0;
+  int wr_bursts_tenant[4] = '{0, 0, 0, 0};
+  int wr_short_tenant[4] = '{0, 0, 0, 0};
+  // W ready in percent of cycles, or the address channel's figure when negative
+  int wdata_pct = -1;
   bit wr_hold = 0;
 
   // W beats must follow the order of the write grants, which wr_jobs keeps. A beat that
@@ -467,7 +471,7 @@ module tb_hot;
   always @(posedge clk) begin
     mem_wr_ready <= ($urandom_range(0, 99) < ready_pct && !wr_hold) ?
         pick_path(mem_wr_valid & ~(mem_wr_valid & mem_wr_ready) & ~wr_refuse) : '0;
-    mem_wdata_ready <= ($urandom_range(0, 99) < ready_pct);
+    mem_wdata_ready <= ($urandom_range(0, 99) < (wdata_pct < 0 ? ready_pct : wdata_pct));
   end
 
   always @(posedge clk) begin
@@ -484,6 +488,8 @@ module tb_hot;
         if (j.beats > 4) fail("write burst over four beats");
         wr_jobs.push_back(j);
         wr_bursts++;
+        wr_bursts_tenant[t]++;
+        if (j.beats < 4) wr_short_tenant[t]++;
       end
     end
     if (rst_n && mem_wdata_valid && mem_wdata_ready) begin
@@ -1257,6 +1263,56 @@ module tb_hot;
                      wr_bursts - bursts_before));
   endtask
 
+  // All four tenants write 16 full lines to 64 B slot pages at once, twice, behind a port
+  // that takes an address in about one cycle of eight and write data in every cycle. The
+  // commit stage takes the tenants' lines in turn, and every 16-line write must still leave
+  // as four bursts of four beats.
+  task automatic gather_tenants_test();
+    automatic int saved_ready = ready_pct;
+    automatic int sent[4] = '{0, 0, 0, 0};
+    automatic int bursts_before[4];
+    automatic int short_before[4];
+    wait_idle();
+    for (int t = 0; t < 4; t++) begin
+      bursts_before[t] = wr_bursts_tenant[t];
+      short_before[t]  = wr_short_tenant[t];
+    end
+    ready_pct = 12;
+    wdata_pct = 100;
+    for (int round = 0; round < 2; round++) begin
+      for (int t = 0; t < 4; t++) begin
+        automatic int hpn = t + 4 * (round + 1);
+        automatic bit ok = 0;
+        automatic int tries = 0;
+        if (entries[hpn].layout.hot.slot_size != SLOT_64) begin
+          fail($sformatf("gather tenants: page %0d not laid out in 64 B slots", hpn));
+          continue;
+        end
+        while (!ok && tries < 100) begin
+          submit(hpn, 1, 16 * round, 16 * round + 15, 0, 6, 0, ok);
+          if (!ok) @(posedge clk);
+          tries++;
+        end
+        if (ok) sent[t]++;
+      end
+    end
+    wait_idle();
+    ready_pct = saved_ready;
+    wdata_pct = -1;
+    $display("gather tenants: bursts per tenant %0d/%0d/%0d/%0d for %0d/%0d/%0d/%0d writes of 16 lines, %0d/%0d/%0d/%0d under four beats",
+             wr_bursts_tenant[0] - bursts_before[0], wr_bursts_tenant[1] - bursts_before[1],
+             wr_bursts_tenant[2] - bursts_before[2], wr_bursts_tenant[3] - bursts_before[3],
+             sent[0], sent[1], sent[2], sent[3], wr_short_tenant[0] - short_before[0],
+             wr_short_tenant[1] - short_before[1], wr_short_tenant[2] - short_before[2],
+             wr_short_tenant[3] - short_before[3]);
+    for (int t = 0; t < 4; t++) begin
+      if (sent[t] != 2) fail($sformatf("gather tenants: tenant %0d sent %0d writes", t, sent[t]));
+      check_case("gather_tenants", wr_bursts_tenant[t] - bursts_before[t] == 4 * sent[t],
+                 $sformatf("gather tenants: tenant %0d wrote %0d lines in %0d bursts, want %0d",
+                           t, 16 * sent[t], wr_bursts_tenant[t] - bursts_before[t], 4 * sent[t]));
+    end
+  endtask
+
   // Idle read latency, split at the unit's ports
   bit measure = 0;
   longint t_req, t_ar, t_r, t_rbuf, t_done;
@@ -1823,6 +1879,7 @@ module tb_hot;
     // Per-tenant paths
     step_aside_test();
     raw_pages();
+    gather_tenants_test();
     hol_test();
     reserve_test();
     zero_starve_test();
