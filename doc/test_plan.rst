@@ -1046,9 +1046,9 @@ ARREADY always high and one request per tenant in flight, and the check failed a
 with R at 0.786 beats per cycle and no address wait.
 
 In the mixed load the write address channel limits the port. A 16-line host write reaches the
-port as several short bursts (3,989 write bursts for 327 host writes in the run below), so
-AWVALID waits in 88 % of the cycles while ARVALID waits in 8 % and the R and W channels each
-carry about 0.16 beats per cycle. The tenants therefore do not saturate both channels, as the
+port as four bursts of four beats (3,769 write bursts for 921 host writes in the run below), and
+AWVALID waits in 88 % of the cycles while ARVALID waits in 22 % and the R and W channels each
+carry about 0.48 beats per cycle. The tenants therefore do not saturate both channels, as the
 specification's example of the shares assumes. Each tenant's reads follow its writes, because
 it has only ten requests in flight, so we expect the weighted shares of all beats here as well.
 
@@ -1058,15 +1058,19 @@ Results of the four tests (seed 1, simulator, ``make test-top`` with these names
 Test                  Tenant 0  Tenant 1  Tenant 2  Tenant 3  Beats    Address wait
 ===================== ========= ========= ========= ========= ======== ==================
 weighted_reads        10.03 %   19.98 %   30.64 %   39.34 %   12,810   AR 96.9 %
-weighted_mixed        25.16 %   23.60 %   25.63 %   25.60 %   6,308    AR 5.7 %, AW 87.9 %
+weighted_mixed        22.41 %   25.98 %   25.52 %   26.08 %   24,765   AR 22.3 %, AW 87.7 %
 weighted_equal        25.00 %   25.21 %   25.08 %   24.71 %   12,886   AR 96.9 %
-weighted_equal_mixed  26.29 %   24.71 %   24.15 %   24.85 %   6,359    AR 5.7 %, AW 87.8 %
+weighted_equal_mixed  24.66 %   24.80 %   25.24 %   25.30 %   24,658   AR 21.6 %, AW 87.9 %
 ===================== ========= ========= ========= ========= ======== ==================
 
-weighted_mixed fails and is listed in ``dv/tests/known_issues.txt``. Its 255 host writes of 16
-full lines reach the port as about 3,900 write bursts of 1.3 beats, so the port runs out of AW
-handshakes long before any tenant runs out of deficit, and the weights, which count beats, hold
-no tenant back. An earlier form of the load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
+weighted_mixed fails and is listed in ``dv/tests/known_issues.txt``. Its writes now reach the
+port in bursts of about 3.9 beats, but in a probe run each tenant's hot write path was valid in
+only about half of the cycles, so the turn tenant often has no write ready when AWREADY comes
+and the others take the handshake. The write sequencer works on one request at a time, and in
+most of the cycles in which a tenant's path was empty it was working on another tenant's
+request.
+
+An earlier form of the load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
 21.86 to 28.16 %, because requests on one page and a mix that differs by tenant stall the tenants
 unevenly.
 
