@@ -75,7 +75,8 @@ module imc_formal_memport_shell
   logic [NUM_TENANTS-1:0] allow;
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
-  logic [TENANT_W-1:0] borrow_turn;
+  logic [TENANT_W-1:0] rd_borrow_turn;
+  logic [TENANT_W-1:0] wr_borrow_turn;
   logic [NUM_MEM_RD_SRC-1:0] rd_grant;
   logic [NUM_MEM_WR_SRC-1:0] wr_grant;
   logic [MEM_RD_SRC_W-1:0] rd_grant_src;
@@ -150,7 +151,7 @@ module imc_formal_memport_shell
       .i_allow         (allow),
       .i_borrow        (borrow),
       .i_turn          (turn),
-      .i_borrow_turn   (borrow_turn),
+      .i_borrow_turn   (rd_borrow_turn),
       .i_bg_first      (bg_first),
       .i_served        (rd_served),
       .i_fg_hold       (fg_hold),
@@ -190,7 +191,7 @@ module imc_formal_memport_shell
       .i_allow         (allow),
       .i_borrow        (borrow),
       .i_turn          (turn),
-      .i_borrow_turn   (borrow_turn),
+      .i_borrow_turn   (wr_borrow_turn),
       .i_bg_first      (bg_first),
       .i_served        (wr_served),
       .i_fg_hold       (fg_hold),
@@ -243,7 +244,8 @@ module imc_formal_memport_shell
       .o_allow    (allow),
       .o_borrow   (borrow),
       .o_turn     (turn),
-      .o_borrow_turn(borrow_turn),
+      .o_rd_borrow_turn(rd_borrow_turn),
+      .o_wr_borrow_turn(wr_borrow_turn),
       .o_bg_first (bg_first),
       .o_rd_served(rd_served),
       .o_wr_served(wr_served)

@@ -104,7 +104,8 @@ module imc_memport
   logic [NUM_TENANTS-1:0] allow;
   logic [NUM_TENANTS-1:0] borrow;
   logic [TENANT_W-1:0] turn;
-  logic [TENANT_W-1:0] borrow_turn;
+  logic [TENANT_W-1:0] rd_borrow_turn;
+  logic [TENANT_W-1:0] wr_borrow_turn;
   logic [BG_USED_W-1:0] bg_rd_room;
   logic [BG_USED_W-1:0] bg_wr_room;
   logic [BG_USED_W-1:0] bg_room_all;
@@ -207,7 +208,7 @@ module imc_memport
     .i_allow         (allow),
     .i_borrow        (borrow),
     .i_turn          (turn),
-    .i_borrow_turn   (borrow_turn),
+    .i_borrow_turn   (rd_borrow_turn),
     .i_bg_first      (bg_first),
     .i_served        (rd_served),
     .i_fg_hold       (fg_hold),
@@ -247,7 +248,7 @@ module imc_memport
     .i_allow         (allow),
     .i_borrow        (borrow),
     .i_turn          (turn),
-    .i_borrow_turn   (borrow_turn),
+    .i_borrow_turn   (wr_borrow_turn),
     .i_bg_first      (bg_first),
     .i_served        (wr_served),
     .i_fg_hold       (fg_hold),
@@ -299,7 +300,8 @@ module imc_memport
     .o_allow    (allow),
     .o_borrow   (borrow),
     .o_turn     (turn),
-    .o_borrow_turn(borrow_turn),
+    .o_rd_borrow_turn(rd_borrow_turn),
+    .o_wr_borrow_turn(wr_borrow_turn),
     .o_bg_first (bg_first),
     .o_rd_served(rd_served),
     .o_wr_served(wr_served)

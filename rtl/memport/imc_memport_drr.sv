@@ -1,8 +1,9 @@
 // Deficit round robin over tenants, shared by the read and write channels. The turn
 // tenant is refilled with its quantum when the turn arrives and keeps the turn while
-// its deficit is above zero and it has a request pending or a burst in flight. A channel
-// that no tenant with deficit left can use goes to a tenant that borrows against its next
-// turns, down to DEBT_MAX, and the borrowers take turns among themselves. Charges are applied
+// its deficit is above zero and it has a request pending or a burst in flight. Every deficit
+// is held to its tenant's current quantum. A channel that no tenant with deficit left can use
+// goes to a tenant that borrows against its next turns, down to DEBT_MAX, and the borrowers
+// of each channel take turns from that channel's own pointer. Charges are applied
 // one cycle after the grant, so a tenant can overdraw by a few bursts, and every debt
 // is carried into the tenant's next turn. The same registered grants count each tenant's
 // foreground grant cycles while it has background waiting, give its background one grant
@@ -43,7 +44,8 @@ module imc_memport_drr
   output logic [NUM_TENANTS-1:0] o_allow,
   output logic [NUM_TENANTS-1:0] o_borrow,
   output logic [TENANT_W-1:0]    o_turn,
-  output logic [TENANT_W-1:0]    o_borrow_turn,
+  output logic [TENANT_W-1:0]    o_rd_borrow_turn,
+  output logic [TENANT_W-1:0]    o_wr_borrow_turn,
 
   output logic [NUM_TENANTS-1:0]                     o_bg_first,
   output logic [NUM_TENANTS-1:0][NUM_MEM_RD_SRC-1:0] o_rd_served,
@@ -80,7 +82,9 @@ module imc_memport_drr
   logic [NUM_TENANTS-1:0] bg_cycle;
   logic [NUM_TENANTS-1:0][FLIGHT_W-1:0] flight_r;
   logic [NUM_TENANTS-1:0] busy;
-  logic [TENANT_W-1:0] borrow_turn_r;
+  logic [TENANT_W-1:0] rd_borrow_turn_r;
+  logic [TENANT_W-1:0] wr_borrow_turn_r;
+  deficit_t [NUM_TENANTS-1:0] quantum_beats;
 
   // Charge register
   always_ff @(posedge i_clk) begin
@@ -131,15 +135,15 @@ module imc_memport_drr
   end
 
   // Deficit update
+  // The cap applies in every cycle, not only at the refill, so a weight written lower also
+  // lowers a credit kept from an earlier turn. It acts on the registered deficit and charges,
+  // off the grant path.
   always_comb begin
     for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
       deficit_t value;
-      deficit_t quantum_value;
-      deficit_t refilled;
+      quantum_beats[tenant] = deficit_t'(
+          {1'b0, (i_weight[tenant] == '0) ? WEIGHT_W'(1) : i_weight[tenant]}) <<< QUANTUM_UNIT_LOG2;
       value = deficit_r[tenant];
-      refilled = '0;
-      quantum_value = deficit_t'({1'b0, (i_weight[tenant] == '0) ? WEIGHT_W'(1) : i_weight[tenant]})
-          <<< QUANTUM_UNIT_LOG2;
       if (rd_charge_r && rd_tenant_r == TENANT_W'(tenant)) begin
         value = value - deficit_t'({1'b0, rd_beats_r});
       end
@@ -147,10 +151,9 @@ module imc_memport_drr
         value = value - deficit_t'({1'b0, wr_beats_r});
       end
       if (refill_r && turn_r == TENANT_W'(tenant)) begin
-        refilled = value + quantum_value;
-        value = (refilled > quantum_value) ? quantum_value : refilled;
+        value = value + quantum_beats[tenant];
       end
-      deficit_nxt[tenant] = value;
+      deficit_nxt[tenant] = (value > quantum_beats[tenant]) ? quantum_beats[tenant] : value;
     end
   end
 
@@ -194,16 +197,21 @@ module imc_memport_drr
   end
 
   // Borrowers' order
-  // Borrowers take turns among themselves from their own pointer, which moves past every
-  // tenant granted without credit. Ordered from the turn, the tenant after the turn tenant would
-  // take nearly every borrowed grant, and its debt would swing by the whole limit.
+  // Each channel has its own borrow pointer, which moves past the tenant that channel granted
+  // without credit. Ordered from the turn, the tenant after the turn tenant would take nearly
+  // every borrowed grant. With one pointer for both channels, a tenant that borrows on one
+  // channel in every cycle would keep resetting the other channel's order.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      borrow_turn_r <= '0;
-    end else if (rd_charge_r && !positive[rd_tenant_r]) begin
-      borrow_turn_r <= rd_tenant_r + 1'b1;
-    end else if (wr_charge_r && !positive[wr_tenant_r]) begin
-      borrow_turn_r <= wr_tenant_r + 1'b1;
+      rd_borrow_turn_r <= '0;
+      wr_borrow_turn_r <= '0;
+    end else begin
+      if (rd_charge_r && !positive[rd_tenant_r]) begin
+        rd_borrow_turn_r <= rd_tenant_r + 1'b1;
+      end
+      if (wr_charge_r && !positive[wr_tenant_r]) begin
+        wr_borrow_turn_r <= wr_tenant_r + 1'b1;
+      end
     end
   end
 
@@ -265,13 +273,17 @@ module imc_memport_drr
   assign o_allow = positive;
   assign o_borrow = can_borrow;
   assign o_turn  = turn_r;
-  assign o_borrow_turn = borrow_turn_r;
+  assign o_rd_borrow_turn = rd_borrow_turn_r;
+  assign o_wr_borrow_turn = wr_borrow_turn_r;
 
   // Assertions
   for (genvar tenant = 0; tenant < NUM_TENANTS; tenant++) begin : g_assert
     a_deficit_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       deficit_r[tenant] > -deficit_t'(2048) && deficit_r[tenant] < deficit_t'(1024));
+    a_deficit_within_quantum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deficit_r[tenant] <= $past(quantum_beats[tenant]));
     a_flight_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flight_r[tenant] >= FLIGHT_W'(i_rd_done && i_rd_done_tenant == TENANT_W'(tenant)) +
