@@ -133,6 +133,7 @@ module tb_memport;
   int cfg_bg_pct[NUM_SRC];
   int cfg_len_max[NUM_SRC];
   int cfg_len_min[NUM_SRC];
+  int cfg_rd_flight_max[NUM_SRC]; // most reads granted and not yet complete, 0 for no limit
   int cfg_long_pct;              // chance of a longest (16-beat) foreground burst
   int cfg_err_pct;
   int cfg_ready_pct;             // AR, AW and W ready chance at the slave
@@ -247,7 +248,8 @@ module tb_memport;
           track.err = rd_req[src].addr[DRAM_ADDR_W-1];
           rd_out[src][int'(rd_req[src].ctx)] = track;
         end
-        if ((!rd_valid[src] || rd_ready[src]) && traffic_on && chance(cfg_rd_pct[src]) != 0) begin
+        if ((!rd_valid[src] || rd_ready[src]) && traffic_on && chance(cfg_rd_pct[src]) != 0 &&
+            (cfg_rd_flight_max[src] == 0 || rd_out[src].num() < cfg_rd_flight_max[src])) begin
           rd_req[src] <= make_req(src, next_ctx[src]);
           rd_valid[src] <= 1'b1;
           next_ctx[src] = next_ctx[src] + 1'b1;
@@ -591,6 +593,22 @@ module tb_memport;
     end
   end
 
+  // No deficit above one quantum of the weight it was computed from
+  // Sampled at the falling edge, away from the phases' weight writes at the rising edge.
+  logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weight_before;
+  int clamp_checked = 0;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        if (longint'(dut.u_drr.deficit_r[tenant]) > quantum_of(weight_before[tenant]))
+          fail($sformatf("tenant %0d deficit %0d above its quantum %0d", tenant,
+                         int'(dut.u_drr.deficit_r[tenant]), quantum_of(weight_before[tenant])));
+      end
+      clamp_checked++;
+    end
+    weight_before = weight;
+  end
+
   // Coverage of the arbiter's rarer moves
   int starved_advances = 0;
   int borrow_grants = 0;
@@ -848,6 +866,7 @@ module tb_memport;
       cfg_bg_pct[src] = 0;
       cfg_len_max[src] = 4;
       cfg_len_min[src] = 1;
+      cfg_rd_flight_max[src] = 0;
     end
     for (int src = 0; src < NUM_SRC; src++) begin
       cfg_wr_len_max[src] = 0;
@@ -1377,6 +1396,90 @@ module tb_memport;
       fail("hot paths: hot W bursts of several tenants did not interleave with other units' writes");
   endtask
 
+  // Every tenant keeps at most four 16-beat reads in flight, as the hot unit's read buffer
+  // allows, and the R channel is the bottleneck, so the reads wait in flight and not at the
+  // port. The shares then follow what each tenant keeps in flight, not its weight.
+  task automatic phase_flight(int cycles);
+    longint total;
+    quiet_all();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      hot_traffic(tenant, 100, 0, 16, 16);
+      cfg_rd_flight_max[SRC_HOT_RD+tenant] = 4;
+    end
+    cfg_lat_min = 30;
+    cfg_lat_max = 60;
+    weight = {4'd4, 4'd3, 4'd2, 4'd1};
+    bg_share = 13'd256;
+    traffic_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    clear_measure();
+    measure_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    measure_on = 1'b0;
+    drain("flight");
+    total = 0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) total += port_rd_beats[tenant];
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      real share;
+      share = 100.0 * real'(port_rd_beats[tenant]) / real'(total);
+      $display("flight: tenant %0d weight %0d beats %0d share %0.2f%% expected 25.00%%", tenant,
+               weight[tenant], port_rd_beats[tenant], share);
+      if (share < 22.0 || share > 28.0)
+        fail($sformatf("flight: tenant %0d share %0.2f%% outside 25%% +- 3", tenant, share));
+    end
+    $display("flight: %0d R beats in %0d cycles", total, cycles);
+    if (real'(total) < 0.95 * real'(cycles))
+      fail($sformatf("flight: only %0d R beats in %0d cycles, so R was not the bottleneck", total,
+                     cycles));
+  endtask
+
+  // Tenant 0 leaves its turn with credit left at weight 15, and its weight is then written
+  // down to 1. The credit must drop to the new quantum at once.
+  task automatic phase_clamp(int cycles);
+    int waited;
+    int kept;
+    quiet_all();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) hot_traffic(tenant, 100, 100, 1, 8);
+    weight = {4'd1, 4'd1, 4'd1, 4'd15};
+    bg_share = 13'd256;
+    traffic_on = 1'b1;
+    repeat (500) @(posedge clk);
+
+    // stop tenant 0 in its turn
+    waited = 0;
+    while (!(dut.u_drr.turn_r == 0 && int'(dut.u_drr.deficit_r[0]) > 2 * 64) &&
+           waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 20_000) fail("clamp: tenant 0 never held the turn with credit above 128");
+    hot_traffic(0, 0, 0, 1, 8);
+    waited = 0;
+    while ((rd_valid[SRC_HOT_RD] || wr_valid[SRC_HOT_WR] || rd_out[SRC_HOT_RD].num() != 0 ||
+            wr_out[SRC_HOT_WR].num() != 0 || dut.u_drr.turn_r == 0) && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 20_000) fail("clamp: tenant 0 did not go quiet and lose the turn");
+    kept = int'(dut.u_drr.deficit_r[0]);
+    $display("clamp: tenant 0 left its turn with %0d beats of credit", kept);
+    if (kept <= 64) fail("clamp: tenant 0 kept no credit above 64, so the clamp was not exercised");
+
+    // write the weight down
+    weight[0] = 4'd1;
+    repeat (2) @(posedge clk);
+    if (int'(dut.u_drr.deficit_r[0]) > 64)
+      fail($sformatf("clamp: deficit %0d two cycles after the weight write, above 64",
+                     int'(dut.u_drr.deficit_r[0])));
+    else
+      $display("clamp: deficit %0d after the weight write", int'(dut.u_drr.deficit_r[0]));
+
+    // tenant 0 back with one-beat reads
+    hot_traffic(0, 100, 0, 1, 1);
+    repeat (cycles) @(posedge clk);
+    drain("clamp");
+  endtask
+
   task automatic phase_reset_mid(int cycles);
     quiet_all();
     weight = {4'd1, 4'd2, 4'd3, 4'd4};
@@ -1495,6 +1598,14 @@ module tb_memport;
       phase_hot_paths(20_000);
       do_reset(4);
     end
+    if (only == "all" || only == "flight") begin
+      phase_flight(20_000);
+      do_reset(4);
+    end
+    if (only == "all" || only == "clamp") begin
+      phase_clamp(2_000);
+      do_reset(4);
+    end
     if (only == "all" || only == "reset") begin
       phase_reset_mid(3_000);
     end
@@ -1510,6 +1621,7 @@ module tb_memport;
     // The blocked phase is the one that drives a tenant into the debt limit
     if ((only == "all" || only == "blocked") && debt_exact_cycles == 0)
       fail("no tenant reached the debt limit exactly, so its check did not run");
+    $display("clamp: deficits checked against their quantum in %0d cycles", clamp_checked);
     $display("idle: checked low in %0d cycles with a slot busy", idle_checked);
     $display("latency: %0d R beats and %0d grants to an empty AR queue checked at one cycle",
              r_to_requester_checked, grant_to_ar_checked);
