@@ -815,6 +815,14 @@ H                   Time in which the background limiter's window drains, 17 sub
 A grant cycle of tenant *t* is a cycle in which at least one request of *t* is granted at the
 memory port. It is a background grant cycle if one of those grants is background.
 
+**Shares.** The memory port divides its beats, reads and writes together, among the tenants in
+proportion to their weights (WEIGHT, where 0 counts as 1) while the tenants keep requests waiting
+at the port. Tenants that are limited by their own requests in flight rather than by the port get
+shares in proportion to what they keep in flight, not to their weights. For example, with weights
+1, 2, 3 and 4, reads only, four 16-line reads in flight per tenant and the DRAM's read data
+channel as the bottleneck, each tenant gets about 25 % of the beats. The bounds below hold in
+either case.
+
 **Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot of
 its class or a shared slot is free, a background request also fits the background share and finds no
 other path holding the claim (Background grants), and the AR or AW queue has room. While a request
@@ -835,7 +843,9 @@ the requesters that issue both classes hand them over on separate paths. The der
 
 BG_SHARE enters the grant bound only through readiness, because a background request that does not
 fit the share is not ready. N\ :sub:`t` therefore holds at every share. It is stated for weights
-that are not written during the wait.
+that are not written during the wait. A weight written before the wait caps every credit of its
+tenant at the new Q\ :sub:`t` in the next cycle, so N\ :sub:`t` of the new weights holds from then
+on.
 
 **Mapping-entry fills.** A lookup of tenant *t* that misses in the translation cache takes a miss
 register of *t* and reads its entry from the mapping table. Each tenant's fills have their own path

@@ -120,21 +120,30 @@ turn arrives at tenant t, we add its quantum (``max(weight, 1) * 64`` beats) to 
 capped at one quantum, so a tenant never banks more than one turn's worth. A granted request
 subtracts its ``len + 1`` beats from its tenant, whichever channel it uses. The turn moves on when
 the turn tenant's deficit is zero or below, or when it is no longer busy. A debt is kept, and so
-is a positive deficit, which the cap holds to one quantum.
+is a positive deficit. The cap of one quantum applies in every cycle, not only at the refill, so
+when software writes a weight lower, a credit kept from an earlier turn drops to the new quantum
+in the next cycle. For example, at weights 15, 1, 1, 1 tenant 0 can leave its turn with about 900
+beats of credit when its host stops. If WEIGHT0 is then written to 1, its deficit reads 64 in the
+cycle after the new weight reaches the port, so it no longer ranks ahead of every borrower for up
+to 900 beats. An assertion (``a_deficit_within_quantum``) checks that no deficit ever exceeds
+the quantum of the weight it was computed from.
 
 We count the bursts in flight because a unit refills a tenant's path only as its buffers come
 back. A tenant with 16-line reads has at most four of them past the ingress (its 64-line read
 buffer), so its path is empty for a while after its fourth grant even though its host keeps
-asking. Had the turn moved on and the deficit been dropped in that gap, every tenant would have
-received about four bursts per turn, whatever its weight.
+asking. Holding the turn through that gap keeps the tenant's credit while the requests it will
+send next are still on their way.
 
 Per channel, the issue stage picks one request among the candidates of its requesters:
 
 1. Tenants with a positive deficit come before tenants that borrow (below).
 2. Within that, tenants with credit are taken from the turn tenant on in round robin order, and
-   borrowers from the borrow pointer on. The borrow pointer moves past every tenant granted
-   without credit, so the borrowers take turns. Ordered from the turn, the tenant after the
-   turn tenant would take nearly every borrowed grant and carry the whole debt limit.
+   borrowers from the channel's borrow pointer on. Each channel has its own borrow pointer,
+   which moves past the tenant that channel granted without credit, so the borrowers of one
+   channel take turns. Ordered from the turn, the tenant after the turn tenant would take
+   nearly every borrowed grant and carry the whole debt limit. With one pointer for both
+   channels, a tenant that borrows reads in every cycle would keep moving the pointer past
+   itself, and the write channel's order would never reach the borrowers behind it.
 3. Within a tenant, foreground comes before background, except while the tenant's background
    turn is due (see `Background turn`_).
 4. Among a tenant's foreground requests, metadata before migration and data, then the lower
@@ -158,12 +167,27 @@ slots for about R + 8 cycles, so all of them together offer about 16 / (R + 8) b
 (0.22 at R = 64). With such traffic the port is not the bottleneck and every tenant gets what it
 asks for.
 
+The weights give their shares only while the tenants keep requests waiting at the port. Tenants
+that are limited by their own requests in flight get shares in proportion to what they keep in
+flight, not to their weights. Take weights 1, 2, 3 and 4, reads only, every tenant with four
+16-line reads in flight, and the DRAM's read data channel as the bottleneck, so a burst takes
+about 256 cycles to come back. Tenant 3 holds the turn with its four reads in flight and nothing
+pending, and tenant 0 borrows each of its returned bursts down to the debt limit. Its next
+returned burst makes it ready while it cannot borrow and tenant 3 has nothing ready, so the turn
+moves on, and it passes the other tenants in a few cycles each. Every tenant keeps four
+bursts in flight and gets about 25 % of the beats (the flight phase of ``tb_memport`` measures
+this). We keep the rule because a turn tenant that waits for its own returns must not stall the
+port. A tenant whose requests wait at the port because the AR or AW channel or the slots are the
+bottleneck gets its weighted share, as the drr and hot_paths phases show.
+
 The choice is made in two levels, so that eleven read requesters need no deeper logic than
 eight did. The per-tenant paths (the fill path and the hot read path of each tenant on the read
 channel, the hot write path of each tenant on the write channel) belong to one tenant each and
 carry foreground requests only. Between two of them rules 1 and 2 alone decide, and within one
 tenant the fill path comes first by rule 4. So the first level picks one per-tenant candidate in
-a fixed order of the tenants that depends only on flops: the positive-deficit flags and the turn.
+a fixed order of the tenants that depends only on flops: the positive-deficit flags, the turn and
+the channel's borrow pointer. Tenants in credit come first, from the turn on, and borrowers
+follow from the borrow pointer on.
 The second level is a tree of pairwise compares over that winner and the paths of ``SRC_XLAT``,
 ``SRC_ALLOC`` and ``SRC_MIGR``, which can carry requests of any tenant, so the tree has four
 leaves on either channel. Every rank is unique and the first level orders its paths as the full
@@ -171,7 +195,10 @@ rank does, so the result is the one a single tree over all paths would give.
 
 For example, with tenant 2 at its turn and tenants 0 and 3 also in credit, the first level looks
 at the per-tenant candidates in the order 2, 3, 0, 1. If tenant 2 has only a hot read and tenant 3
-a fill ready, tenant 2's hot read goes on to meet the shared paths' candidates in the tree.
+a fill ready, tenant 2's hot read goes on to meet the shared paths' candidates in the tree. With
+tenant 2 at its turn and alone in credit, tenants 0 and 1 borrowing, tenant 3 idle and the read
+borrow pointer at 1, the order is 2, 1, 0, so when tenant 2 has nothing ready, tenant 1's hot read goes on ahead of
+tenant 0's.
 
 Background turn
 ~~~~~~~~~~~~~~~
@@ -276,8 +303,8 @@ every other tenant *v* is refilled at most k\ :sub:`t` times, once per round.
 Second, every cycle before that grant is one of two kinds:
 
 * A cycle in which another tenant is granted. Tenant *v* enters the interval with at most
-  Q\ :sub:`v` (the refill cap), gains at most k\ :sub:`t` Q\ :sub:`v` and ends no lower than -575,
-  and every grant costs at least one beat. So there are at most
+  Q\ :sub:`v` (the cap, which holds in every cycle), gains at most k\ :sub:`t` Q\ :sub:`v` and
+  ends no lower than -575, and every grant costs at least one beat. So there are at most
   (k\ :sub:`t` + 1) Q\ :sub:`v` + 575 such cycles per other tenant.
 * A cycle without a grant to another tenant. While *t* may borrow or has credit it is a candidate,
   so some request is granted on its channel, and that is one of the cycles above. Otherwise the
@@ -306,6 +333,8 @@ of the wait, and the wait itself is bounded as above. Background requests of the
 are charged to their deficits like any other grant and are counted in the first kind of cycle.
 N\ :sub:`t` therefore holds at every share and has no term of its own for it. The weights are
 taken as constant during the wait. A weight written while *t* waits is not covered by the bound.
+A weight written before the wait reaches every deficit in the next cycle through the cap, so the
+bound of the new weights holds from then on.
 
 Each step of this derivation is a lemma of the grant proof (``formal.rst``, Grant bound), which
 proves the bound by induction at a small quantum, debt limit and burst for every setting of the
@@ -530,8 +559,22 @@ Reset
 
 Reset clears the slots, queues, deficits and limiter. During reset no READY is asserted towards
 the requesters or the DRAM controller, and nothing is issued. The DRAM controller is reset with
-the block, so nothing returns for the discarded slots. A request can be granted in the first
-cycle after reset, because every tenant may borrow until the first refill has been made.
+the block, so nothing returns for the discarded slots. The arbiter leaves reset in this state:
+
+============================== =============================================================
+State                          Value after reset
+============================== =============================================================
+Deficits                       0 for every tenant
+Turn                           Tenant 0, with its refill due in the first cycle
+Borrow pointers                Tenant 0 on both channels
+Bursts in flight               0 for every tenant
+Streak                         0 for every tenant, so ``bg_first`` is clear
+Served sets                    Empty
+============================== =============================================================
+
+A request can be granted in the first cycle after reset. No tenant has credit then, but a
+deficit of 0 is above the debt limit of -512 beats, so every tenant may borrow until its first
+refill.
 
 Read ceiling
 ------------
@@ -588,6 +631,12 @@ hot_paths     Only the hot paths of the four tenants saturate, with 16-beat read
               weights 1/2/3/4, while the other units' writes (1 to 4 beats) interleave on W. Each
               tenant's share of all beats must be within one point of 10/20/30/40 %, and hot W
               bursts of several tenants must alternate with other streams' bursts.
+flight        Weights 1/2/3/4, reads only, every tenant's hot read path with at most four 16-beat
+              reads in flight and the R channel as the bottleneck. Each tenant's share must be
+              within 3 points of 25 %, and R must carry at least 0.95 beats per cycle.
+clamp         Weights 15/1/1/1. Tenant 0 is stopped in its turn with more than 128 beats of
+              credit, and once it has lost the turn its weight is written to 1. Its deficit must
+              be at most 64 two cycles after the write.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
@@ -595,14 +644,16 @@ In every phase, each R beat must reach its requester in the next cycle, each rea
 while the AR queue is empty must be offered on AR in the next cycle, and no background request
 may be granted while a foreground request of its tenant is a candidate on the same channel, except
 while ``bg_first`` of the tenant is set (the random phase must meet that case at least once, and
-on the RTL before the rank change it failed 55 times). Every background request must be granted
+on the RTL before the rank change it failed 55 times). No deficit may exceed the quantum of the
+weight of the cycle before. Every background request must be granted
 within G\ :sub:`t` of the interface specification, computed from the phase's weights with R and
 W taken as the slave's longest latency plus 200 cycles, and no tenant may have more than K
 foreground grant cycles while one of its background requests stays ready.
 
 Two assertions in each issue stage guard the two-level choice in every phase.
 ``a_two_level_equal`` compares the granted path with a linear search for the lowest rank over all
-candidates, the rank rebuilt from the request fields, and ``a_path_tenant`` requires every request
+candidates, the rank rebuilt from the request fields with borrowers ordered from the channel's
+borrow pointer as in rule 2, and ``a_path_tenant`` requires every request
 on a per-tenant path to carry that path's tenant and no background flag.
 
 The hot_paths phase was also run on a copy of the testbench that sends every tenant's hot reads
@@ -610,48 +661,56 @@ and writes through one shared path in arrival order, as the hot unit did before 
 per tenant. There the tenants got 25.23, 25.23, 25.81 and 23.73 % at weights 1/2/3/4 (seed 1),
 and the phase failed.
 
-The three new phases were also run against copies of the RTL: with no claim ever given, the
+The stream and turn phases were also run against copies of the RTL: with no claim ever given, the
 stream phase granted one migration read in 40,000 cycles and failed, and with ``bg_first`` tied
 low, the turn phase failed on five foreground grant cycles of tenant 0 while its background was
-ready.
+ready. The clamp phase was run against a copy that caps the deficit only at the refill. Tenant 0
+kept 942 beats of credit after its weight was written to 1, and the phase failed.
 
-Results of ``make test-memport`` (seed 1, simulator), with the per-tenant hot paths. In the drr
-phase tenants 0 to 2 use the three shared paths and tenant 3 its hot paths.
+Results of ``make test-memport`` (seed 1, simulator), with the per-tenant hot paths, the turn
+kept while a tenant is busy and the deficit cap in every cycle. In the drr phase tenants 0 to 2
+use the three shared paths and tenant 3 its hot paths.
 
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
 =============================== ========== ========== ========== ==========
-Weights 1/2/3/4, reads          9.97 %     20.20 %    30.12 %    39.70 %
-Weights 2/0/5/1, reads+writes   22.17 %    11.16 %    55.56 %    11.11 %
-Weights 3/3/3/3, reads+writes   25.00 %    25.06 %    24.96 %    24.98 %
-Weights 1/2/3/4, hot paths      10.03 %    19.91 %    29.96 %    40.10 %
+Weights 1/2/3/4, reads          10.06 %    20.24 %    29.93 %    39.76 %
+Weights 2/0/5/1, reads+writes   22.33 %    11.18 %    55.37 %    11.11 %
+Weights 3/3/3/3, reads+writes   25.13 %    24.99 %    24.93 %    24.95 %
+Weights 1/2/3/4, hot paths      9.96 %     19.94 %    30.15 %    39.95 %
+Weights 1/2/3/4, in flight      24.70 %    25.22 %    25.06 %    25.02 %
 =============================== ========== ========== ========== ==========
 
 Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
-read-only case and 40,000 (both channels full) in the others. In the hot_paths case 1,153 hot
-write bursts crossed W, the stream changed 1,109 times and the hot tenant 240 times. In the
-background phase the busiest 4,096-cycle window carried exactly the share (128 of 128, and 16 of
-16), and background traffic used 1,117 beats in 40,000 cycles at a share of 128. In the reserve
-phase 416 metadata reads were issued while all 44 shared slots were busy, and no metadata read
-waited more than 44 cycles. In the blocked phase tenants 1 to 3 carried 3,323, 6,650 and 9,980
-beats in 20,000 cycles, and the blocked tenant 47. In the bg_rate phase 2,000 background reads and
-2,000 background writes were admitted in 2,000 cycles. The latency checks covered 354,068 R beats
-and 65,436 grants to an empty AR queue.
+two read-only cases, 39,998 at weights 2/0/5/1 and 40,000 (both channels full) in the others.
+The last row is the in-flight-limited case of `Tenant arbitration`_, where the shares follow
+the four bursts that each tenant keeps in flight and not the weights. In the hot_paths case
+1,157 hot write bursts crossed W, the stream changed 1,120 times and the hot tenant 257 times. In
+the background phase the busiest 4,096-cycle window carried exactly the share (128 of 128, and 16
+of 16), and background traffic used 1,118 beats in 40,000 cycles at a share of 128. In the
+reserve phase 433 metadata reads were issued while all 44 shared slots were busy, and no metadata
+read waited more than 53 cycles. In the blocked phase tenants 1 to 3 carried 3,415, 6,494 and
+10,039 beats in 20,000 cycles, and the blocked tenant 52. In the bg_rate phase 2,000 background
+reads and 2,000 background writes were admitted in 2,000 cycles. In the clamp phase tenant 0 left
+its turn with 923 beats of credit, and its deficit read 64 after the weight write. Across all
+phases the turn moved past a tenant with nothing ready 2,317 times, 15,663 read grants were
+borrowed, and the deficits were checked against their quanta in 440,719 cycles. The latency
+checks covered 379,163 R beats and 67,512 grants to an empty AR queue.
 
 The background waits, from a request's valid to its grant:
 
 =============================== ========== ============ =========== ========================
 Phase and weights               Grants     Mean wait    Longest     Bound checked
 =============================== ========== ============ =========== ========================
-turn, 1/1/1/1 (tenant 0)        292        118.6        1,404       18,601 ((K + 1) N + 1)
-turn, 1/15/15/15 (tenant 0)     296        117.0        1,915       153,001 ((K + 1) N + 1)
-stream, 1/1/1/1 (tenant 0)      14         6,527.0      8,707       134,571 (G)
-all_bg, 1/1/1/1 (all tenants)   17         12,703.1 to  22,271      134,771 (G)
-                                           19,114.0
+turn, 1/1/1/1 (tenant 0)        290        117.1        1,851       18,601 ((K + 1) N + 1)
+turn, 1/15/15/15 (tenant 0)     290        118.2        1,548       153,001 ((K + 1) N + 1)
+stream, 1/1/1/1 (tenant 0)      12         7,615.0      8,703       134,571 (G)
+all_bg, 1/1/1/1 (all tenants)   22         9,168.5 to   17,663      134,771 (G)
+                                           14,676.3
 =============================== ========== ============ =========== ========================
 
-In the stream phase 6 of the 14 background grants were 16-beat migration reads, about one per 4,352
-cycles of drain at the share of 16. Across all phases 690 background requests were granted in their
+In the stream phase 6 of the 12 background grants were 16-beat migration reads, about one per 4,352
+cycles of drain at the share of 16. Across all phases 710 background requests were granted in their
 tenant's turn, and no tenant had more than 4 foreground grant cycles while one of its background
 requests stayed ready. The longest waits are those of the smallest share, where each 16-beat burst
 waits for the window to drain.
@@ -661,40 +720,47 @@ Timing
 
 ``make synth-unit UNIT=memport`` synthesizes the unit at the slow corner with the 3,125 ps clock
 and a third of the cycle taken at every port. It was run with the eleven read and seven write
-paths and the two-level choice, at 3 threads (27,886 cells, 5,823 registers), once with the
-target's default derate of 10 % on register-to-register paths while the netlist is built and once
-with ``SYNTH_DERATE=0``:
+paths, the two-level choice, the deficit cap in every cycle and a borrow pointer per channel, at
+3 threads (28,009 cells, 5,856 registers), once with the target's default derate of 10 % on
+register-to-register paths while the netlist is built and once with ``SYNTH_DERATE=0``:
 
 ====================================================== ================= ==================
 Figure                                                 Derate 10 %       No derate
 ====================================================== ================= ==================
-Worst setup slack, wires estimated by fan-out          +241.7 ps         -61.5 ps
-Failing endpoints                                      0 of 7,118        25 of 7,118
-Worst setup slack, without wires                       +417.0 ps         +196.0 ps
-Estimate with layout wires, clock tree and buffers     -8 ps (not met)   +17 ps
+Worst setup slack, wires estimated by fan-out          +249.5 ps         +14.6 ps
+Failing endpoints                                      0 of 7,151        0 of 7,151
+Worst setup slack, without wires                       +398.7 ps         +212.3 ps
+Estimate with layout wires, clock tree and buffers     +2 ps             +18 ps
 ====================================================== ================= ==================
 
 The derate makes synthesis work harder on the long paths, so the netlist built without it is
-slower (26,735 cells). The longest paths of both runs run from a read request input through the
-candidate checks and the choice to the charge registers of the deficits and the limiter (for
-example ``i_rd[84]`` to ``u_drr.rd_beats_r[7]``), and next from a write request input through
-the choice to the write slot table and the write pool (``i_wr[217]`` to
-``u_wr_path.slot_r[10][4]``, +253.6 ps with the derate). The first level of the choice needs only
-the tenant order, which comes from flops, and the candidate bits of the per-tenant paths, so the
-tree over the remaining four leaves is one compare level shorter than the old tree over eight.
-The slot tables are still written at the grant edge.
+slower (26,968 cells). With the derate the longest paths run from a read request input through
+the candidate checks and the choice to the charge registers of the deficits and the limiter (for
+example ``i_rd[599]`` to ``u_drr.rd_beats_r[7]``), and next from a write request input through
+the choice to the write slot table (``i_wr[343]`` to ``u_wr_path.slot_r[3][18]``, +257.7 ps).
+Without the derate the longest run from a read request input to the read slot table
+(``i_rd[210]`` to ``u_rd_route.slot_r[44][27]``). The first level of the choice needs only the
+tenant order, which comes from flops, and the candidate bits of the per-tenant paths, so the tree
+over the remaining four leaves is one compare level shorter than the old tree over eight. The
+deficit cap compares the registered deficit after the registered charges, so it adds nothing to
+the grant path. The slot tables are still written at the grant edge.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
-  borrowed, and prints both. Only the blocked phase checks the outcome of those moves.
+  borrowed, and prints both. Only the blocked and flight phases check the outcome of those moves.
+* No phase checks the order of the borrowers on each channel directly. ``a_two_level_equal``
+  checks the rank built from each channel's pointer in every phase, but no phase has two
+  tenants borrowing on one channel while a third borrows on the other in every cycle.
+* The grant proof keeps the weights constant (``anyconst``), so a weight written before the wait
+  is checked in simulation only, by the clamp phase and the per-cycle deficit check.
 * The grant proof covers N\ :sub:`t` and (K + 1) N\ :sub:`t` + 1 with the turn, the served set
   and free claims (``formal.rst``, Grant bound). The claims of the limiter and G\ :sub:`t` are
   checked in simulation only. The second harness for the claims has not been written.
-* The layout estimate of the unit misses by 8 ps with the default derate, and the run without
-  the derate misses at the fan-out estimate by 61.5 ps (Timing).
+* The layout estimate of the unit is met by only 2 ps with the default derate (Timing). Netlists
+  of nearly the same RTL have differed by more than that, so the margin is not a settled pass.
 * No top-level test holds a tenant's own foreground at the port long enough to show its jobs
   starving without the turn, so the checker's background bounds have no deliberate test bug
   there (``formal.rst``, Deliberate test bugs of the checkers). The turn phase of
