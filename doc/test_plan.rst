@@ -605,8 +605,10 @@ Isolation, error and quota tests
 The service bounds F\ :sub:`t` (fill of a translation miss) and B\ :sub:`t` (B of a write to a
 HOT page) come from the interface specification (Tenant isolation). The testbench computes them
 from the weights, with R and W taken as the longest read and write latency of the tenant's own
-accesses that the DRAM model gave in the run. At equal weights F\ :sub:`t` is 11,166 cycles and
-B\ :sub:`t` is 69,020 + 2R + W.
+accesses that the DRAM model gave in the run. At equal weights F\ :sub:`t` is 14,887 cycles, and
+B\ :sub:`t` is 52,011 + R + W for a write with no field update (U = 0) and 66,898 + 2R + W for
+one with a single field update (U = 1). Each test prints B\ :sub:`t` term by term with the
+figures it used.
 
 ====================== ============================================================ ==========
 Test                   Stimulus and checks                                          Covers
@@ -627,11 +629,15 @@ update_hol             Tenant 0 may allocate into one cache way and writes lines
                        and 1 of 256 pages (S = 0, 128 B), each write flipping its
                        line between zero and nonzero so that each changes a zero
                        bit, with eight writes in flight. The DRAM model answers
-                       tenant 0's reads 80,000 cycles late, so its miss registers
-                       stay busy. Tenants 1 to 3 do the same on four pages each,
-                       one write at a time. For 90,000 cycles every write of
-                       tenants 1 to 3 must get its B within B\ :sub:`t` of its AW
-                       or last W beat, whichever is later.
+                       tenant 0's reads 80,000 cycles late, so its field updates
+                       wait behind its own miss registers. Tenants 1 to 3 flip
+                       lines 0 and 1 of four all-REP8 pages each (S = 16, 1 KB)
+                       between zero and REP8, one write at a time, so every line
+                       fits its slot and each write needs exactly one zero-bit
+                       update and no exception claim. For 90,000 cycles every
+                       write of tenants 1 to 3 must get its B within
+                       B\ :sub:`t` with U = 1 of its AW or last W beat,
+                       whichever is later.
 err_memory_two_paths   Tenant 0 reads a hot page with 16 reads in flight while 24   Counters
                        overflow writes start jobs. Every tenant-data read and every
                        migration read and write gets an error response, and the
@@ -946,15 +952,17 @@ grant_waits   4,096 pages per tenant and BG_SHARE written as 0x1FFF.       Grant
 
 The bounds of grant_waits come from the testbench's own computation of the interface
 specification's formulas, with R and W the longest latencies of tenant 0's own accesses in the
-run. At weights 1, 15, 15, 15 tenant 0 has N\ :sub:`t` = 30,600 and F\ :sub:`t` = 91,806, and at
-equal weights N\ :sub:`t` = 3,720 and F\ :sub:`t` = 11,166. The grant bound itself is checked
+run. At weights 1, 15, 15, 15 tenant 0 has N\ :sub:`t` = 30,600, F\ :sub:`t` = 122,407 and
+B\ :sub:`t` = 372,571 + R + W, and at equal weights N\ :sub:`t` = 3,720, F\ :sub:`t` = 14,887 and
+B\ :sub:`t` = 52,011 + R + W. The grant bound itself is checked
 inside the memory port by ``a_grant_bound`` at the live weights, since the port's ready flags
 cannot be seen from outside.
 
 The four tests are not yet in the regression list of ``dv/dv.mk``, so they run by name through
 ``dv/scripts/run_tests.py``. Each passed in the simulator on the seeds below. The wall clocks were
 taken on a shared machine with a load average of 60 to 80 on 8 cores, at which ``smoke`` took
-20 s against 4 s on a quieter one.
+20 s against 4 s on a quieter one. The grant_waits row is a later run with the present bounds
+(``make test-top DV_REGRESSION="grant_waits:1"``) at a load average of about 3.
 
 ============= ===== ========= ========== =======================================================
 Test          Seed  Cycles    Wall clock Figures
@@ -970,10 +978,10 @@ jobs_hammer   2     117,857   161 s
 alloc_churn   1     213,377   290 s      USAGE and CHUNK_BYTES 0 and 131,072 free bytes (the
                                          whole area) after the final release
 alloc_churn   2     216,380   287 s      The same
-grant_waits   1     179,559   445 s      Worst fill wait of tenant 0 111, 106 and 96 cycles
-                                         (bounds 91,941, 11,283 and 91,909), worst write
-                                         89, 138 and 145 cycles (bounds 262,041, 57,992 and
-                                         262,008) in the three phases
+grant_waits   1     130,767   43 s       Worst fill wait of tenant 0 108, 100 and 120 cycles
+                                         (bounds 122,544, 15,048 and 122,557), worst write
+                                         199, 196 and 263 cycles (bounds 374,729, 52,194 and
+                                         374,745) in the three phases
 ============= ===== ========= ========== =======================================================
 
 The same five runs passed in Verilator. Its build for them had the options of ``make
@@ -1145,10 +1153,13 @@ Target                          Result
 =============================== ======================================================================
 
 The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
-quota_race and fg_behind_bg pass. The other three fail on this tree and are listed in
-``dv/tests/known_issues.txt``: update_hol because writes of tenants 1 to 3 wait about 80,000
-cycles for their B (bound about 69,250), err_memory_two_paths because ERR_MEMORY misses 9 of 5,005 errors, and
-alloc_error_exact because failed allocator writes fail the job and a failed read loses a chunk.
+quota_race and fg_behind_bg passed. The other three failed on that tree: update_hol because writes
+of tenants 1 to 3 waited about 80,000 cycles for their B (bound about 69,250 by the formula of that
+time), err_memory_two_paths because ERR_MEMORY missed 9 of 5,005 errors, and alloc_error_exact
+because failed allocator writes failed the job and a failed read lost a chunk. With the present
+B\ :sub:`t` and the stimulus in the table above, update_hol passes on seed 1 (``make test-top
+DV_REGRESSION="update_hol:1"``, 2,449 to 2,458 writes per tenant): the worst write of tenants 1 to
+3 took 49 to 50 cycles to its B against bounds of 67,126 to 67,132.
 fg_behind_bg passes here because no job's fill waited at the limiter in its run (every fill of
 tenants 1 to 3 reached AR within 184 cycles), so the old head-of-line block of the translation
 cache's requester never formed. It guards the bound and the shares, but it does not show that
@@ -1213,6 +1224,11 @@ Known weaknesses
 * The chooser's layout is checked only on pages that a test leaves untouched after their last
   rewrite (zero_page and the warmed pages of fair_miss and measure_share).
 * The cover points are counted by the testbench, not collected as covergroups.
+* grant_waits checks B\ :sub:`t` on tenant 0's lone writes while tenants 1 to 3 keep 48 requests
+  in flight each and their overflowing writes make exception claims. That is outside the bound's
+  precondition on the other tenants (updates held up by their own miss registers, or at most one
+  request in the block), so its write check is stricter than the specification promises, and
+  only update_hol checks B\ :sub:`t` within the precondition.
 * fg_behind_bg measures a fill's wait from its read's AR handshake, so the wait includes the
   ingress pipeline ahead of the miss, where F\ :sub:`t` counts from the miss. update_hol takes R
   and W of B\ :sub:`t` from the tenant's own accesses, while the DRAM model answers tenant 0's

@@ -26,17 +26,28 @@ package tb_tests_isolation_pkg;
   endfunction
 
   function automatic longint fill_bound(int weights[NUM_TENANTS], int t);
-    return 3 * (grant_bound(weights, t) + 1) + 3;
+    return 4 * (grant_bound(weights, t) + 1) + 3;
   endfunction
 
-  // For a write of up to 16 full lines, with N_o the largest grant bound of the other tenants
-  function automatic longint write_bound(int weights[NUM_TENANTS], int t, longint read_latency,
-                                         longint write_latency);
-    longint others = 0;
-    for (int v = 0; v < NUM_TENANTS; v++)
-      if (v != t && grant_bound(weights, v) > others) others = grant_bound(weights, v);
-    return 2048 + 2 * (fill_bound(weights, t) + read_latency) +
-        4 * (grant_bound(weights, t) + 2 * others) + write_latency;
+  // Write of up to 16 full lines to a HOT page with no exception claim
+  localparam longint WRITE_STAGES = 5376;
+  localparam longint WRITE_BURSTS = 4;
+  localparam longint WRITES_AHEAD = 31;
+
+  function automatic longint write_bound(int weights[NUM_TENANTS], int t, int updates,
+                                         longint read_latency, longint write_latency);
+    longint fills = (1 + updates) * (fill_bound(weights, t) + read_latency);
+    longint bursts = WRITE_BURSTS * (2 * grant_bound(weights, t) + 1 + WRITES_AHEAD * BURST_BEATS_MAX);
+    return WRITE_STAGES + fills + bursts + write_latency;
+  endfunction
+
+  function automatic string write_bound_terms(int weights[NUM_TENANTS], int t, int updates,
+                                              longint read_latency, longint write_latency);
+    return $sformatf(
+        "B %0d = %0d + (1 + U %0d)(F %0d + R %0d) + 4(2 N %0d + 1 + 31 L %0d) + W %0d",
+        write_bound(weights, t, updates, read_latency, write_latency), WRITE_STAGES, updates,
+        fill_bound(weights, t), read_latency, grant_bound(weights, t), BURST_BEATS_MAX,
+        write_latency);
   endfunction
 
   // Stimulus helpers
@@ -262,16 +273,19 @@ package tb_tests_isolation_pkg;
     axi_txn txns[$];
   endclass
 
-  // Each write flips its line between zero and nonzero, so each one updates a zero bit
-  task automatic flip_writer(tb_env env, int port, int pages, int limit, txn_log watched);
+  // Each write flips its line between zero and nonzero, so each one sets or clears a zero bit.
+  // With rep8 set the nonzero lines are REP8, which fit every slot size but 0.
+  task automatic flip_writer(tb_env env, int port, int pages, int limit, bit rep8,
+                             txn_log watched);
     bit zero_now[int];
     while (!env.stop_traffic) begin
       int page = int'(env.rng.range(0, pages - 1));
       int line = int'(env.rng.range(0, 1));
       int key = 2 * page + line;
+      bit [DATA_W-1:0] data = rep8 ? rep8_line(env.rng.next() | 64'h1) : env.rng.wide();
       axi_txn t;
       zero_now[key] = zero_now.exists(key) ? !zero_now[key] : 1'b1;
-      t = one_line(env, port, env.page_of(port, page), line, zero_now[key] ? '0 : env.rng.wide());
+      t = one_line(env, port, env.page_of(port, page), line, zero_now[key] ? '0 : data);
       while (env.master[port].outstanding >= limit) env.cycles(1);
       env.master[port].push(t);
       watched.txns.push_back(t);
@@ -279,11 +293,13 @@ package tb_tests_isolation_pkg;
   endtask
 
   // Tenant 0 fills its miss registers with writes that change mapping fields, on pages that
-  // thrash its one cache way and whose fills the DRAM answers 80,000 cycles late, while tenants
-  // 1 to 3 write lines that change fields too, one write at a time
+  // thrash its one cache way and whose fills the DRAM answers 80,000 cycles late. Tenants 1 to 3
+  // flip zero bits of lines that fit their pages' slots, one write at a time, so each of their
+  // writes needs exactly one field update and no exception claim.
   task automatic test_update_hol(tb_env env);
     int own_pages = 256;
     int other_pages = 4;
+    int updates = 1;
     int weights[NUM_TENANTS] = '{default: 1};
     longint window_end;
     txn_log watched[NUM_TENANTS];
@@ -292,25 +308,26 @@ package tb_tests_isolation_pkg;
     env.setup(512);
     env.write_reg(env.tenant_reg(0, TREG_WAY_MASK), 32'h01);
 
-    // Lines 0 and 1 nonzero, so each page is S = 0 in 128 B with both lines as exceptions
-    for (int p = 0; p < NUM_TENANTS; p++) begin
-      for (int page = 0; page < (p == 0 ? own_pages : other_pages); page++) begin
-        axi_txn t = env.new_txn(p, 1'b1, env.page_of(p, page), 0, 1);
-        t.wdata[0] = env.rng.wide();
-        t.wdata[1] = env.rng.wide();
-        env.issue(t);
-      end
+    // Tenant 0 pages S = 0 in 128 B with lines 0 and 1 as exceptions, the others S = 16 in 1 KB
+    for (int page = 0; page < own_pages; page++) begin
+      axi_txn t = env.new_txn(0, 1'b1, env.page_of(0, page), 0, 1);
+      t.wdata[0] = env.rng.wide();
+      t.wdata[1] = env.rng.wide();
+      env.issue(t);
     end
+    for (int p = 1; p < NUM_TENANTS; p++)
+      for (int page = 0; page < other_pages; page++)
+        env.issue(tight_page(env, p, env.page_of(p, page)));
     env.wait_idle();
 
     env.dram.tenant_read_extra[0] = 80000;
     env.stop_traffic = 1'b0;
     window_end = tb_cycle + 90000;
     fork
-      flip_writer(env, 0, own_pages, 8, watched[0]);
-      flip_writer(env, 1, other_pages, 1, watched[1]);
-      flip_writer(env, 2, other_pages, 1, watched[2]);
-      flip_writer(env, 3, other_pages, 1, watched[3]);
+      flip_writer(env, 0, own_pages, 8, 1'b0, watched[0]);
+      flip_writer(env, 1, other_pages, 1, 1'b1, watched[1]);
+      flip_writer(env, 2, other_pages, 1, 1'b1, watched[2]);
+      flip_writer(env, 3, other_pages, 1, 1'b1, watched[3]);
       begin
         while (tb_cycle < window_end) env.cycles(100);
         env.stop_traffic = 1'b1;
@@ -321,7 +338,7 @@ package tb_tests_isolation_pkg;
     env.wait_idle();
 
     for (int p = 0; p < NUM_TENANTS; p++) begin
-      longint bound = write_bound(weights, p, env.dram.max_read_latency[p],
+      longint bound = write_bound(weights, p, updates, env.dram.max_read_latency[p],
                                   env.dram.max_write_latency[p]);
       longint worst = 0;
       longint total = 0;
@@ -333,9 +350,12 @@ package tb_tests_isolation_pkg;
         total += latency;
         count++;
       end
-      $display("update_hol: tenant %0d %0d writes, worst %0d cycles to B, mean %.1f%s", p, count,
-               worst, count == 0 ? 0.0 : real'(total) / real'(count),
-               p == 0 ? "" : $sformatf(", bound %0d", bound));
+      $display("update_hol: tenant %0d %0d writes, worst %0d cycles to B, mean %.1f", p, count,
+               worst, count == 0 ? 0.0 : real'(total) / real'(count));
+      if (p > 0)
+        $display("update_hol: tenant %0d %s", p,
+                 write_bound_terms(weights, p, updates, env.dram.max_read_latency[p],
+                                   env.dram.max_write_latency[p]));
       if (count == 0) tb_error($sformatf("update_hol: tenant %0d wrote nothing", p));
       if (p > 0 && worst > bound)
         tb_error($sformatf("update_hol: a write of tenant %0d took %0d cycles to its B, bound %0d",

@@ -524,16 +524,6 @@ package tb_tests_props_pkg;
     end
   endtask
 
-  function automatic longint lone_write_bound(int weights[NUM_TENANTS], int t,
-                                              longint read_latency, longint write_latency);
-    longint others = 0;
-    for (int v = 0; v < NUM_TENANTS; v++)
-      if (v != t && tb_tests_isolation_pkg::grant_bound(weights, v) > others)
-        others = tb_tests_isolation_pkg::grant_bound(weights, v);
-    return 2048 + tb_tests_isolation_pkg::fill_bound(weights, t) + read_latency +
-        4 * (tb_tests_isolation_pkg::grant_bound(weights, t) + 2 * others) + write_latency;
-  endfunction
-
   task automatic grant_phase(tb_env env, int weights[NUM_TENANTS], string name, int pages,
                              longint window);
     tb_tests_isolation_pkg::meta_monitor monitor = new();
@@ -577,11 +567,16 @@ package tb_tests_props_pkg;
              monitor.worst_stall[0]);
     begin
       longint fill = tb_tests_isolation_pkg::fill_bound(weights, 0) + env.dram.max_read_latency[0];
-      longint write = lone_write_bound(weights, 0, env.dram.max_read_latency[0],
-                                       env.dram.max_write_latency[0]);
+      longint write = tb_tests_isolation_pkg::write_bound(weights, 0, 0,
+                                                          env.dram.max_read_latency[0],
+                                                          env.dram.max_write_latency[0]);
       longint worst = 0;
-      $display("%s: tenant 0 N %0d, fill bound F + R = %0d, write bound B = %0d", name,
-               tb_tests_isolation_pkg::grant_bound(weights, 0), fill, write);
+      $display("%s: tenant 0 N %0d, fill bound F + R = %0d", name,
+               tb_tests_isolation_pkg::grant_bound(weights, 0), fill);
+      $display("%s: tenant 0 %s", name,
+               tb_tests_isolation_pkg::write_bound_terms(weights, 0, 0,
+                                                         env.dram.max_read_latency[0],
+                                                         env.dram.max_write_latency[0]));
       if (monitor.fills[0] < 20)
         tb_error($sformatf("%s: tenant 0 made only %0d fills", name, monitor.fills[0]));
       if (monitor.worst_wait[0] > fill)
