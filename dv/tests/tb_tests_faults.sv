@@ -57,6 +57,8 @@ package tb_tests_faults_pkg;
     for (int t = 0; t < NUM_TENANTS; t++)
       env.dram.allow_writes(map + 32 * longint'(env.model.part_base[t]),
                             map + 32 * longint'(env.model.part_limit[t]));
+    // INIT first closes the image of the last flush, in the control block's first beat
+    env.dram.allow_writes(longint'(env.ctrl_base) << 12, (longint'(env.ctrl_base) << 12) + 64);
     bound = HOT_BIT_WORDS + CYCLES_PER_TABLE_BEAT * table_beats(env) + INIT_OVERHEAD;
 
     env.write_reg(REG_IRQ_STATUS, '1);
