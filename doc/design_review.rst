@@ -4,11 +4,12 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in it, working from the
 requirements and the plan alone. They worked concrete cases through it, recomputed its budgets, and
 reported only faults they could show with a failing case. Severity H means corruption, a hang or a
-missed requirement, and M a wrong outcome in a reachable case. A second review of the plan added
+missed requirement, M a wrong outcome in a reachable case, and L a contradiction between documents. A second review of the plan added
 findings 13 to 16, and a review of the landed RTL, tests and known issues added findings 17
 to 23. The redesign of the epoch scanner and the demotion's stop window was reviewed before its
 RTL was written (findings 24 to 30), and so were the background turn at the memory port and the
-allocator fence (findings 31 to 38). Each row names the test or run that would fail without its fix. A row whose
+allocator fence (findings 31 to 38) and the allocator's closing write of the saved image
+(findings 39 to 46). Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
 .. list-table::
@@ -333,3 +334,59 @@ test does not exist yet says so.
      - FLUSH writes beat 0 with magic 0 first, then the other beats, and the magic word last only
        if nothing erred.
      - ``test_fence`` in ``tb_alloc`` (unit)
+   * - 39
+     - The flush's magic write is answered SLVERR but lands. The image flag stays clear, so the next
+       INIT writes no closing word, and after new carves, a reset and a RESTORE the old lists hand
+       out frames that live pages hold.
+     - H
+     - The flag is set when the flush issues its magic write, whatever the answer.
+     - ``test_magic_error`` in ``tb_alloc`` (unit)
+   * - 40
+     - The closing write of an allocation or free is answered SLVERR and dropped, but the
+       operation goes on as one begun before the fence: a carve writes its record and answers
+       ok, or a free writes a header into a chunk a restored page still holds.
+     - H
+     - The operation decodes its own closing write's answer and on an error runs as one taken
+       while fenced: allocations (carves too) are refused with an error flag, and frees stay on
+       chip with no header or record write.
+     - ``test_close_error`` in ``tb_alloc`` (unit), carve and free, the write landed and lost
+   * - 41
+     - INIT's closing write fails, yet the mapping table is zeroed and READY is set, so after a
+       reset RESTORE brings back an image whose pages all read zero while its chunks stay charged.
+     - M
+     - The allocator reports INIT done with the fence set, and INIT then ends with INIT_DONE, READY
+       clear and the table untouched.
+     - ``test_init_close`` in ``tb_alloc`` and ``test_init_order`` in ``tb_regs`` (unit)
+   * - 42
+     - A page release, an all-zero demotion or a promotion to ZERO commits, its entry is written
+       back, and a reset comes before the job's first free. RESTORE then succeeds, and the page's
+       old chunks stay charged and on no list until INIT.
+     - M
+     - None. No chunk gets two owners. The case is stated in the interface specification (Page
+       release, Reset) and listed among the known issues.
+     - None
+   * - 43
+     - The closing write carried tenant 0, so a tenant's job waited on tenant 0's grant bound,
+       which that job's bound does not count.
+     - M
+     - The closing write carries the tenant of the operation that triggers it, and 0 for INIT.
+     - ``test_close_order`` in ``tb_alloc`` (unit)
+   * - 44
+     - The job-duration table still counted 22 accesses per allocator operation, while the first
+       operation after a flush, restore or reset makes one more.
+     - M
+     - Each job bound gains one P (interface specification, Tenant isolation).
+     - None (computed)
+   * - 45
+     - Software moves CTRL_BASE between a FLUSH and the first change. The closing write lands in
+       the new block, and after a reset RESTORE reads the old one, whose magic word is still valid.
+     - M
+     - The control block's base is taken at reset and when INIT, FLUSH or RESTORE starts, and the
+       closing write goes there.
+     - ``test_ctrl_base_moved`` in ``tb_alloc`` (unit)
+   * - 46
+     - The fence text, the INIT paragraph of the register map, the test paragraph of ``tb_regs``,
+       the count of a 64 B free's accesses and the RESTORE rule contradicted the closing write.
+     - L
+     - The documents were brought into line.
+     - None (documents)
