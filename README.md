@@ -67,7 +67,8 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   give storage back.
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting and
   coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks and
-  the low-space interrupt, flush to the control block and RESTORE. A metadata read error leaves
+  the low-space interrupt, flush to the control block and RESTORE, which refuses a control block
+  that any allocation or free changed after its flush. A metadata read error leaves
   every chunk on a list or with its owner, with free bytes and charges exact, and answers the
   job's allocation with an error flag. A metadata write error fences the allocator (no
   allocation or merge, STATUS.ALLOC_FENCED and its interrupt) until INIT.
@@ -135,7 +136,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 
 | Issue | Reason or figure |
 | --- | --- |
-| The chunk-ownership proof in `make formal` is bounded at 20 cycles from reset, which holds one allocation, and its deliberate test bug F5 (a merge of a held buddy) is not caught there | The step tasks that carry the proof over allocations and frees at one frame take about 50 minutes each, so they ran by hand only, and their induction misses an operation that starts before the previous one's last B; `step_free` caught F5 by hand (doc/formal.rst) |
+| The chunk-ownership proof in `make formal` is bounded at 26 cycles from reset, which holds the closing write of the saved image and one allocation, and its deliberate test bug F5 (a merge of a held buddy) is not caught there | The step tasks that carry the proof over allocations and frees at one frame take about 50 minutes each, so they ran by hand only and have not run since the closing write was added, and their induction misses an operation that starts before the previous one's last B; `step_free` caught F5 by hand (doc/formal.rst) |
 | The responses and page-lock proofs run on port 0 with two IDs, two pages and three trackers; the grant bound is proved for weights that stay unchanged during a wait | The sizes at which the inductions close in minutes (`make formal`) |
 | The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 111 cycles against 91,941), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
 | The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
@@ -158,7 +159,8 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. No x reaches the memory or tenant ports, but APB read data carries x from cycle 10,182, while the test polls the demotion count, which the testbench then reads as 0. The flop that holds the x is not found |
 | `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 43 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.55, 17.74 and 17.16 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
-| The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 307,520,788 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
+| A page release, an all-zero demotion or a promotion to ZERO can leave its page's old chunks charged and on no list | When its entry is written back and a reset comes before the job's first free, RESTORE of the last flush succeeds and those chunks stay charged until INIT; no chunk gets two owners (interface specification, Page release, Reset; design-review finding 42) |
+| The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
 | Without the derate the whole design misses the clock | -395.7 ps on 1,053 endpoints (`make synth SYNTH_DERATE=0`), worst from a migration job's load count (`u_migrate.g_job[0].u_job.u_load.count_r`) through the memory port's read issue into its slot table and read pool; with the derate it meets with +28.7 ps (`make synth`), and without wire loads with +434.5 ps. On the tree before the merges of this round the same run missed by 359.6 ps in the hot unit's write commit, which was cut twice |
 | `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`, on the tree before the scanner, memory port and allocator merges) |
@@ -166,7 +168,6 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
 | Mutant M025 is waived | Its reset value never reaches an output, and the equivalence proof stays undecided because a job can wait longer than any bounded depth |
-| Top-level tests `init_part_limit_max`, `restore_after_changes`, `apb_in_reset`, `epoch_scan_busy`, `fill_error_count` and `cold_all_raw` fail | INIT never completes for a partition that ends at PART_LIMIT 0xFFFFFF and writes outside the partitions' entries; RESTORE accepts a control block changed since its flush; APB transfers complete in reset; SCAN_BUSY is clear in the first cycle of an epoch; a failed entry fill is not counted in ERR_MEMORY; a COLD page of four raw blocks fails `a_beats_expected` (doc/test_plan.rst, Start-up, restore, APB reset and error counts) |
 
 ## Documents
 
