@@ -840,32 +840,30 @@ cold_all_raw          RESTORE of two COLD pages of tenant 0, each of four raw 1 
                       PROMOTIONS 2 and JOB_ERRORS 0.
 ===================== ============================================================== ==========
 
-All seven ran on seed 1 in the simulator on this tree (``make test-top DV_REGRESSION="NAME:1"``).
-None has run in Verilator. Six fail and are listed in ``dv/tests/known_issues.txt``.
+All seven ran on seed 1 in the simulator (``make test-top DV_REGRESSION="NAME:1"``), and they run
+in both simulators in ``make test``. Before the mends of these rules, six of them failed: INIT
+never finished and wrote outside the partitions from DRAM 0x0 upwards, both RESTOREs succeeded,
+the APB accesses completed in reset, the STATUS read behind CTRL.EPOCH gave 0x108,
+ERR_MEMORY stayed 0, and ``a_beats_expected`` failed. Their figures on this tree, seed 1:
 
 ===================== ======= ==============================================================
 Test                  Result  Figures
 ===================== ======= ==============================================================
-init_part_limit_max   FAIL    INIT_BUSY still set after 5,217 cycles (STATUS 0x11), and 5,051
-                              beats outside the partitions' entries, from DRAM 0x0 up to
-                              0x4F280.
-restore_after_changes FAIL    Both RESTOREs succeeded (STATUS 0x108) at cycles 26,327 and
-                              42,288. INIT then worked and the image checked clean (52,456
-                              cycles in all).
-restore_unchanged     PASS    RESTORE at cycle 30,120 with STATUS 0x108, figures as at the
-                              flush, 49,742 cycles in all.
-apb_in_reset          FAIL    The write and the read in reset completed with PREADY 1 and
-                              PSLVERR 0. Across the end of reset the write took effect
-                              (IRQ_ENABLE 0x3F) and the read gave PRDATA 0 with no PSLVERR.
-epoch_scan_busy       FAIL    EPOCH written at edge 4,448, STATUS read 0x108 at edge 4,450,
-                              the next read 0x208 (4,889 cycles in all).
-fill_error_count      FAIL    Both requests ended SLVERR with META_ERR set and one error
-                              injected each, and ERR_MEMORY of tenant 2 stayed 0 (1,390
-                              cycles in all).
-cold_all_raw          FAIL    ``a_beats_expected`` failed in each of the two loads, the data
-                              read back right, and the image checked clean (7,785 cycles; the
-                              one-line read took 3,910 cycles behind the hot-bit walk of
-                              RESTORE).
+init_part_limit_max   PASS    INIT_BUSY clear after 213 cycles (bound 5,216), no beat outside
+                              the partitions' entries and the control block's first beat,
+                              which INIT's closing write takes.
+restore_after_changes PASS    Both RESTOREs refused with RESTORE_ERR and READY clear, INIT
+                              then worked (51,880 cycles in all).
+restore_unchanged     PASS    RESTORE ended at cycle 30,122 with STATUS 0x108, figures as at
+                              the flush (49,845 cycles in all).
+apb_in_reset          PASS    PREADY low in reset. The write and the read held across the
+                              end of reset completed with PSLVERR and no effect.
+epoch_scan_busy       PASS    The STATUS read two edges after the EPOCH write gave 0x308
+                              (SCAN_BUSY set), the next 0x208.
+fill_error_count      PASS    Both requests ended SLVERR with META_ERR set, and ERR_MEMORY of
+                              tenant 2 read 1 and then 2 (1,419 cycles in all).
+cold_all_raw          PASS    No assertion failed. The one-line read took 3,910 cycles behind
+                              RESTORE's hot-bit walk, the page read 458 (7,776 cycles).
 ===================== ======= ==============================================================
 
 Traces beyond the proofs
