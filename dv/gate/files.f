@@ -13,5 +13,7 @@ dv/tests/tb_tests_cold.sv
 dv/tests/tb_tests_isolation.sv
 dv/tests/tb_tests_release.sv
 dv/tests/tb_tests_props.sv
+dv/tests/tb_tests_jobs.sv
+dv/tests/tb_tests_scan.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv
