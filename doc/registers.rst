@@ -2,9 +2,11 @@ Registers
 =========
 
 Software controls the block through an APB slave (``imc_regs``) with 32-bit registers and a
-16-bit byte address. Every transfer completes with no wait state (PREADY is always 1). An access
-to an address that is not in the map below, or that is not a multiple of 4, completes with
-PSLVERR and has no effect. Writes to read-only registers and reserved words are ignored without
+16-bit byte address. Outside reset every transfer completes with no wait state. PREADY is low
+while the block is in reset, and an access whose setup phase falls in reset completes in the
+first cycle after reset with PSLVERR and no effect, so software repeats it. An access to an
+address that is not in the map below, or that is not a multiple of 4, completes with PSLVERR and
+has no effect. Writes to read-only registers and reserved words are ignored without
 an error, and reserved words and bits read as 0. The C header ``sw/include/imc_regs.h`` carries
 the same offsets, bits and counter indices.
 
@@ -23,7 +25,10 @@ Offset  Name           Access Reset        Fields
 0x008   STATUS         RO     0x100        [0] INIT_BUSY, [1] FLUSH_BUSY, [2] RESTORE_BUSY,
                                            [3] READY, [4] JOBS_PAUSED, [5] META_ERR (sticky),
                                            [6] MIG_ERR (sticky), [7] RESTORE_ERR, [8] IDLE (no
-                                           request, job or memory access in flight),
+                                           request, job or memory access in flight, where a
+                                           request is in flight until the cycle after its last
+                                           R beat or its B is first presented at its port,
+                                           whether or not the host has taken it),
                                            [9] SCAN_BUSY, [10] RELEASE_BUSY, [11] RELEASE_DONE,
                                            [12] RELEASE_ERR, [13] ALLOC_FENCED
 0x00C   IRQ_STATUS     W1C    0            [0] META_ERR, [1] MIG_ERR, [2] LOW_SPACE,
@@ -64,7 +69,8 @@ wins, so the bit stays set. META_ERR and MIG_ERR in STATUS are sticky and cleare
 
 ALLOC_FENCED in STATUS shows the allocator's fence (see the allocator specification, Fence). An
 error response on any allocator write sets it, together with META_ERR. Only INIT and reset clear
-it. It is clear from the INIT_DONE of an INIT on, and a RESTORE leaves it as it was. IRQ
+it. An INIT clears it at its start, and it is set again at the end of that INIT only when the
+write that closes the control block fails (see INIT). A RESTORE leaves it as it was. IRQ
 ALLOC_FENCE is set in the cycle after ALLOC_FENCED goes from 0 to 1, and not again while it stays
 set. While the fence holds, every allocation of a migration job is refused with an error, so
 every rewrite, promotion and demotion that needs a chunk fails and counts in JOB_ERRORS, while
@@ -142,11 +148,12 @@ k   Name                   Counts
 1   HOST_WR                Host write bursts
 2   MEM_RD_BEATS           Memory port R beats charged to the tenant
 3   MEM_WR_BEATS           Memory port W beats charged to the tenant
-4   XLAT_HIT               Translation cache hits
-5   XLAT_MISS              Translation cache misses
-6   HOT_LINE_RD            Lines read from hot pages
-7   COLD_LINE_RD           Lines read from cold pages
-8   ZERO_LINE_RD           Lines read as zero without a DRAM access
+4   XLAT_HIT               Translation cache hits of host lookups
+5   XLAT_MISS              Translation cache misses of host lookups, including a lookup that
+                           waits on a fill already under way
+6   HOT_LINE_RD            Lines of host reads from hot pages
+7   COLD_LINE_RD           Lines of host reads from cold pages
+8   ZERO_LINE_RD           Lines of host reads read as zero without a DRAM access
 9   PROMOTIONS             Promotions of cold pages
 10  PROMO_SKIPPED          Promotions skipped for quota
 11  DEMOTIONS              Demotions
@@ -155,26 +162,33 @@ k   Name                   Counts
 14  ERR_PARTITION          SLVERR for an address outside the partition
 15  ERR_DISABLED           SLVERR while the tenant is disabled
 16  ERR_BURST              SLVERR for an unsupported burst
-17  ERR_MEMORY             SLVERR caused by a memory port error response
+17  ERR_MEMORY             SLVERR of a host request for a memory port error response, and
+                           every SLVERR of a job that JOB_ERRORS counts, whatever failed the
+                           job. A host read answered SLVERR for a decode fault counts in no
+                           error counter, and its lines count as for an OKAY read.
 18  ERR_SPACE              SLVERR because no space was found
 19  QUOTA_REFUSALS         Rewrites refused for quota
-20  JOB_ERRORS             Migration jobs aborted by an error response or a malformed cold block
+20  JOB_ERRORS             Migration jobs aborted by an error response, a decode fault or a
+                           malformed cold block
 21  RELEASED_PAGES         HOT and COLD pages turned ZERO by a page release
 === ====================== ===================================================================
 
+The old lines that a write with partial strobes reads count in none of HOT_LINE_RD, COLD_LINE_RD
+and ZERO_LINE_RD.
+
 Every counter counts every event, and all 88 can step in the same cycle. ERR_MEMORY has two
-sources, the hot unit for host requests and the migration engine for the parked writes of a
-failed job. It counts one for every request answered SLVERR for a memory error, also when both
-units report one for the same tenant in the same cycle. The counter bank takes up to two events
-per counter and cycle, so later counters with two sources are wired the same way.
+sources, the hot unit for host requests and the migration engine for the parked requests of a
+failed job. It counts one for every such SLVERR, also when both units report one for the same
+tenant in the same cycle. The counter bank takes up to two events per counter and cycle, so later
+counters with two sources are wired the same way.
 
 Commands
 --------
 
-A write to CTRL starts at most one command. When several start bits are set in one write, INIT
-wins over RESTORE, and RESTORE over FLUSH. A command written while another one runs is ignored,
-and so is RESUME. The BUSY bit of a command is set from the cycle after the CTRL write until the
-command completes.
+A write to CTRL starts at most one of INIT, RESTORE, FLUSH and RESUME. When several of their start
+bits are set in one write, INIT wins over RESTORE, and RESTORE over FLUSH. A command written while
+another one runs is ignored, and so is RESUME. The BUSY bit of a command is set from the cycle
+after the CTRL write until the command completes.
 
 INIT, RESTORE and FLUSH all begin by quiescing the block. They pause the migration jobs
 (JOBS_PAUSED), then wait until the migration engine is idle (no job running in either buffer, no
@@ -188,8 +202,12 @@ allocator before the command rather than after it. The wait is as long as the ru
 
 INIT
   Clears READY and RESTORE_ERR at once and quiesces. It then starts the initialization of the
-  translation cache and of the allocator together, and completes when both units have reported
-  done, in either order. READY and IRQ INIT_DONE are then set, and ALLOC_FENCED is clear. The
+  allocator, which clears ALLOC_FENCED and closes the control block first (see RESTORE), and
+  starts that of the translation cache once the allocator has reported done. INIT completes when
+  the translation cache reports done, and READY and IRQ INIT_DONE are then set. If the write that
+  closes the control block fails, the allocator reports done with ALLOC_FENCED set. INIT then
+  completes at once with IRQ INIT_DONE and READY clear, and the mapping table is not zeroed, so
+  the flushed image stays whole. Software repeats INIT or resets the block. The
   pause of INIT is released as it completes, so JOBS_PAUSED then reads as it did before the INIT.
 
 RESTORE
@@ -197,14 +215,23 @@ RESTORE
   the control block. When the allocator reports done, IRQ RESTORE_DONE is set, and READY is set
   if the restore succeeded or RESTORE_ERR if it failed. While ALLOC_FENCED is set the allocator
   refuses the restore without reading DRAM, so it completes with RESTORE_ERR and leaves the fence
-  set. The pause is released as for INIT.
+  set. Before its first allocation, free or INIT after a FLUSH, a successful RESTORE or reset,
+  the allocator writes the magic word of the control block to 0, and while ALLOC_FENCED is set
+  only an INIT makes that write. So after a FLUSH_DONE with ALLOC_FENCED clear, RESTORE succeeds
+  only if no allocation, free or INIT has been taken since. A FLUSH that ends with ALLOC_FENCED
+  set may still have written the magic word, and after a reset with no INIT in between its image
+  is restored. In every other case RESTORE completes with RESTORE_ERR, after which software runs
+  INIT. The control block is the one at CTRL_BASE when the last INIT, FLUSH or RESTORE started,
+  or at reset, so moving CTRL_BASE after a FLUSH makes a later RESTORE read a different block.
+  The pause is released as for INIT.
 
 FLUSH
   Quiesces, then has the translation cache write back its dirty entries, and after that has the
   allocator write its state to the control block. IRQ FLUSH_DONE is set at the end. While
   ALLOC_FENCED is set, or if an allocator write fails during the flush, the control block is left
   without a valid magic word, so a later RESTORE of it fails with RESTORE_ERR. A FLUSH that ends
-  with ALLOC_FENCED set leaves no image that may be restored, and software runs INIT after it.
+  with ALLOC_FENCED set leaves no image that may be restored until reset, and software runs INIT
+  or resets after it.
   The jobs stay paused after the flush.
 
 RESUME
@@ -215,7 +242,8 @@ EPOCH
   Access bits and epochs). It does not restart the timer. It takes no time of its own, so it can
   be written while another command runs, and it is then skipped and counted like any epoch that
   starts while the jobs are paused. The epoch starts in the cycle after the CTRL write, so a
-  scan that is busy then skips it.
+  scan that is busy then skips it. An EPOCH in the same write as another command acts after it.
+  With FLUSH the epoch is skipped, and with RESUME it starts a scan unless the jobs stay paused.
 
 SCAN_BUSY is set from the start of an epoch until its scan has handed its last demotion to the
 migration jobs. EPOCH_COUNT and EPOCH_SKIPPED step once per epoch, in the cycle after it starts
@@ -261,7 +289,9 @@ checks that read-only and reserved words ignore writes and that unmapped and una
 give PSLVERR, and checks that the configuration outputs follow the registers. It counts random
 increments on both event inputs of all 88 counters, two events in one cycle on each counter, two
 on ERR_MEMORY as its low word wraps, and reads one counter while it carries from the low into the
-high word. It runs INIT with the done reports in either order and in the same cycle, RESTORE with and
+high word. It runs INIT and checks that the translation cache starts only in the cycle after the
+allocator's done report, and that an allocator done report with ALLOC_FENCED set ends INIT with
+IRQ INIT_DONE, READY clear and no translation cache start. It runs RESTORE with and
 without an error, and FLUSH with the migration engine busy, and checks that commands written
 while another runs are ignored. INIT and RESTORE are also held with the migration engine and then
 the allocator busy, and it checks that neither starts its units until the jobs are paused and
