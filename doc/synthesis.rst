@@ -86,9 +86,9 @@ close to the clock changes from run to run, and a small change in one unit can m
 another by a hundred ps or more. We therefore build every path between registers as if it were
 10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered netlist. The
 clock and the constraints stay as they are, and the netlist is still timed against 3,125 ps. On
-this tree the whole design meets the clock with the derate and misses it by 359.6 ps without it
-(``make synth`` and ``make synth SYNTH_DERATE=0``). The derate cost no area (184,854 um2 against
-184,947 um2 without it).
+the tree of the timing round the whole design met the clock with the derate and missed it by
+359.6 ps without it (``make synth`` and ``make synth SYNTH_DERATE=0``). The derate cost no area
+(184,854 um2 against 184,947 um2 without it).
 
 Constraints
 -----------
@@ -130,43 +130,49 @@ whole design.
 Results
 -------
 
-Every figure below was measured on this tree by the make target named in its row. The rows with
-a derate of 10% come from the default runs, and the rows marked "off" from the same targets with
-``SYNTH_DERATE=0``. Each run used ``SYNTH_THREADS=2`` and ``SYNTH_TIMEOUT=5400``, and the runs with
-and without the derate wrote to separate folders (``SYNTH_OUT``). The units other than ``imc_hot``
-come from one ``make synth-units`` run each. The last change of this round (the outstanding
-counts of the write commit) touches ``imc_hot`` only, so the rows of ``imc_hot`` and ``imc_top``
-come from ``make synth-unit UNIT=hot`` and ``make synth`` runs after it, and the other units were
-not run again. "Without wires" gives the worst slack and the number of failing endpoints of the
-same netlist without wire loads. None of these runs gave a warning.
+Every figure below was measured by the make target named in its row. The rows with a derate of
+10% come from the default runs, and the rows marked "off" from the same targets with
+``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). The rows of ``imc_alloc``,
+``imc_regs``, ``imc_xlat``, ``imc_migrate``, ``imc_cold`` and ``imc_ingress`` were run on this
+tree with ``SYNTH_THREADS=4``, except the derate rows of ``imc_cold`` and ``imc_ingress``. Those
+two were run on the tree before the last changes of the translation cache, registers, migration
+engine and allocator, which holds the same sources of both units and the same package, shared
+RTL, constraints and flow scripts. The
+rows of ``imc_memport``, ``imc_hot`` and ``imc_top`` come from the tree at the end of the timing
+round (``SYNTH_THREADS=2``, ``make synth-units`` for ``imc_memport``) and were not run again on
+this tree. "Without wires" gives the worst slack and the number of failing endpoints of the same
+netlist without wire loads. Every run on the two later trees gave four warnings, all of them the
+note that the port delays take the ideal clock edge at their reference pin (Constraints above).
+The runs of the timing round, whose constraints had no reference pin, gave none.
 
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 Top         Derate Cells   Registers Macros Worst slack Failing Without wires Layout estimate Measured by
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
-imc_alloc   10%    29,899  6,941     0      +268.9 ps   0       +488.9 ps, 0  +19 ps          ``make synth-units``
-imc_alloc   off    29,897  6,941     0      +255.8 ps   0       +490.5 ps, 0  +52 ps          ``make synth-units SYNTH_DERATE=0``
+imc_alloc   10%    29,935  6,978     0      +188.2 ps   0       +394.3 ps, 0  +6 ps           ``make synth-unit UNIT=alloc``
+imc_alloc   off    29,946  6,978     0      +277.7 ps   0       +496.4 ps, 0  +52 ps          ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
 imc_memport 10%    22,822  5,312     0      +207.3 ps   0       +413.0 ps, 0  +14 ps          ``make synth-units``
 imc_memport off    22,720  5,312     0      +51.0 ps    0       +198.4 ps, 0  +31 ps          ``make synth-units SYNTH_DERATE=0``
-imc_regs    10%    30,880  6,800     0      +442.2 ps   0       +516.8 ps, 0  +92 ps          ``make synth-units``
-imc_regs    off    32,879  6,800     0      +245.0 ps   0       +514.8 ps, 0  +188 ps         ``make synth-units SYNTH_DERATE=0``
+imc_regs    10%    30,895  6,804     0      +440.1 ps   0       +528.5 ps, 0  +29 ps          ``make synth-unit UNIT=regs``
+imc_regs    off    33,033  6,804     0      +246.6 ps   0       +510.7 ps, 0  +38 ps          ``make synth-unit UNIT=regs SYNTH_DERATE=0``
 imc_hot     10%    126,279 31,277    8      +143.7 ps   0       +603.8 ps, 0  +89 ps          ``make synth-unit UNIT=hot``
 imc_hot     off    126,736 31,277    8      +58.7 ps    0       +539.6 ps, 0  +43 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
-imc_xlat    10%    134,416 34,171    4      +164.8 ps   0       +537.0 ps, 0  +5 ps           ``make synth-units``
-imc_xlat    off    132,669 34,171    4      +49.1 ps    0       +487.2 ps, 0  +43 ps          ``make synth-units SYNTH_DERATE=0``
-imc_cold    10%    230,797 50,716    56     +130.0 ps   0       +795.1 ps, 0  +12 ps          ``make synth-units``
-imc_cold    off    230,928 50,716    56     +103.6 ps   0       +647.3 ps, 0  +69 ps          ``make synth-units SYNTH_DERATE=0``
-imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       +506.6 ps, 0  +16 ps          ``make synth-units``
-imc_ingress off    199,511 28,317    68     -119.3 ps   59      +431.5 ps, 0  +59 ps          ``make synth-units SYNTH_DERATE=0``
-imc_migrate 10%    378,293 84,757    104    +114.8 ps   0       +608.4 ps, 0  +60 ps          ``make synth-units``
-imc_migrate off    377,303 84,757    104    -92.1 ps    12      +464.2 ps, 0  +107 ps         ``make synth-units SYNTH_DERATE=0``
+imc_xlat    10%    137,213 34,878    4      +191.6 ps   0       +529.1 ps, 0  +9 ps           ``make synth-unit UNIT=xlat``
+imc_xlat    off    137,086 34,878    4      +67.6 ps    0       +447.3 ps, 0  +4 ps           ``make synth-unit UNIT=xlat SYNTH_DERATE=0``
+imc_cold    10%    230,797 50,716    56     +130.0 ps   0       +795.1 ps, 0  +12 ps          ``make synth-unit UNIT=cold``
+imc_cold    off    230,928 50,716    56     +103.6 ps   0       +647.3 ps, 0  +69 ps          ``make synth-unit UNIT=cold SYNTH_DERATE=0``
+imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       +506.6 ps, 0  +16 ps          ``make synth-unit UNIT=ingress``
+imc_ingress off    199,511 28,317    68     -119.3 ps   59      +431.5 ps, 0  +59 ps          ``make synth-unit UNIT=ingress SYNTH_DERATE=0``
+imc_migrate 10%    380,145 87,038    136    +163.8 ps   0       +635.0 ps, 0  +85 ps          ``make synth-unit UNIT=migrate``
+imc_migrate off    380,694 87,038    136    -156.9 ps   184     +479.7 ps, 0  +141 ps         ``make synth-unit UNIT=migrate SYNTH_DERATE=0``
 imc_top     10%    914,441 194,361   184    +34.6 ps    0       +595.8 ps, 0  +126 ps         ``make synth``
 imc_top     off    914,757 194,361   184    -359.6 ps   552     +249.3 ps, 0  +175 ps         ``make synth SYNTH_DERATE=0``
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 
 The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec now appears in three
-rows. The macros are ``fakeregfile_64x64`` in ``imc_hot``, ``imc_ingress`` and ``imc_migrate``,
+rows. The macros are ``fakeregfile_64x64`` in ``imc_hot`` and ``imc_ingress``,
 ``fakeram7_256x256`` in ``imc_xlat``, 24 ``fakeregfile_128x64`` with 32 ``fakeregfile_64x64`` in
-``imc_cold``, and all of them in ``imc_migrate`` and ``imc_top``.
+``imc_cold``, and 80 more ``fakeregfile_128x64`` in ``imc_migrate`` besides its ``imc_cold``. The
+whole design holds all of them, and its row is from a tree whose ``imc_migrate`` had fewer.
 
 Failing paths
 -------------
@@ -175,7 +181,7 @@ No path fails without wire loads, so none is too deep for the clock by its logic
 failure below comes from the fan-out wire loads of an unbuffered netlist. Every unit and the whole
 design meet the clock with the derate, and the failures are those of the runs without it.
 
-**Whole design without the derate** (``make synth SYNTH_DERATE=0``)
+**Whole design without the derate** (``make synth SYNTH_DERATE=0``, tree of the timing round)
 
 The 552 failing endpoints all start in the write commit of ``imc_hot``, but for five from an input.
 The read pointer of a tenant's order FIFO selects its head entry, and the write rules, the update
@@ -231,13 +237,14 @@ the registered head only.
 
 ``imc_ingress`` misses by 119.3 ps on 59 endpoints from ``i_shared_trk_cap`` into
 ``u_front.g_port[*].entry_r``. That input is a flop of ``imc_regs`` at the top, where the path has
-the whole cycle and meets. ``imc_migrate`` misses by 92.1 ps on one endpoint of its scanner
-(``u_scan.cand_word_r`` to ``u_scan.u_access.rd_stale_r``) and by 20.1 ps on 11 endpoints of the
-cold parser (``u_cold.g_lane[*].u_dec.u_parser.in_token_r`` to ``window_r``). The scanner belongs
-to the migration engine and was left to it. A cut would register the stale check of the
-candidate word and apply it a cycle later. The parser path meets in ``imc_cold`` alone and in the
-whole design, with and without the derate (+240.2 ps without it in ``make synth
-SYNTH_DERATE=0``).
+the whole cycle and meets. ``imc_migrate`` misses by 156.9 ps on 184 endpoints, all of them in the
+parsers of its cold codec (``u_cold.g_lane[*].u_dec.u_parser.in_token_r`` to ``window_r``). The
+same path meets in ``imc_cold`` alone (+103.6 ps without the derate), and in the whole design of
+the timing round with and without the derate (+240.2 ps without it in ``make synth
+SYNTH_DERATE=0``). Both units read the same cold sources, and the difference comes from how
+synthesis builds the codec among the migration engine's logic. The scanner endpoint that missed
+by 92.1 ps in ``imc_migrate`` on an earlier tree (``u_scan.u_access.rd_stale_r``, then from
+``u_scan.cand_word_r``) now meets with +487.8 ps from the registered word select ``rd_word_r``.
 
 Cuts of this round
 ~~~~~~~~~~~~~~~~~~
@@ -363,15 +370,15 @@ Sizes laid out
 A unit past 40,000 cells is laid out at a reduced size, set by parameters of its top. The
 shipped defaults stay as they are, and the RTL is otherwise the unit's own. The cells laid out are
 those of the layout run's own synthesis (``make pnr-unit``), and the shipped sizes of the larger
-units come from the Results table above, on earlier trees.
+units come from the Results table above.
 
 ================ =============== ========================== ========= ======================================
 Unit             Shipped size    Parameters                 Cells     Reason
 ================ =============== ========================== ========= ======================================
 ``imc_memport``  same            none                       22,822    Under 40,000 cells
-``imc_regs``     same            none                       30,880    Under 40,000 cells
-``imc_alloc``    same            none                       29,899    Under 40,000 cells
-``imc_ingress``  199,196 cells   ``TRACKERS=8 RESERVED=1``  42,780    The trackers are the part that
+``imc_regs``     same            none                       30,895    Under 40,000 cells
+``imc_alloc``    same            none                       29,935    Under 40,000 cells
+``imc_ingress``  200,017 cells   ``TRACKERS=8 RESERVED=1``  44,208    The trackers are the part that
                                                                       scales. Eight keep one reserved
                                                                       tracker per tenant and four shared
                                                                       ones, so the shared cap paths stay.
@@ -379,18 +386,18 @@ Unit             Shipped size    Parameters                 Cells     Reason
                                                                       macros) stay whole and are about
                                                                       38,000 cells alone (40,362 with five
                                                                       trackers)
-``imc_cold``     231,257 cells   ``LANES=1``                58,267    One compressor and one decompressor
+``imc_cold``     230,797 cells   ``LANES=1``                60,280    One compressor and one decompressor
                                                                       lane, the smallest build. The lanes
                                                                       are alike and share only the start
                                                                       inputs
-``imc_xlat``     133,993 cells   not laid out                         Its top has no size parameter. Its
+``imc_xlat``     137,213 cells   not laid out                         Its top has no size parameter. Its
                                                                       sets and ways are package constants
                                                                       that set widths across the unit
-``imc_hot``      121,596 cells   not laid out                         Its top has no size parameter, and
+``imc_hot``      126,279 cells   not laid out                         Its top has no size parameter, and
                                                                       the tenant count is a package
                                                                       constant
-``imc_migrate``  75,774 cells    not laid out                         Its top has no size parameter, and it
-                 and a codec                                          holds a whole ``imc_cold`` of four
+``imc_migrate``  380,145 cells   not laid out                         Its top has no size parameter, and it
+                                                                      holds a whole ``imc_cold`` of four
                                                                       lanes
 ================ =============== ========================== ========= ======================================
 
@@ -406,37 +413,47 @@ delays of ``syn/imc.sdc``. ``syn/pnr/summary.py`` reads the flow's reports of ea
 the table below. It fails on a missing report, a missing figure or a line it cannot parse, and on
 a run that misses any of these checks. Slacks are in ps after extraction of the routed wires.
 Cells and area leave out fill and tap cells. The wall clock covers synthesis and layout, on a
-machine shared with other work (load averages between 20 and 150 on 8 cores).
+machine of 8 cores shared with other work.
 
-=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ================================
+The rows of ``imc_alloc`` and ``imc_regs`` come from one run of ``make pnr PNR_UNITS="alloc regs"
+PNR_PARALLEL=1`` on this tree (606 s for both, at load averages of 0.5 to 10). Those of
+``imc_ingress`` and ``imc_cold`` come from ``make pnr-unit`` on the tree before it, which holds the
+same sources of both units, the same package, configuration and constraints (load averages of 1
+to 36). The row of ``imc_memport`` comes from an earlier tree and was not run again.
+
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
 Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   Unrouted Minutes Measured by
                         um2      %
-=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ================================
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
 ``imc_memport`` 29,222  3,718    52.3  +307.6   +8.1    +653.9   +3.7    0     0        10      ``make pnr-unit UNIT=memport``
-``imc_regs``    33,385  4,467    47.7  +439.5   +22.5   +726.3   +10.8   0     0        10      ``make pnr-unit UNIT=regs``
-``imc_alloc``   34,098  4,763    48.9  +601.4   +14.4   +879.4   +3.8    0     0        16      ``make pnr-unit UNIT=alloc``
-``imc_ingress`` 60,754  22,990   48.1  +682.3   +15.9   +840.0   +10.2   0     0        21      ``make pnr-unit UNIT=ingress``
-``imc_cold``    not met                                                  478   not all  16      ``make pnr-unit UNIT=cold``
-=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ================================
+``imc_regs``    33,451  4,477    47.8  +463.9   +26.5   +738.8   +14.8   0     0        5       ``make pnr PNR_UNITS="alloc regs"``
+``imc_alloc``   34,011  4,788    48.9  +522.2   +5.2    +799.6   +3.5    0     0        5       ``make pnr PNR_UNITS="alloc regs"``
+``imc_ingress`` 59,203  22,760   47.5  +637.7   +13.7   +800.4   +6.5    0     0        11      ``make pnr-unit UNIT=ingress``
+``imc_cold``    not met                                                  620   unknown  8       ``make pnr-unit UNIT=cold``
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
 
-``make pnr`` then ran all five units in one call, two at a time, in 997 s (about 17 minutes) at
-load averages of 10 to 30. It gave the same figures for the four units that close, each in 4 to
-11 minutes, and the same 478 violations in ``imc_cold``, so it fails.
+On an earlier tree ``make pnr`` ran all five units in one call, two at a time, in 997 s (about
+17 minutes), and failed on ``imc_cold`` alone. It has not been run in one call on this tree.
 
-Every unit but ``imc_cold`` met every check. Hold repair added 289 to 669 buffers in the three
-small units, whose clock trees have under 5 ps of skew, and 5,446 in ``imc_ingress``, whose tree
-has 309 ps of skew among its 68 macros. The cells column counts these buffers and those of the
-other repairs. The area of ``imc_ingress`` includes its macros (15,917 um2).
+Every unit but ``imc_cold`` met every check. Hold repair added 334 buffers in ``imc_alloc`` and
+318 in ``imc_regs``, whose clock trees have 4.1 ps and 5.8 ps of skew, and 1,902 in
+``imc_ingress``, whose tree has 282 ps of skew among its 68 macros. The cells column counts these
+buffers and those of the other repairs. The area of ``imc_ingress`` includes its macros.
 
-``imc_cold`` did not close in two attempts. Both met setup and hold after global routing, and
-both left DRC violations on M4 in detailed routing, so the flow stopped with unrouted nets and
-wrote no final report. In the first, with the flow's own macro placement, 478 violations stayed
+``imc_cold`` has not closed in three runs. The first two met setup and hold after global
+routing, and both left DRC violations on M4 in detailed routing, so the flow stopped with
+unrouted nets and wrote no final report. In the first, with the flow's own macro placement, 478 violations stayed
 at the pins of two macros that the placer had put 2.6 um apart, mirrored so that their pins
 faced each other (16 minutes). In the second we placed the 14 macros in columns with their pins
 behind channels of 6 um, and 1,319 violations stayed, almost all at the pins of one column of
 ``fakeregfile_128x64`` (19 minutes). The configuration is back at the first attempt's settings.
-The 2 um halo that the platform's macros get here is far below the platform's own 10 um, and a
-wider halo is the next thing to try.
+The third run, with the first attempt's settings on the tree before this one, completed
+detailed routing with 620 violations left after five rounds, on M4 and M5 (270 metal spacing, 148
+end-of-line spacing, 106 end-of-line keep-out, 51 corner spacing, 22 cut spacing and 23 shorts).
+The flow went on through fill and stopped in the final report, whose extraction refused 25 nets
+that touch another net's metal, so no slack or count of unrouted nets was written. The 2 um halo
+that the platform's macros get here is far below the platform's own 10 um, and a wider halo is
+the next thing to try.
 
 Each run leaves its routed netlist at ``build/pnr/<unit>/final.v``, a copy of the flow's
 ``results/asap7/imc_<unit>/base/6_final.v``. The equivalence check must elaborate the RTL with
@@ -449,17 +466,17 @@ What was not run
 
 Synthesis does not time hold, so the minimum delays and the hold uncertainty are checked only in
 layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``imc_migrate``
-and of the whole block has not been run, nor has any netlist simulation with timing. After the
-last RTL change of the timing round only ``imc_hot`` and the whole design were synthesized again,
-with and without the derate. The other unit rows come from the tree before that change, which
-they do not contain. After the scanner, memory port and allocator changes were merged, the whole
-design was synthesized again. With the derate it meets the clock with +28.7 ps (912,805 cells, 216
-macros, no endpoint of 225,071 failing, +561.1 ps without wire loads, ``make synth``), and its
-worst paths run from the background limiter's ``wr_admit_r`` into the read slot pool. Without the
-derate it misses by 395.7 ps on 1,053 endpoints (``make synth SYNTH_DERATE=0``), worst from a
-migration job's load count through the memory port's read issue into its slot table. The units changed by those merges were
-synthesized on their own branches only: ``imc_migrate`` with the new scanner met with +59.7 ps,
-``imc_memport`` with +226.1 ps and ``imc_alloc`` with +292.4 ps, all with the derate
+and of the whole block has not been run, nor has any netlist simulation with timing.
+
+``imc_memport``, ``imc_hot`` and the whole design have not been synthesized or laid out on this
+tree. The whole design was last synthesized after the scanner, memory port and allocator changes
+were merged, on a tree before the last changes of the translation cache, registers, migration
+engine and allocator. With the derate it met the clock with +28.7 ps (912,805 cells, 216 macros,
+no endpoint of 225,071 failing, +561.1 ps without wire loads, ``make synth``), and its worst paths
+ran from the background limiter's ``wr_admit_r`` into the read slot pool. Without the derate it
+missed by 395.7 ps on 1,053 endpoints (``make synth SYNTH_DERATE=0``), worst from a migration
+job's load count through the memory port's read issue into its slot table. ``imc_memport`` of
+those merges was synthesized on its own branch only, where it met with +226.1 ps with the derate
 (``make synth-unit``).
 
 Checks after synthesis and layout
@@ -523,4 +540,134 @@ No other part of the testbench names an instance inside the design.
 
 We run two tests by default:
 
-=============== ========================================================================
+=============== ===============================================================================
+Test            What it covers on the netlist
+=============== ===============================================================================
+``partition``   Random reads and writes of HOT pages on three ports, 20 % of the writes with
+                partial strobes (read-modify-write), bursts outside the partitions and a
+                disabled tenant, and the error counters read over APB
+``cold_read``   Four pages demoted by an epoch, a single-line read of a COLD page answered from
+                the decompressed block, a whole-page COLD read, both promotions, and the
+                counters read over APB
+=============== ===============================================================================
+
+Reset from x
+~~~~~~~~~~~~
+
+``make gate-reset`` starts the same netlist with every flop and every macro word at x. The
+testbench ``dv/gate/tb_gate_reset.sv`` drives only the clock and the reset and holds every other
+input at 0. Reset is held for 20 cycles, as at the start of every top-level test. From the
+falling edge of the last reset cycle through 2,000 cycles after it, the testbench checks at every
+falling edge that these outputs are known, and fails on the first x of each:
+
+* ``o_s_awready``, ``o_s_wready``, ``o_s_bvalid``, ``o_s_arready`` and ``o_s_rvalid`` of all
+  four tenant ports,
+* ``o_m_awvalid``, ``o_m_wvalid``, ``o_m_bready``, ``o_m_arvalid`` and ``o_m_rready``,
+* ``o_pready``, ``o_pslverr`` and ``o_irq``.
+
+The target first runs the RTL through the same testbench with the reset never asserted, and
+requires that run to fail, so that a check which cannot see an x does not pass.
+
+Results
+~~~~~~~
+
+The equivalence runs below had four threads each, on a machine of 8 cores shared with other
+work, so the wall clocks are long by an unknown factor. The load average was 0.5 to 37 in the
+runs of this tree and 7 to 36 in those of the tree before it.
+
+Every netlist in the first table was written by ``make equiv-synth UNIT=name SYNTH_THREADS=4`` at
+shipped size and proved with ``make equiv UNIT=name NETLIST=build/eq/synth/<name>/imc_<name>.v
+STAGES=build/eq/synth/<name>/stages``. The rows of ``imc_alloc``, ``imc_regs``, ``imc_xlat`` and
+``imc_migrate`` were run on this tree. Those of ``imc_ingress`` and ``imc_cold`` were run on the
+tree before the last changes of the translation cache, registers, migration engine and allocator.
+The sources of these two units, the package and shared RTL they read, the constraints and the
+flow scripts are the same on both trees.
+``imc_memport`` and ``imc_hot`` have not been proved on this tree. Macros are boxes compared at
+their pins. The wall clock covers the reference, the job and the proof.
+
+============== ======== ====== ==================== ========== ======================================
+Unit           Cells    Macros Result               Wall clock Measured by
+============== ======== ====== ==================== ========== ======================================
+imc_alloc      29,800   0      equivalent           21 s       ``make equiv``
+imc_regs       30,901   0      equivalent           18 s       ``make equiv``
+imc_xlat       137,069  4      equivalent           513 s      ``make equiv``
+imc_migrate    380,020  136    equivalent           376 s      ``make equiv``
+imc_ingress    199,880  68     equivalent           528 s      ``make equiv``
+imc_cold       230,004  56     equivalent           458 s      ``make equiv``
+imc_memport                    not run on this tree
+imc_hot                        not run on this tree
+============== ======== ====== ==================== ========== ======================================
+
+The proof of ``imc_migrate`` took the most memory, about 10.6 GB, and those of ``imc_cold`` and
+``imc_ingress`` 6.9 GB and 5.8 GB.
+
+The routed netlists are the ``final.v`` of each unit's layout run in the Routed figures table,
+proved with ``make equiv UNIT=name NETLIST=build/pnr/<name>/final.v EQ_NAME=<name>_routed``. The
+routed ``imc_alloc`` and ``imc_regs`` were proved with the stages of their shipped-size proof
+above (``STAGES=build/eq/synth/<name>/stages``), which are only hints. The routed ``imc_ingress``
+is built with ``TRACKERS=8 RESERVED=1``, so the same ``PARAMS`` elaborate its reference, and it was
+proved without stages.
+
+============== ================= ==================== ========== =======================================
+Unit           Size              Result               Wall clock Measured by
+============== ================= ==================== ========== =======================================
+imc_alloc      shipped           equivalent           87 s       ``make equiv UNIT=alloc NETLIST=...``
+imc_regs       shipped           equivalent           58 s       ``make equiv UNIT=regs NETLIST=...``
+imc_ingress    TRACKERS=8,       equivalent           119 s      ``make equiv UNIT=ingress
+               RESERVED=1                                        PARAMS="TRACKERS=8 RESERVED=1" ...``
+imc_memport    shipped           not run on this tree
+============== ================= ==================== ========== =======================================
+
+The gate-level tests and the reset from x have not been run on this tree. Their last runs were on
+the tree before the timing cuts of the hot unit, cold decompressor, ingress and arbiter, with the
+netlist of ``make synth`` on that tree (916,125 cells, 184 macros). The cycle counts of
+``partition`` and of ``cold_read`` in the RTL were then 58,175 and 18,586.
+
+=========================== ==== ======= ================= =========== ===================
+Test                        Seed Cycles  Result            Wall clock  Measured by
+=========================== ==== ======= ================= =========== ===================
+``partition``               1    58,175  passed            18 min 20 s ``make gate-test``
+``cold_read``               1    63,498  failed            9 min 50 s  ``make gate-test``
+``cold_read``, random start 1    unknown killed, no result 24 min 44 s ``make gate-test``
+``cold_read``, known start  1    18,586  passed            2 min 1 s   ``make gate-test``
+``cold_read``, SEED=2 start 1    18,586  passed            1 min 56 s  ``make gate-test``
+reset from x                none 2,020   passed            2 min 30 s  ``make gate-reset``
+=========================== ==== ======= ================= =========== ===================
+
+``partition`` ran the same number of cycles on the netlist as on the RTL, and its DRAM image
+checked clean (256 pages, 62 of them HOT). ``cold_read`` failed on the netlist started from x.
+CNT_DEMOTIONS of tenant 0 was still 0 after 60,000 cycles where 4 were expected, and fewer memory
+reads reached the DRAM model than in the whole RTL test (160 against 189). Started from known
+values instead (``GATE_INIT=known``, every cell flop random and every macro word 0), the same
+netlist passed ``cold_read`` in 18,586 cycles with 189 memory reads and 132 writes, exactly as the
+RTL, with the start values of ``SEED`` 1 and of ``SEED`` 2 (the test's own seed was 1 in both).
+The equivalence proofs of ``imc_migrate``, ``imc_cold`` and ``imc_regs`` on that tree showed that
+the netlist does what the RTL does from any start, so the failure from x comes from an x that the
+cell models carry where the RTL's conditions drop it.
+
+A run from x with a watcher on the block's outputs (not committed) saw no x on the memory port or
+the tenant ports. The first x was on ``o_prdata`` with ``o_pready`` high, at cycle 10,182, while
+the test polls the demotion count. The testbench keeps read data in two-state variables, so the
+count reads as 0 and the test waits until its limit. Which flop holds the x is not found. The run
+from random two-state values was ended by the system with signal 9 before it finished, at a time
+when the shared machine had little memory left. ``cold_read`` from x stays a known issue in the
+README, because a start from x is the check that sign-off asks for.
+
+On the tree before this one, ``smoke`` (seed 1) also passed on the netlist of ``make synth``
+started from x, in 7,513 cycles as in the RTL, with its DRAM image checked clean (``make
+gate-test GATE_TESTS=smoke:1``, 172 s). That run checked the gate-level file list after new
+test packages joined the testbench.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+* The whole design as one equivalence proof (about 914,000 cells). The units were proved one by
+  one, and the glue of ``imc_top`` between them is not proved.
+* Equivalence of ``imc_memport`` and ``imc_hot`` on this tree, and of the routed ``imc_memport``.
+* Equivalence of a routed ``imc_cold`` (``LANES=1``), because its layout does not close, and of
+  its synthesized netlist at that size on this tree. ``imc_hot``, ``imc_xlat`` and
+  ``imc_migrate`` are not in the layout flow's list of units, so they have no routed netlist.
+* The gate-level tests and the reset from x on this tree.
+* A gate-level run of the routed netlists, and any run with timing (SDF).
+* The gate-level tests other than ``partition``, ``cold_read`` and ``smoke``.
+* ``make equiv-units`` from start to end. Its steps ran one by one as described under Results.
