@@ -15,5 +15,7 @@ dv/tests/tb_tests_release.sv
 dv/tests/tb_tests_props.sv
 dv/tests/tb_tests_jobs.sv
 dv/tests/tb_tests_scan.sv
+dv/tests/tb_tests_faults.sv
+dv/tests/tb_tests_weights.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv
