@@ -623,7 +623,8 @@ Ports
      - Command completion pulses
    * - ``o_idle``
      - out
-     - No operation, command, reservation check or write outstanding
+     - No operation, command, reservation check or write outstanding, and
+       the chunk bytes and charges of the last operation updated
    * - ``o_meta_err``
      - out
      - Pulse on an error response to allocator traffic
@@ -778,6 +779,11 @@ The testbench checks:
      - Jobs of one chunk or up to four blocks of at most 1 KB that allocate
        exactly what they reserved, with frees in between. No tenant's charge
        may pass its quota (``ops`` operations)
+   * - ``test_idle_figures``
+     - Frees before and after a fence, of split chunks and of a 4 KB chunk.
+       In the first cycle of ``o_idle`` after each one, the chunk bytes, the
+       charges and the free bytes must already be the model's. A fenced free
+       makes no write that would hold ``o_idle`` low
    * - ``test_reset_mid_op``
      - Reset with an allocation in flight, then an allocation held valid
        through reset and taken in the first cycle after it

@@ -267,7 +267,10 @@ module imc_alloc_ctrl
   assign o_check_mask = class_mask(class_r);
   assign o_check_record = record_beat_r;
   assign o_list_beat = beat_index_r;
-  assign o_idle = running_r && (state_r == S_IDLE) && !command_pending && i_table_empty;
+  // Idle also waits for the update pulses of the last operation, because a fenced free leaves no
+  // write in the table to cover the cycle in which its chunk bytes and charge land
+  assign o_idle = running_r && (state_r == S_IDLE) && !command_pending && i_table_empty &&
+      !(o_usage_update || o_usage_clear || o_list_clear);
   assign o_fenced = fenced_r;
   assign read_failed = i_cmd_err || i_cmd_refused;
 

@@ -1528,6 +1528,56 @@ module tb_alloc;
     do_init();
   endtask
 
+  // Chunk bytes, charges and free bytes in the first idle cycle, with no settling time
+  task automatic check_figures_at_idle(input string where);
+    wait_idle();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      if (longint'(chunk_bytes[tenant]) != model_usage[tenant]) begin
+        fail($sformatf("%s: idle with chunk bytes of tenant %0d at %0d, model %0d", where, tenant,
+                       chunk_bytes[tenant], model_usage[tenant]));
+      end
+      if (longint'(usage[tenant]) != model_charge(tenant)) begin
+        fail($sformatf("%s: idle with charge of tenant %0d at %0d, model %0d", where, tenant,
+                       usage[tenant], model_charge(tenant)));
+      end
+    end
+    if (longint'(free_bytes) != model_free_bytes) begin
+      fail($sformatf("%s: idle with free bytes %0d, model %0d", where, free_bytes,
+                     model_free_bytes));
+    end
+  endtask
+
+  // A fenced free writes nothing, so no table entry covers its last cycle. Idle must still wait
+  // until its figures have landed, for split chunks and for a 4 KB chunk that drops the charge.
+  task automatic test_idle_figures();
+    bit ok;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    do_init();
+    repeat (3) do_alloc(1, 0, ok, ptr);
+    do_alloc(2, 6, ok, ptr);
+    do_alloc(0, 2, ok, ptr);
+    for (int index = owned.size() - 1; index >= 3; index--) begin
+      do_free(index);
+      check_figures_at_idle($sformatf("free %0d", index));
+    end
+    do_alloc(2, 6, ok, ptr);
+    do_alloc(0, 2, ok, ptr);
+    wait_idle();
+
+    u_dram.lose_failed_write = 1'b1;
+    u_dram.fail_next_b = 1'b1;
+    do_alloc(3, 1, ok, ptr);
+    wait_idle();
+    u_dram.lose_failed_write = 1'b0;
+    model_fenced = 1'b1;
+    for (int index = owned.size() - 1; index >= 0; index--) begin
+      do_free(index);
+      check_figures_at_idle($sformatf("fenced free %0d", index));
+    end
+    check_counters("idle figures");
+    do_init();
+  endtask
+
   // Reset with an allocation in flight, then an allocation in the first cycle after reset
   task automatic test_reset_mid_op();
     bit ok;
@@ -2236,6 +2286,8 @@ module tb_alloc;
     test_random_quota(ops / 2);
     $display("tb_alloc: cycle %0d, test_quota_jobs", cycle);
     test_quota_jobs(ops);
+    $display("tb_alloc: cycle %0d, test_idle_figures", cycle);
+    test_idle_figures();
     $display("tb_alloc: cycle %0d, test_reset_mid_op", cycle);
     test_reset_mid_op();
     $display("tb_alloc: cycle %0d, test_restore_after_change", cycle);
