@@ -645,7 +645,12 @@ alloc_error_exact      Three jobs of tenant 0, each started from INIT: a first  
                        free merges the old 1 KB back into a whole frame. Each runs
                        once without errors, which counts its allocator accesses,
                        then once per access with an error response on that access
-                       alone. A job that fails must leave free bytes (from the
+                       alone. Access 0, and no other, must be the closing write of
+                       the control block, because each trial flushes before its
+                       job. An error on it must fail the job, set ALLOC_FENCED
+                       and leave every figure as it was before the job
+                       (allocator specification, Image flag). A job that fails
+                       for any other access must leave free bytes (from the
                        control block after FLUSH), USAGE and CHUNK_BYTES as they
                        were and count JOB_ERRORS, not ERR_SPACE. A failed write
                        must set ALLOC_FENCED and change no figure of the clean

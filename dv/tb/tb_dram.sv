@@ -62,6 +62,7 @@ package tb_dram_pkg;
     longint unsigned armed_high;
     longint armed_hit = -1;
     bit armed_hit_write;
+    longint unsigned armed_hit_addr;
 
     // B of background migration writes held back until released. The cycle of the last B
     // handshake of a held write is kept with the migration writes issued by then, because the
@@ -207,6 +208,7 @@ package tb_dram_pkg;
           armed_index = -1;
           armed_hit = tb_cycle;
           armed_hit_write = is_write;
+          armed_hit_addr = addr;
           return 1'b1;
         end
         armed_seen++;

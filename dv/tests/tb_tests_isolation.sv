@@ -408,7 +408,9 @@ package tb_tests_isolation_pkg;
 
   // A job's allocator accesses fail one at a time. A job that fails gives back what it took, a
   // failed write fences the allocator but changes no outcome of the job it hits, and every image
-  // flushed after a failed read accounts for every chunk.
+  // flushed after a failed read accounts for every chunk. Each trial flushes before its job, so
+  // the job's first access is the closing write of the control block. An error on it refuses
+  // the allocation (allocator specification, Image flag), and the job fails with nothing changed.
   typedef enum int {
     ALLOC_CARVE,
     ALLOC_SPLIT,
@@ -495,12 +497,29 @@ package tb_tests_isolation_pkg;
         tb_error($sformatf("alloc_error_exact: %s made no allocator access", name.name()));
       for (int index = 0; index < accesses; index++) begin
         bit write_error;
+        bit closing;
         alloc_trial(env, name, index, images, prior, after, unused, failed);
         write_error = env.dram.armed_hit_write;
         $display("alloc_error_exact: %s, %s %0d failed, job %s, %s", name.name(),
                  write_error ? "write" : "read", index, failed ? "failed" : "done", show(after));
+        closing = write_error && env.dram.armed_hit_addr == longint'(env.ctrl_base) << 12;
+        if (env.dram.armed_hit >= 0 && closing != (index == 0))
+          tb_error($sformatf("alloc_error_exact: %s access %0d %s the closing write", name.name(),
+                             index, closing ? "is" : "is not"));
         if (env.dram.armed_hit < 0) begin
           tb_error($sformatf("alloc_error_exact: %s access %0d was not made", name.name(), index));
+        end else if (closing) begin
+          bit [31:0] status;
+          env.read_reg(REG_STATUS, status);
+          if (!status[13])
+            tb_error($sformatf("alloc_error_exact: %s closing write left ALLOC_FENCED clear",
+                               name.name()));
+          if (!failed || after.free_bytes != prior.free_bytes || after.usage != prior.usage ||
+              after.chunk_bytes != prior.chunk_bytes ||
+              after.space_errors != prior.space_errors ||
+              after.job_errors != prior.job_errors + 1)
+            tb_error($sformatf("alloc_error_exact: %s closing write failed, %s prior it",
+                               name.name(), show(prior)));
         end else if (write_error) begin
           // The write fences the allocator, so a free after it is kept unmerged and its frame
           // can stay charged
