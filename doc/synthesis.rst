@@ -132,12 +132,15 @@ Results
 
 Every figure below was measured by the make target named in its row. The rows with a derate of
 10% come from the default runs, and the rows marked "off" from the same targets with
-``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). The rows of ``imc_alloc``,
-``imc_regs``, ``imc_xlat``, ``imc_migrate``, ``imc_cold`` and ``imc_ingress`` were run on this
-tree with ``SYNTH_THREADS=4``, except the derate rows of ``imc_cold`` and ``imc_ingress``. Those
-two were run on the tree before the last changes of the translation cache, registers, migration
-engine and allocator, which holds the same sources of both units and the same package, shared
-RTL, constraints and flow scripts. The
+``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). The rows of ``imc_alloc``
+were run on commit bebb1d1, after the allocator's last change (its idle output waits for the
+figures of the last operation). The rows of ``imc_regs``, ``imc_xlat``, ``imc_migrate``,
+``imc_cold`` and ``imc_ingress`` were run on commit e955fa9 with ``SYNTH_THREADS=4``, except the
+derate rows of ``imc_cold`` and ``imc_ingress``. Those two were run on the tree before the last
+changes of the translation cache, registers, migration engine and allocator, which holds the same
+sources of both units and the same package, shared RTL, constraints and flow scripts. Between
+e955fa9 and bebb1d1 only the allocator's RTL changed among the units' sources, the shared RTL,
+the macros, the constraints and the flow scripts. The
 rows of ``imc_memport``, ``imc_hot`` and ``imc_top`` come from the tree at the end of the timing
 round (``SYNTH_THREADS=2``, ``make synth-units`` for ``imc_memport``) and were not run again on
 this tree. "Without wires" gives the worst slack and the number of failing endpoints of the same
@@ -148,8 +151,8 @@ The runs of the timing round, whose constraints had no reference pin, gave none.
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 Top         Derate Cells   Registers Macros Worst slack Failing Without wires Layout estimate Measured by
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
-imc_alloc   10%    29,935  6,978     0      +188.2 ps   0       +394.3 ps, 0  +6 ps           ``make synth-unit UNIT=alloc``
-imc_alloc   off    29,946  6,978     0      +277.7 ps   0       +496.4 ps, 0  +52 ps          ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
+imc_alloc   10%    30,269  6,978     0      +291.8 ps   0       +505.6 ps, 0  +12 ps          ``make synth-unit UNIT=alloc``
+imc_alloc   off    30,165  6,978     0      +58.9 ps    0       +363.5 ps, 0  +152 ps         ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
 imc_memport 10%    22,822  5,312     0      +207.3 ps   0       +413.0 ps, 0  +14 ps          ``make synth-units``
 imc_memport off    22,720  5,312     0      +51.0 ps    0       +198.4 ps, 0  +31 ps          ``make synth-units SYNTH_DERATE=0``
 imc_regs    10%    30,895  6,804     0      +440.1 ps   0       +528.5 ps, 0  +29 ps          ``make synth-unit UNIT=regs``
@@ -377,7 +380,7 @@ Unit             Shipped size    Parameters                 Cells     Reason
 ================ =============== ========================== ========= ======================================
 ``imc_memport``  same            none                       22,822    Under 40,000 cells
 ``imc_regs``     same            none                       30,895    Under 40,000 cells
-``imc_alloc``    same            none                       29,935    Under 40,000 cells
+``imc_alloc``    same            none                       30,269    Under 40,000 cells
 ``imc_ingress``  200,017 cells   ``TRACKERS=8 RESERVED=1``  44,208    The trackers are the part that
                                                                       scales. Eight keep one reserved
                                                                       tracker per tenant and four shared
@@ -415,8 +418,10 @@ a run that misses any of these checks. Slacks are in ps after extraction of the 
 Cells and area leave out fill and tap cells. The wall clock covers synthesis and layout, on a
 machine of 8 cores shared with other work.
 
-The rows of ``imc_alloc`` and ``imc_regs`` come from one run of ``make pnr PNR_UNITS="alloc regs"
-PNR_PARALLEL=1`` on this tree (606 s for both, at load averages of 0.5 to 10). Those of
+The row of ``imc_alloc`` comes from ``make pnr-unit UNIT=alloc`` on commit bebb1d1 (303 s, at
+load averages of 21 to 6). The row of ``imc_regs`` comes from one run of ``make pnr
+PNR_UNITS="alloc regs" PNR_PARALLEL=1`` on commit e955fa9 (606 s for both units, at load averages
+of 0.5 to 10). Those of
 ``imc_ingress`` and ``imc_cold`` come from ``make pnr-unit`` on the tree before it, which holds the
 same sources of both units, the same package, configuration and constraints (load averages of 1
 to 36). The row of ``imc_memport`` comes from an earlier tree and was not run again.
@@ -427,7 +432,7 @@ Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   U
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
 ``imc_memport`` 29,222  3,718    52.3  +307.6   +8.1    +653.9   +3.7    0     0        10      ``make pnr-unit UNIT=memport``
 ``imc_regs``    33,451  4,477    47.8  +463.9   +26.5   +738.8   +14.8   0     0        5       ``make pnr PNR_UNITS="alloc regs"``
-``imc_alloc``   34,011  4,788    48.9  +522.2   +5.2    +799.6   +3.5    0     0        5       ``make pnr PNR_UNITS="alloc regs"``
+``imc_alloc``   34,409  4,805    48.9  +629.4   +6.9    +833.3   +3.7    0     0        5       ``make pnr-unit UNIT=alloc``
 ``imc_ingress`` 59,203  22,760   47.5  +637.7   +13.7   +800.4   +6.5    0     0        11      ``make pnr-unit UNIT=ingress``
 ``imc_cold``    not met                                                  620   unknown  8       ``make pnr-unit UNIT=cold``
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
@@ -435,8 +440,8 @@ Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   U
 On an earlier tree ``make pnr`` ran all five units in one call, two at a time, in 997 s (about
 17 minutes), and failed on ``imc_cold`` alone. It has not been run in one call on this tree.
 
-Every unit but ``imc_cold`` met every check. Hold repair added 334 buffers in ``imc_alloc`` and
-318 in ``imc_regs``, whose clock trees have 4.1 ps and 5.8 ps of skew, and 1,902 in
+Every unit but ``imc_cold`` met every check. Hold repair added 326 buffers in ``imc_alloc`` and
+318 in ``imc_regs``, whose clock trees have 5.3 ps and 5.8 ps of skew, and 1,902 in
 ``imc_ingress``, whose tree has 282 ps of skew among its 68 macros. The cells column counts these
 buffers and those of the other repairs. The area of ``imc_ingress`` includes its macros.
 
@@ -572,13 +577,14 @@ Results
 ~~~~~~~
 
 The equivalence runs below had four threads each, on a machine of 8 cores shared with other
-work, so the wall clocks are long by an unknown factor. The load average was 0.5 to 37 in the
+work, so the wall clocks are long by an unknown factor. The load average was 0.5 to 40 in the
 runs of this tree and 7 to 36 in those of the tree before it.
 
 Every netlist in the first table was written by ``make equiv-synth UNIT=name SYNTH_THREADS=4`` at
 shipped size and proved with ``make equiv UNIT=name NETLIST=build/eq/synth/<name>/imc_<name>.v
-STAGES=build/eq/synth/<name>/stages``. The rows of ``imc_alloc``, ``imc_regs``, ``imc_xlat`` and
-``imc_migrate`` were run on this tree. Those of ``imc_ingress`` and ``imc_cold`` were run on the
+STAGES=build/eq/synth/<name>/stages``. The row of ``imc_alloc`` was run on commit bebb1d1, and
+those of ``imc_regs``, ``imc_xlat`` and ``imc_migrate`` on commit e955fa9, whose sources of these
+three units are the same. The rows of ``imc_ingress`` and ``imc_cold`` were run on the
 tree before the last changes of the translation cache, registers, migration engine and allocator.
 The sources of these two units, the package and shared RTL they read, the constraints and the
 flow scripts are the same on both trees.
@@ -588,7 +594,7 @@ their pins. The wall clock covers the reference, the job and the proof.
 ============== ======== ====== ==================== ========== ======================================
 Unit           Cells    Macros Result               Wall clock Measured by
 ============== ======== ====== ==================== ========== ======================================
-imc_alloc      29,800   0      equivalent           21 s       ``make equiv``
+imc_alloc      30,264   0      equivalent           49 s       ``make equiv``
 imc_regs       30,901   0      equivalent           18 s       ``make equiv``
 imc_xlat       137,069  4      equivalent           513 s      ``make equiv``
 imc_migrate    380,020  136    equivalent           376 s      ``make equiv``
@@ -603,15 +609,15 @@ The proof of ``imc_migrate`` took the most memory, about 10.6 GB, and those of `
 
 The routed netlists are the ``final.v`` of each unit's layout run in the Routed figures table,
 proved with ``make equiv UNIT=name NETLIST=build/pnr/<name>/final.v EQ_NAME=<name>_routed``. The
-routed ``imc_alloc`` and ``imc_regs`` were proved with the stages of their shipped-size proof
-above (``STAGES=build/eq/synth/<name>/stages``), which are only hints. The routed ``imc_ingress``
-is built with ``TRACKERS=8 RESERVED=1``, so the same ``PARAMS`` elaborate its reference, and it was
-proved without stages.
+routed ``imc_alloc`` (commit bebb1d1) and ``imc_regs`` (commit e955fa9) were proved with the
+stages of their shipped-size proof above (``STAGES=build/eq/synth/<name>/stages``), which are
+only hints. The routed ``imc_ingress`` is built with ``TRACKERS=8 RESERVED=1``, so the same
+``PARAMS`` elaborate its reference, and it was proved without stages.
 
 ============== ================= ==================== ========== =======================================
 Unit           Size              Result               Wall clock Measured by
 ============== ================= ==================== ========== =======================================
-imc_alloc      shipped           equivalent           87 s       ``make equiv UNIT=alloc NETLIST=...``
+imc_alloc      shipped           equivalent           22 s       ``make equiv UNIT=alloc NETLIST=...``
 imc_regs       shipped           equivalent           58 s       ``make equiv UNIT=regs NETLIST=...``
 imc_ingress    TRACKERS=8,       equivalent           119 s      ``make equiv UNIT=ingress
                RESERVED=1                                        PARAMS="TRACKERS=8 RESERVED=1" ...``
