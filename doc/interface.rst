@@ -815,6 +815,14 @@ H                   Time in which the background limiter's window drains, 17 sub
 A grant cycle of tenant *t* is a cycle in which at least one request of *t* is granted at the
 memory port. It is a background grant cycle if one of those grants is background.
 
+**Shares.** The memory port divides its beats, reads and writes together, among the tenants in
+proportion to their weights (WEIGHT, where 0 counts as 1) while the tenants keep requests waiting
+at the port. Tenants that are limited by their own requests in flight rather than by the port get
+shares in proportion to what they keep in flight, not to their weights. For example, with weights
+1, 2, 3 and 4, reads only, four 16-line reads in flight per tenant and the DRAM's read data
+channel as the bottleneck, each tenant gets about 25 % of the beats. The bounds below hold in
+either case.
+
 **Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot of
 its class or a shared slot is free, a background request also fits the background share and finds no
 other path holding the claim (Background grants), and the AR or AW queue has room. While a request
@@ -835,7 +843,9 @@ the requesters that issue both classes hand them over on separate paths. The der
 
 BG_SHARE enters the grant bound only through readiness, because a background request that does not
 fit the share is not ready. N\ :sub:`t` therefore holds at every share. It is stated for weights
-that are not written during the wait.
+that are not written during the wait. A weight written before the wait caps every credit of its
+tenant at the new Q\ :sub:`t` in the next cycle, so N\ :sub:`t` of the new weights holds from then
+on.
 
 **Mapping-entry fills.** A lookup of tenant *t* that misses in the translation cache takes a miss
 register of *t* and reads its entry from the mapping table. Each tenant's fills have their own path
@@ -864,19 +874,33 @@ request in the block, and let every other tenant either have its field updates h
 miss registers or have at most one request in the block. Its B follows the handshake that
 completes it (its AW or its last W beat, whichever is later) within
 
-  B\ :sub:`t` = 2,048 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1) + 8(2N\ :sub:`o` + 1) + W
+  B\ :sub:`t` = 5,376 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before, and N\ :sub:`o` is the largest grant bound of the other tenants. With all
-weights at 1 and no zero line this is 106,227 + R + W cycles. The fills cover the lookup and each
-field update whose entry was evicted in between. The hot unit sends the slot data of 16 lines in
-at most four bursts, and each can find up to two other tenants' bursts ahead of it on the hot
-unit's one write path to the memory port. Each of these bursts can also find one background grant
-cycle of its own tenant ahead of it, which is the factor of two. The constant covers the stages
-that all tenants share
-one line per cycle (the write sequencer and the encoder) and the pipelines. A write that overflows
-its page and parks is not covered here, because it completes with its rewrite job, whose bound
-follows.
+was a zero line before. With all weights at 1 and no zero line this is 52,011 + R + W cycles. The
+fills cover the lookup and each field update whose entry was evicted in between.
+
+The hot unit sends the slot data of 16 lines in at most four bursts on the write path of *t*,
+which carries no other tenant's bursts. Each burst can find one background grant cycle of its own
+tenant ahead of it, which is the factor of two. Once granted, its beats follow those of every write
+granted before it, and the memory port holds at most 31 other writes of up to L beats, so each
+burst adds at most 31L cycles of write data beyond the cycles counted in W. The hot unit keeps two
+write burst entries for every tenant, and the beats of every granted burst are already buffered, so
+another tenant's burst that waits for its own turn never holds up the bursts of *t*.
+
+The constant covers the stages that all tenants share one line per cycle (the write sequencer and
+the encoder) and the pipelines. The write sequencer works on one request at a time and takes the
+waiting requests in round robin order, so at most one request of each other tenant is loaded
+ahead of the write of *t*, and each of them has at most 64 lines. A request steps aside for the
+others at once when its tenant's old-line register is busy, and after 16 cycles without a pool
+entry. A request whose pool entries come back slowly can therefore hold the sequencer for up to
+16 stall cycles before each of its lines without ever stepping aside. That gives at most
+3 x 64 + 16 = 208 lines through the sequencer ahead of and including the last line of *t*, each
+behind up to 16 stall cycles, so 3,328 cycles on top of the 2,048 that cover the lines at one per
+cycle and the pipelines. The old-line register of a tenant is busy only while that tenant's
+old-line read waits for its tenant's turn at the memory port, so no other tenant's turn enters
+the wait of *t* at the sequencer. A write that overflows its page and parks is not covered here,
+because it completes with its rewrite job, whose bound follows.
 
 **Background grants.** A tenant's background requests are held back neither by its own
 foreground traffic nor for long by other background traffic. Within a tenant the background turn

@@ -2,12 +2,15 @@ Memory port
 ===========
 
 The memory port (``imc_memport``) is the block's one AXI4 master towards the DRAM controller.
-Four requesters share it: the translation cache (``SRC_XLAT``), the allocator (``SRC_ALLOC``),
-the hot codec (``SRC_HOT``) and the migration engine (``SRC_MIGR``). Each has a read request
-channel, a write request channel, a write data stream, and read beats and write responses coming
-back without backpressure. The translation cache also has four read-only paths for the fills of
-each tenant (``SRC_FILL + t``), so the read channel has eight requesters and the write channel
-four. The port keeps 64 read slots and 32 write slots, and the slot index is
+Four units share it: the translation cache (``SRC_XLAT``), the allocator (``SRC_ALLOC``), the
+migration engine (``SRC_MIGR``) and the hot unit (``SRC_HOT``). A unit hands its requests over on
+one or more paths, each a requester of one channel with its own request signals. The allocator and
+the migration engine have one read and one write path each. The translation cache has a read path
+for job fills, a read path for the fills of each tenant (``SRC_FILL + t``) and a write path. The
+hot unit has a read path (``SRC_HOT_RD + t``) and a write path (``SRC_HOT_WR + t``) for each
+tenant. So the read channel has eleven requesters and the write channel seven. Each unit has one
+write data stream, and read beats and write responses come back without backpressure. The port
+keeps 64 read slots and 32 write slots, and the slot index is
 the AXI ID, so a returning beat or response finds its requester and context by ID alone. A request
 is issued only when a slot of its class (or a shared slot) is free, its tenant may spend in the
 deficit round robin, and, for background traffic, the limiter has room for its beats. At most one
@@ -31,8 +34,22 @@ Module                       Job
 Requester interface
 -------------------
 
-All requesters use the same signals, indexed by ``mem_src_e`` and, on the read channel only, by
-``SRC_FILL + t`` for the fill path of tenant *t*. The request payload is
+All requesters use the same signals, indexed by path. The write data streams are indexed by unit
+(``mem_src_e``). The paths are numbered as follows, with *t* the tenant:
+
+========================== ============ ============
+Path                       Read index   Write index
+========================== ============ ============
+Translation cache          0            0
+Allocator                  1            1
+Migration engine           2            2
+Fills of tenant *t*        3 + *t*
+Hot unit, tenant *t*       7 + *t*      3 + *t*
+========================== ============ ============
+
+The unit indices are ``SRC_XLAT`` = 0, ``SRC_ALLOC`` = 1, ``SRC_MIGR`` = 2 and ``SRC_HOT`` = 3, so
+the first three paths of each channel carry their unit's index, ``SRC_FILL`` is 3, ``SRC_HOT_RD``
+is 7 and ``SRC_HOT_WR`` is 3. The request payload is
 ``mem_req_t`` (address, ``len`` = beats - 1, tenant, class, background flag and a 16-bit context
 that comes back with every beat and response).
 
@@ -47,9 +64,9 @@ o_rdata           out   ``mem_rdata_t`` Context, beat number within the burst, l
 i_wr_valid[s]     in    1               Raised only when every beat can follow at once
 o_wr_ready[s]     out   1
 i_wr[s]           in    ``mem_req_t``
-i_wdata_valid[s]  in    1
-o_wdata_ready[s]  out   1               Asserted only for the burst at the head of AW order
-i_wdata[s]        in    ``mem_wdata_t`` Data, strobes, last
+i_wdata_valid[u]  in    1               Write data stream of unit u
+o_wdata_ready[u]  out   1               Asserted only for the burst at the head of AW order
+i_wdata[u]        in    ``mem_wdata_t`` Data, strobes, last
 o_b_valid[s]      out   1               No ready
 o_b               out   ``mem_bresp_t`` Context and resp
 i_weight[t]       in    4               DRR weight, where 0 counts as 1
@@ -60,9 +77,12 @@ o_cnt_wr_beats[t] out   1               One pulse per W beat of tenant t
 ================= ===== =============== ===========================================================
 
 Every burst is at most 16 beats (``MEM_BURST_MAX``), which an assertion checks at the request
-inputs. After a write is granted, the port takes exactly ``len + 1`` beats from that requester's
-data stream, in grant order across all writes. The requester's ``last`` flag must agree with that
-count (an assertion checks it). The AXI signals are listed in the interface specification.
+inputs. After a write is granted, the port takes exactly ``len + 1`` beats from the data stream
+of the path's unit, in grant order across all writes. The unit's ``last`` flag must agree with that
+count (an assertion checks it). The hot unit's four write paths share the stream ``SRC_HOT``, so
+the hot unit sends the beats of its bursts in the order in which the port granted its write paths.
+Every burst it offers already has all its beats in a buffer, so they are ready when the port
+asks for them. The AXI signals are listed in the interface specification.
 
 Slots and classes
 -----------------
@@ -94,17 +114,36 @@ Tenant arbitration
 
 One deficit round robin over the four tenants gates every request of every class on both
 channels. Each tenant has a signed deficit counter in beats. The turn moves round the tenants
-that have a request pending. When the turn arrives at tenant t, we add its quantum
-(``max(weight, 1) * 64`` beats) to its deficit, capped at one quantum, so a tenant never banks
-more than one turn's worth. A granted request subtracts its ``len + 1`` beats from its tenant,
-whichever channel it uses. The turn moves on when the turn tenant's deficit is zero or below, or
-when it has nothing pending. A tenant with nothing pending loses a positive deficit at once. A
-debt is kept.
+that are busy. A tenant is busy while it has a request pending on one of its paths or a burst
+in flight at the port (a read until its last R beat, a write until its last W beat). When the
+turn arrives at tenant t, we add its quantum (``max(weight, 1) * 64`` beats) to its deficit,
+capped at one quantum, so a tenant never banks more than one turn's worth. A granted request
+subtracts its ``len + 1`` beats from its tenant, whichever channel it uses. The turn moves on when
+the turn tenant's deficit is zero or below, or when it is no longer busy. A debt is kept, and so
+is a positive deficit. The cap of one quantum applies in every cycle, not only at the refill, so
+when software writes a weight lower, a credit kept from an earlier turn drops to the new quantum
+in the next cycle. For example, at weights 15, 1, 1, 1 tenant 0 can leave its turn with about 900
+beats of credit when its host stops. If WEIGHT0 is then written to 1, its deficit reads 64 in the
+cycle after the new weight reaches the port, so it no longer ranks ahead of every borrower for up
+to 900 beats. An assertion (``a_deficit_within_quantum``) checks that no deficit ever exceeds
+the quantum of the weight it was computed from.
+
+We count the bursts in flight because a unit refills a tenant's path only as its buffers come
+back. A tenant with 16-line reads has at most four of them past the ingress (its 64-line read
+buffer), so its path is empty for a while after its fourth grant even though its host keeps
+asking. Holding the turn through that gap keeps the tenant's credit while the requests it will
+send next are still on their way.
 
 Per channel, the issue stage picks one request among the candidates of its requesters:
 
 1. Tenants with a positive deficit come before tenants that borrow (below).
-2. Within that, the turn tenant comes first, then the others in round robin order after it.
+2. Within that, tenants with credit are taken from the turn tenant on in round robin order, and
+   borrowers from the channel's borrow pointer on. Each channel has its own borrow pointer,
+   which moves past the tenant that channel granted without credit, so the borrowers of one
+   channel take turns. Ordered from the turn, the tenant after the turn tenant would take
+   nearly every borrowed grant and carry the whole debt limit. With one pointer for both
+   channels, a tenant that borrows reads in every cycle would keep moving the pointer past
+   itself, and the write channel's order would never reach the borrowers behind it.
 3. Within a tenant, foreground comes before background, except while the tenant's background
    turn is due (see `Background turn`_).
 4. Among a tenant's foreground requests, metadata before migration and data, then the lower
@@ -114,17 +153,52 @@ Per channel, the issue stage picks one request among the candidates of its reque
 A tenant that is not at its turn but still has a positive deficit may use a channel the turn
 tenant leaves idle. When no tenant with a positive deficit can use a channel, a tenant with a
 deficit above ``-DEBT_MAX`` (512 beats) may borrow it, and repays the debt out of its next turns.
-Borrowing is what keeps the port busy when the turn tenant is blocked. For example, when the turn
-tenant only has data reads waiting for a shared slot, another tenant's metadata read still goes
-out at once through its reserved slot. If the turn tenant is blocked and some tenant with a
-pending request cannot even borrow, the turn moves on, so a blocked tenant cannot stall the others
-for long.
+Borrowing is what keeps the port busy when the turn tenant is blocked or waiting for its bursts
+in flight. For example, when the turn tenant only has data reads waiting for a shared slot,
+another tenant's metadata read still goes out at once through its reserved slot. If the turn
+tenant has nothing ready and some tenant with a ready request cannot even borrow, the turn moves
+on, so the turn tenant cannot stall the others for long.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
+That needs each tenant to keep its paths valid while the port is busy, which takes multi-line
+bursts. Single-line reads cannot do it, because each one holds one of the hot unit's 16 request
+slots for about R + 8 cycles, so all of them together offer about 16 / (R + 8) beats per cycle
+(0.22 at R = 64). With such traffic the port is not the bottleneck and every tenant gets what it
+asks for.
 
-The choice is a tree of pairwise compares over the eight read requesters, which is shorter than
-a chain because every rank is unique.
+The weights give their shares only while the tenants keep requests waiting at the port. Tenants
+that are limited by their own requests in flight get shares in proportion to what they keep in
+flight, not to their weights. Take weights 1, 2, 3 and 4, reads only, every tenant with four
+16-line reads in flight, and the DRAM's read data channel as the bottleneck, so a burst takes
+about 256 cycles to come back. Tenant 3 holds the turn with its four reads in flight and nothing
+pending, and tenant 0 borrows each of its returned bursts down to the debt limit. Its next
+returned burst makes it ready while it cannot borrow and tenant 3 has nothing ready, so the turn
+moves on, and it passes the other tenants in a few cycles each. Every tenant keeps four
+bursts in flight and gets about 25 % of the beats (the flight phase of ``tb_memport`` measures
+this). We keep the rule because a turn tenant that waits for its own returns must not stall the
+port. A tenant whose requests wait at the port because the AR or AW channel or the slots are the
+bottleneck gets its weighted share, as the drr and hot_paths phases show.
+
+The choice is made in two levels, so that eleven read requesters need no deeper logic than
+eight did. The per-tenant paths (the fill path and the hot read path of each tenant on the read
+channel, the hot write path of each tenant on the write channel) belong to one tenant each and
+carry foreground requests only. Between two of them rules 1 and 2 alone decide, and within one
+tenant the fill path comes first by rule 4. So the first level picks one per-tenant candidate in
+a fixed order of the tenants that depends only on flops: the positive-deficit flags, the turn and
+the channel's borrow pointer. Tenants in credit come first, from the turn on, and borrowers
+follow from the borrow pointer on.
+The second level is a tree of pairwise compares over that winner and the paths of ``SRC_XLAT``,
+``SRC_ALLOC`` and ``SRC_MIGR``, which can carry requests of any tenant, so the tree has four
+leaves on either channel. Every rank is unique and the first level orders its paths as the full
+rank does, so the result is the one a single tree over all paths would give.
+
+For example, with tenant 2 at its turn and tenants 0 and 3 also in credit, the first level looks
+at the per-tenant candidates in the order 2, 3, 0, 1. If tenant 2 has only a hot read and tenant 3
+a fill ready, tenant 2's hot read goes on to meet the shared paths' candidates in the tree. With
+tenant 2 at its turn and alone in credit, tenants 0 and 1 borrowing, tenant 3 idle and the read
+borrow pointer at 1, the order is 2, 1, 0, so when tenant 2 has nothing ready, tenant 1's hot read goes on ahead of
+tenant 0's.
 
 Background turn
 ~~~~~~~~~~~~~~~
@@ -195,7 +269,8 @@ goes first again.
 
 Note that a requester must hold its valid signal high back to back while it has work. A
 requester that drops valid for a cycle between bursts has nothing pending in that cycle, so its
-tenant loses its positive deficit and possibly its turn.
+tenant loses its turn when it also has no burst in flight, and other tenants use the channel
+before it in that cycle.
 
 Timing
 ~~~~~~
@@ -228,13 +303,13 @@ every other tenant *v* is refilled at most k\ :sub:`t` times, once per round.
 Second, every cycle before that grant is one of two kinds:
 
 * A cycle in which another tenant is granted. Tenant *v* enters the interval with at most
-  Q\ :sub:`v` (the refill cap), gains at most k\ :sub:`t` Q\ :sub:`v` and ends no lower than -575,
-  and every grant costs at least one beat. So there are at most
+  Q\ :sub:`v` (the cap, which holds in every cycle), gains at most k\ :sub:`t` Q\ :sub:`v` and
+  ends no lower than -575, and every grant costs at least one beat. So there are at most
   (k\ :sub:`t` + 1) Q\ :sub:`v` + 575 such cycles per other tenant.
 * A cycle without a grant to another tenant. While *t* may borrow or has credit it is a candidate,
   so some request is granted on its channel, and that is one of the cycles above. Otherwise the
   turn tenant is granted (it holds credit and is ready), or the turn moves on because it has no
-  credit, nothing pending, or nothing ready while *t* is ready and cannot borrow. So each turn has
+  credit, is no longer busy, or has nothing ready while *t* is ready and cannot borrow. So each turn has
   at most two cycles without a grant, the one that moves the turn and the refill cycle that
   follows. The interval holds the turn in progress and at most four turns per round of *t*.
 
@@ -258,6 +333,8 @@ of the wait, and the wait itself is bounded as above. Background requests of the
 are charged to their deficits like any other grant and are counted in the first kind of cycle.
 N\ :sub:`t` therefore holds at every share and has no term of its own for it. The weights are
 taken as constant during the wait. A weight written while *t* waits is not covered by the bound.
+A weight written before the wait reaches every deficit in the next cycle through the cap, so the
+bound of the new weights holds from then on.
 
 Each step of this derivation is a lemma of the grant proof (``formal.rst``, Grant bound), which
 proves the bound by induction at a small quantum, debt limit and burst for every setting of the
@@ -390,7 +467,7 @@ One room serves the background of all paths, so the bursts that happen to fit fi
 the room opens could keep another burst out for good. That holds within one tenant too: a stream
 of one-beat scanner lookups on the job-fill path can keep the room from ever draining far enough
 for the same tenant's 16-beat migration read. We therefore hand the room round the background
-paths when it runs short. A path is one requester on one channel, twelve in all, and only the
+paths when it runs short. A path is one requester on one channel, eighteen in all, and only the
 five background paths ever claim:
 
 * Path *p* becomes waiting (``wait_r[p]``) in a cycle in which it has a background request valid
@@ -428,12 +505,17 @@ Translation cache       Tenant fills, job fills (bg),      Each tenant's fills o
                         writes                             alone on ``SRC_XLAT``'s read path,
                                                            writes always foreground
 Allocator               List and record accesses for jobs  Background only
-Hot unit                Tenant data                        Foreground only
+Hot unit                Tenant data                        Foreground only, each tenant's reads
+                                                           and writes on their own paths
+                                                           (``SRC_HOT_RD + t``,
+                                                           ``SRC_HOT_WR + t``)
 Migration engine        Job data                           Background only
 ======================= ================================== =====================================
 
-The fill paths per tenant also keep one tenant's fill, waiting for its tenant's turn, from
-standing in front of another tenant's fill. Within the port the rank puts a tenant's foreground
+The per-tenant paths also keep one tenant's fill or data burst, waiting for its tenant's turn,
+from standing in front of another tenant's. They are also what lets the weights act on tenant
+data at all, because the round robin can only choose between requests that are offered at the
+same time. Within the port the rank puts a tenant's foreground
 requests before its background ones, except for one grant cycle in every K while its background
 turn is due (see `Background turn`_). So a foreground request of a tenant waits behind at most one
 background grant cycle of its own tenant, and a job's request behind at most K foreground grant
@@ -461,10 +543,14 @@ Both figures are checked on every read by ``make test-memport``, which fails on 
 takes longer. An idle read therefore spends 2 cycles in the memory port, one on its way to AR
 and one on the way back.
 
-Granted writes enter an AW-order queue (32 entries, one per write slot). The burst at its head
-takes its beats from its requester's stream into a two-entry W queue. W data can go out before
+Granted writes enter an AW-order queue (32 entries, one per write slot). Each entry holds the
+write's path and its unit's data stream. The burst at the
+head takes its beats from that stream into a two-entry W queue, so ``o_wdata_ready[SRC_HOT]`` is
+asserted only while a hot write of some tenant is at the head. W data can go out before
 its AW has been accepted, as AXI4 allows, because a DRAM controller may wait for WVALID before it
-raises AWREADY. B responses are registered, looked up by BID and handed on, and free the slot.
+raises AWREADY. B responses are registered, looked up by BID in the write slot table, which gives
+the path, and handed on, and they free the slot. The hot unit's four write paths get their
+responses on their own ``o_b_valid`` bits.
 Responses pass through unchanged, so an SLVERR or DECERR reaches the requester with the context
 of its burst.
 
@@ -473,8 +559,22 @@ Reset
 
 Reset clears the slots, queues, deficits and limiter. During reset no READY is asserted towards
 the requesters or the DRAM controller, and nothing is issued. The DRAM controller is reset with
-the block, so nothing returns for the discarded slots. A request can be granted in the first
-cycle after reset, because every tenant may borrow until the first refill has been made.
+the block, so nothing returns for the discarded slots. The arbiter leaves reset in this state:
+
+============================== =============================================================
+State                          Value after reset
+============================== =============================================================
+Deficits                       0 for every tenant
+Turn                           Tenant 0, with its refill due in the first cycle
+Borrow pointers                Tenant 0 on both channels
+Bursts in flight               0 for every tenant
+Streak                         0 for every tenant, so ``bg_first`` is clear
+Served sets                    Empty
+============================== =============================================================
+
+A request can be granted in the first cycle after reset. No tenant has credit then, but a
+deficit of 0 is above the debt limit of -512 beats, so every tenant may borrow until its first
+refill.
 
 Read ceiling
 ------------
@@ -489,12 +589,15 @@ Verification
 ------------
 
 ``tb_memport`` (``make test-memport``, seeds 1 to 3, in the simulator and in Verilator) drives the
-eight read and four write requesters with random requests and an AXI slave model that reorders
+eleven read and seven write paths and the four write data streams with random requests, each
+per-tenant path with requests of its own tenant, and an AXI slave model that reorders
 across IDs, interleaves beats of different bursts, applies random backpressure on AR, AW and W,
 returns error responses for addresses with bit 34 set, and may hold AWREADY until the W data of the
 burst has arrived. It checks every R beat against its requester, context, beat number, data, last
 flag and response, every B against its requester, context and response, and W data against the write
-in its place. A sliding 4,096-cycle window counts background beats at the port every cycle and fails
+in its place. The hot unit's write paths push their beats onto the one ``SRC_HOT`` stream in the
+order of their grants, as the hot unit does, so a W beat taken from the wrong stream or in the wrong
+order fails the data check. A sliding 4,096-cycle window counts background beats at the port every cycle and fails
 if the share is exceeded. The phases are:
 
 ============= =====================================================================================
@@ -524,6 +627,16 @@ stream        Tenant 0 streams one-beat background reads on the ``SRC_XLAT`` pat
 all_bg        Every tenant has background requests of 1 to 16 beats waiting on its own
               background paths at the share of 16, under saturating foreground traffic, at
               weights 1 and 2, 7, 0, 3. Every tenant must be granted background.
+hot_paths     Only the hot paths of the four tenants saturate, with 16-beat reads and writes at
+              weights 1/2/3/4, while the other units' writes (1 to 4 beats) interleave on W. Each
+              tenant's share of all beats must be within one point of 10/20/30/40 %, and hot W
+              bursts of several tenants must alternate with other streams' bursts.
+flight        Weights 1/2/3/4, reads only, every tenant's hot read path with at most four 16-beat
+              reads in flight and the R channel as the bottleneck. Each tenant's share must be
+              within 3 points of 25 %, and R must carry at least 0.95 beats per cycle.
+clamp         Weights 15/1/1/1. Tenant 0 is stopped in its turn with more than 128 beats of
+              credit, and once it has lost the turn its weight is written to 1. Its deficit must
+              be at most 64 two cycles after the write.
 reset         Reset in mid-traffic, then a read and a write in the first cycle after reset
 ============= =====================================================================================
 
@@ -531,50 +644,73 @@ In every phase, each R beat must reach its requester in the next cycle, each rea
 while the AR queue is empty must be offered on AR in the next cycle, and no background request
 may be granted while a foreground request of its tenant is a candidate on the same channel, except
 while ``bg_first`` of the tenant is set (the random phase must meet that case at least once, and
-on the RTL before the rank change it failed 55 times). Every background request must be granted
+on the RTL before the rank change it failed 55 times). No deficit may exceed the quantum of the
+weight of the cycle before. Every background request must be granted
 within G\ :sub:`t` of the interface specification, computed from the phase's weights with R and
 W taken as the slave's longest latency plus 200 cycles, and no tenant may have more than K
 foreground grant cycles while one of its background requests stays ready.
 
-The three new phases were also run against copies of the RTL: with no claim ever given, the
+Two assertions in each issue stage guard the two-level choice in every phase.
+``a_two_level_equal`` compares the granted path with a linear search for the lowest rank over all
+candidates, the rank rebuilt from the request fields with borrowers ordered from the channel's
+borrow pointer as in rule 2, and ``a_path_tenant`` requires every request
+on a per-tenant path to carry that path's tenant and no background flag.
+
+The hot_paths phase was also run on a copy of the testbench that sends every tenant's hot reads
+and writes through one shared path in arrival order, as the hot unit did before it had a path
+per tenant. There the tenants got 25.23, 25.23, 25.81 and 23.73 % at weights 1/2/3/4 (seed 1),
+and the phase failed.
+
+The stream and turn phases were also run against copies of the RTL: with no claim ever given, the
 stream phase granted one migration read in 40,000 cycles and failed, and with ``bg_first`` tied
 low, the turn phase failed on five foreground grant cycles of tenant 0 while its background was
-ready.
+ready. The clamp phase was run against a copy that caps the deficit only at the refill. Tenant 0
+kept 942 beats of credit after its weight was written to 1, and the phase failed.
 
-Results of ``make test-memport`` (seed 1, simulator), after the background turn and the claims:
+Results of ``make test-memport`` (seed 1, simulator), with the per-tenant hot paths, the turn
+kept while a tenant is busy and the deficit cap in every cycle. In the drr phase tenants 0 to 2
+use the three shared paths and tenant 3 its hot paths.
 
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
 =============================== ========== ========== ========== ==========
-Weights 1/2/3/4, reads          10.01 %    20.15 %    30.11 %    39.74 %
-Weights 2/0/5/1, reads+writes   22.20 %    11.15 %    55.52 %    11.14 %
-Weights 3/3/3/3, reads+writes   25.00 %    25.01 %    25.05 %    24.95 %
+Weights 1/2/3/4, reads          10.06 %    20.24 %    29.93 %    39.76 %
+Weights 2/0/5/1, reads+writes   22.33 %    11.18 %    55.37 %    11.11 %
+Weights 3/3/3/3, reads+writes   25.13 %    24.99 %    24.93 %    24.95 %
+Weights 1/2/3/4, hot paths      9.96 %     19.94 %    30.15 %    39.95 %
+Weights 1/2/3/4, in flight      24.70 %    25.22 %    25.06 %    25.02 %
 =============================== ========== ========== ========== ==========
 
 Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
-read-only case and about 40,000 (both channels full) in the others. In the background phase the
-busiest 4,096-cycle window carried exactly the share (128 of 128, and 16 of 16), and background
-traffic used 1,127 beats in 40,000 cycles at a share of 128. In the reserve phase 424 metadata
-reads were issued while all 44 shared slots were busy, and no metadata read waited more than 27
-cycles. In the blocked phase tenants 1 to 3 carried 3,337, 6,661 and 9,963 beats in 20,000
-cycles, and the blocked tenant 39. In the bg_rate phase 2,000 background reads and 2,000
-background writes were admitted in 2,000 cycles. The latency checks covered 329,762 R beats and
-64,716 grants to an empty AR queue.
+two read-only cases, 39,998 at weights 2/0/5/1 and 40,000 (both channels full) in the others.
+The last row is the in-flight-limited case of `Tenant arbitration`_, where the shares follow
+the four bursts that each tenant keeps in flight and not the weights. In the hot_paths case
+1,157 hot write bursts crossed W, the stream changed 1,120 times and the hot tenant 257 times. In
+the background phase the busiest 4,096-cycle window carried exactly the share (128 of 128, and 16
+of 16), and background traffic used 1,118 beats in 40,000 cycles at a share of 128. In the
+reserve phase 433 metadata reads were issued while all 44 shared slots were busy, and no metadata
+read waited more than 53 cycles. In the blocked phase tenants 1 to 3 carried 3,415, 6,494 and
+10,039 beats in 20,000 cycles, and the blocked tenant 52. In the bg_rate phase 2,000 background
+reads and 2,000 background writes were admitted in 2,000 cycles. In the clamp phase tenant 0 left
+its turn with 923 beats of credit, and its deficit read 64 after the weight write. Across all
+phases the turn moved past a tenant with nothing ready 2,317 times, 15,663 read grants were
+borrowed, and the deficits were checked against their quanta in 440,719 cycles. The latency
+checks covered 379,163 R beats and 67,512 grants to an empty AR queue.
 
 The background waits, from a request's valid to its grant:
 
 =============================== ========== ============ =========== ========================
 Phase and weights               Grants     Mean wait    Longest     Bound checked
 =============================== ========== ============ =========== ========================
-turn, 1/1/1/1 (tenant 0)        293        115.4        1,577       18,601 ((K + 1) N + 1)
-turn, 1/15/15/15 (tenant 0)     288        117.2        1,705       153,001 ((K + 1) N + 1)
-stream, 1/1/1/1 (tenant 0)      16         5,711.0      8,707       134,571 (G)
-all_bg, 1/1/1/1 (all tenants)   24         8,788.5 to   22,015      134,771 (G)
-                                           10,943.5
+turn, 1/1/1/1 (tenant 0)        290        117.1        1,851       18,601 ((K + 1) N + 1)
+turn, 1/15/15/15 (tenant 0)     290        118.2        1,548       153,001 ((K + 1) N + 1)
+stream, 1/1/1/1 (tenant 0)      12         7,615.0      8,703       134,571 (G)
+all_bg, 1/1/1/1 (all tenants)   22         9,168.5 to   17,663      134,771 (G)
+                                           14,676.3
 =============================== ========== ============ =========== ========================
 
-In the stream phase 6 of the 16 background grants were 16-beat migration reads, about one per 4,352
-cycles of drain at the share of 16. Across all phases 667 background requests were granted in their
+In the stream phase 6 of the 12 background grants were 16-beat migration reads, about one per 4,352
+cycles of drain at the share of 16. Across all phases 710 background requests were granted in their
 tenant's turn, and no tenant had more than 4 foreground grant cycles while one of its background
 requests stayed ready. The longest waits are those of the smallest share, where each 16-beat burst
 waits for the window to drain.
@@ -583,43 +719,48 @@ Timing
 ~~~~~~
 
 ``make synth-unit UNIT=memport`` synthesizes the unit at the slow corner with the 3,125 ps clock
-and a third of the cycle taken at every port. It was run once, with the background turn and the
-claims in, at 4 threads (25,382 cells, 5,592 registers). Two later changes were not synthesized:
-the claim's path vectors and the held group lookup were padded to a power of two, and two port
-lists were re-indented.
+and a third of the cycle taken at every port. It was run with the eleven read and seven write
+paths, the two-level choice, the deficit cap in every cycle and a borrow pointer per channel, at
+3 threads (28,009 cells, 5,856 registers), once with the target's default derate of 10 % on
+register-to-register paths while the netlist is built and once with ``SYNTH_DERATE=0``:
 
-The figures of that run:
+====================================================== ================= ==================
+Figure                                                 Derate 10 %       No derate
+====================================================== ================= ==================
+Worst setup slack, wires estimated by fan-out          +249.5 ps         +14.6 ps
+Failing endpoints                                      0 of 7,151        0 of 7,151
+Worst setup slack, without wires                       +398.7 ps         +212.3 ps
+Estimate with layout wires, clock tree and buffers     +2 ps             +18 ps
+====================================================== ================= ==================
 
-====================================================== ==========================================
-Figure                                                 Result
-====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +226.1 ps, no endpoint of 6,875 failing
-Worst setup slack, without wires                       +376.5 ps
-Estimate with layout wires, clock tree and buffers     -20 ps (not met)
-====================================================== ==========================================
-
-The longest register paths run from the request inputs through the candidate checks and the
-choice to the charge registers of the deficits and the limiter. The share, the room, the claim
-and the cross-channel checks of the turn and the served set come from flops, and the choice among
-the eight read requesters is a tree. The layout estimate misses on the paths from a read
-request input through the choice to ``o_rd_ready`` (for example ``i_rd[211]`` to
-``o_rd_ready[4]``), which only ports bound. Both port budgets are a third of the cycle, and the
-candidate check now also selects the tenant's turn flag, hold flags and served bit. The previous
-tree met that estimate with 31 ps to spare. The earlier tree gave +51.0 ps and
-+198.4 ps for the first two figures. That run was not repeated with the present settings, so the
-difference is not put down to the change.
+The derate makes synthesis work harder on the long paths, so the netlist built without it is
+slower (26,968 cells). With the derate the longest paths run from a read request input through
+the candidate checks and the choice to the charge registers of the deficits and the limiter (for
+example ``i_rd[599]`` to ``u_drr.rd_beats_r[7]``), and next from a write request input through
+the choice to the write slot table (``i_wr[343]`` to ``u_wr_path.slot_r[3][18]``, +257.7 ps).
+Without the derate the longest run from a read request input to the read slot table
+(``i_rd[210]`` to ``u_rd_route.slot_r[44][27]``). The first level of the choice needs only the
+tenant order, which comes from flops, and the candidate bits of the per-tenant paths, so the tree
+over the remaining four leaves is one compare level shorter than the old tree over eight. The
+deficit cap compares the registered deficit after the registered charges, so it adds nothing to
+the grant path. The slot tables are still written at the grant edge.
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
-  borrowed, and prints both. Only the blocked phase checks the outcome of those moves.
+  borrowed, and prints both. Only the blocked and flight phases check the outcome of those moves.
+* No phase checks the order of the borrowers on each channel directly. ``a_two_level_equal``
+  checks the rank built from each channel's pointer in every phase, but no phase has two
+  tenants borrowing on one channel while a third borrows on the other in every cycle.
+* The grant proof keeps the weights constant (``anyconst``), so a weight written before the wait
+  is checked in simulation only, by the clamp phase and the per-cycle deficit check.
 * The grant proof covers N\ :sub:`t` and (K + 1) N\ :sub:`t` + 1 with the turn, the served set
   and free claims (``formal.rst``, Grant bound). The claims of the limiter and G\ :sub:`t` are
   checked in simulation only. The second harness for the claims has not been written.
-* The layout estimate of the unit misses by 20 ps on the paths from the read request inputs to
-  ``o_rd_ready`` (Timing).
+* The layout estimate of the unit is met by only 2 ps with the default derate (Timing). Netlists
+  of nearly the same RTL have differed by more than that, so the margin is not a settled pass.
 * No top-level test holds a tenant's own foreground at the port long enough to show its jobs
   starving without the turn, so the checker's background bounds have no deliberate test bug
   there (``formal.rst``, Deliberate test bugs of the checkers). The turn phase of
