@@ -8,8 +8,10 @@ missed requirement, M a wrong outcome in a reachable case, and L a contradiction
 findings 13 to 16, and a review of the landed RTL, tests and known issues added findings 17
 to 23. The redesign of the epoch scanner and the demotion's stop window was reviewed before its
 RTL was written (findings 24 to 30), and so were the background turn at the memory port and the
-allocator fence (findings 31 to 38) and the allocator's closing write of the saved image
-(findings 39 to 46). Each row names the test or run that would fail without its fix. A row whose
+allocator fence (findings 31 to 38), the allocator's closing write of the saved image
+(findings 39 to 46) and the per-tenant hot paths at the memory port (findings 47 to 54). The rule
+that lets a busy tenant keep its turn was reviewed after its RTL was written (findings 55 to 60).
+Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
 .. list-table::
@@ -390,3 +392,95 @@ test does not exist yet says so.
      - L
      - The documents were brought into line.
      - None (documents)
+   * - 47
+     - A tenant at weight 1 makes a 16-line write with a clear strobe byte on every line. The one
+       write sequencer waits for each of its old-line reads, each behind that tenant's grant, and a
+       full-line write of another tenant waits behind it far beyond B\ :sub:`t`.
+     - H
+     - The sequencer steps aside at once when the old-line register of its request's tenant is
+       busy and resumes at that line later. B\ :sub:`t` counts the stall cycles that remain.
+     - ``step_aside`` in ``tb_hot`` (unit) exercises the rule. It also passed on the hot unit from
+       before the change, whose single path gave no tenant its own grant, so no test fails
+       without the fix.
+   * - 48
+     - With one write-burst entry per tenant, each freed only by its last W beat, a tenant's write
+       path drops valid after every grant, the turn moves on, and writes get equal shares.
+     - M
+     - Two write-burst entries per tenant and four shared, and B\ :sub:`t` counts the W drain.
+     - ``weighted_mixed`` (top level)
+   * - 49
+     - A tenant going from busy to idle frees as little as one beat but raises the beat
+       reservation by 16, so an idle tenant can find no room and lose its turn.
+     - M
+     - Fixed reservations: each tenant's first 16 beats and first burst record come from its own
+       reserve, the rest is shared.
+     - ``reserve`` in ``tb_hot`` (unit)
+   * - 50
+     - With one request register per path, the turn tenant's read path is empty in the cycle after
+       its grant while another generator takes the issue cycle, so the turn moves on.
+     - M
+     - A two-deep request stage per read path. The idle read still reaches the port as early as
+       before.
+     - ``weights_hot`` in ``tb_hot`` (unit), ``weighted_reads`` (top level)
+   * - 51
+     - Zero lines reach the decoder only in cycles without a hot beat, so another tenant's stream
+       of beats holds a zero-line read back for as long as it lasts.
+     - M
+     - The zero queue takes the decoder after 16 waiting cycles or when it is full.
+     - ``zero_starve`` in ``tb_hot`` (unit)
+   * - 52
+     - The claim that eleven read requesters need no deeper logic than eight rested on no run.
+     - L
+     - The memory port and the hot unit were synthesized after the change.
+     - ``make synth-unit UNIT=memport``, ``make synth-unit UNIT=hot``
+   * - 53
+     - Single-line reads cannot keep the port busy (16 request slots of about R + 8 cycles each),
+       so the stated shares need multi-line bursts.
+     - L
+     - The memory port document states the condition.
+     - None (documents)
+   * - 54
+     - The storage table, the requester counts, the timing section and the write data streams of
+       the documents contradicted the per-tenant paths.
+     - L
+     - The documents were brought into line.
+     - None (documents)
+   * - 55
+     - Every tenant is limited by its own reads in flight (four 16-beat reads, the DRAM's read data
+       the bottleneck). The turn tenant waits with nothing ready, a tenant at the debt limit becomes
+       ready and moves the turn, and every tenant keeps four bursts in flight, so weights 1, 2, 3
+       and 4 give 25 % each.
+     - H
+     - None in the design. The specification states that weights give their shares while the
+       tenants keep requests waiting at the port, and that tenants limited by their own requests
+       in flight share by what they keep in flight. Listed among the known issues.
+     - Phase ``flight`` in ``tb_memport`` (unit) measures the case
+   * - 56
+     - A tenant leaves its turn with 960 beats of credit, its weight is then written from 15 to 1,
+       and it takes idle channels ahead of every borrower for up to 960 beats, beyond N\ :sub:`t`.
+     - M
+     - Every deficit is capped at its current quantum in every cycle.
+     - Phase ``clamp`` and assertion ``a_deficit_within_quantum`` in ``tb_memport`` (unit)
+   * - 57
+     - The two-level choice was described as ordering borrowers from the turn, while rule 2 orders
+       them from the borrow pointer.
+     - L
+     - The RTL already ordered them from the pointer. The document was corrected.
+     - ``a_two_level_equal`` in ``tb_memport`` (unit)
+   * - 58
+     - With one borrow pointer, a read and a write granted to two borrowers in one cycle left the
+       pointer's next value unstated, and one reading of it starves a borrower.
+     - L
+     - Each channel has its own borrow pointer.
+     - None beyond ``a_two_level_equal``
+   * - 59
+     - The reset values of the turn, the borrow pointers, the streak, ``bg_first`` and the served
+       set were not stated.
+     - L
+     - The memory port document gives them.
+     - The reset phase of ``tb_memport`` (unit)
+   * - 60
+     - The memory port's result tables predated the turn rule.
+     - L
+     - The figures were measured again.
+     - ``make test-memport``
