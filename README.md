@@ -45,7 +45,9 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
 - HOT pages: the base-plus-delta line codec at one line per cycle, coalesced slot reads, masked
   slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow
   parking, with per-tenant commit queues so one tenant's held updates never stop another's
-  writes.
+  writes. Each tenant has its own address generator, read and write path to the memory port,
+  beat reservation and write gather, so a burst that waits for its tenant's turn holds up no
+  other tenant's.
 - COLD pages: a read or write of a COLD page parks, and a promotion decompresses the four blocks
   in the migration engine's codec lanes, answers the parked reads from its buffer before it
   commits, merges the parked writes and lays the page out HOT. A promotion refused by the quota
@@ -73,11 +75,13 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   job's allocation with an error flag. A metadata write error fences the allocator (no
   allocation or merge, STATUS.ALLOC_FENCED and its interrupt) until INIT.
 - The memory port: 64 read and 32 write slots with class reservations, one path per traffic
-  class, one deficit round robin over tenants for every class with a stated grant bound,
+  class and per-tenant paths for fills and tenant data, one deficit round robin over tenants for
+  every class with a stated grant bound, whose weights give their shares of all beats while the
+  tenants keep requests waiting at the port,
   foreground before background within a tenant except for one grant cycle in four while the
   tenant's background waits, and the background limiter counted at R and W, with claims per
   background path, admitting a read and a write every cycle.
-- APB registers, commands (INIT, FLUSH and RESTORE, each quiescing the jobs first, RESUME,
+- APB registers (PREADY low during reset), commands (INIT, FLUSH and RESTORE, each quiescing the jobs first, RESUME,
   EPOCH, RELEASE), 22
   counters of 64 bits per tenant that count every event even when two units report one in the
   same cycle, the interrupt, and the C header `sw/include/imc_regs.h`.
@@ -138,7 +142,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | --- | --- |
 | The chunk-ownership proof in `make formal` is bounded at 26 cycles from reset, which holds the closing write of the saved image and one allocation, and its deliberate test bug F5 (a merge of a held buddy) is not caught there | The step tasks that carry the proof over allocations and frees at one frame take about 50 minutes each, so they ran by hand only and have not run since the closing write was added, and their induction misses an operation that starts before the previous one's last B; `step_free` caught F5 by hand (doc/formal.rst) |
 | The responses and page-lock proofs run on port 0 with two IDs, two pages and three trackers; the grant bound is proved for weights that stay unchanged during a wait | The sizes at which the inductions close in minutes (`make formal`) |
-| The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 111 cycles against 91,941), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
+| The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 120 cycles against 122,557, worst write 263 against 374,745), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
 | The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
 | The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
 | The cold codec at one lane does not route | 478 DRC violations on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, so nets stay unrouted and `make pnr` fails; a second attempt with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
@@ -149,8 +153,12 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
-| The hot unit has one read and one write path to the memory port for all tenants | A burst waiting for its tenant's turn delays other tenants' bursts behind it, within the grant bound; the specification's write bound counts it |
-| Top-level tests `weighted_reads` and `weighted_mixed` fail: WEIGHT has no effect on the shares of tenant data at the memory port | At weights 1, 2, 3 and 4 the tenants get 25.05, 24.89, 24.96 and 25.10 % of the beats under reads, and 23.10, 26.44, 25.11 and 25.36 % with half the requests writes, against 10, 20, 30 and 40 % +/- 3, because every tenant's data bursts share the hot unit's one read and one write path to the port (`make measure-weights`, doc/test_plan.rst, Tenant weights) |
+| Top-level test `weighted_mixed` fails: with half the requests writes, WEIGHT has no effect on the shares | At weights 1, 2, 3 and 4 the tenants get 24.39, 26.15, 24.87 and 24.59 % of the beats against 10, 20, 30 and 40 % +/- 3, because the hot unit's one write sequencer serves one request at a time, so each tenant's write path is valid only about half of the cycles and the turn tenant often has no write ready when AWREADY comes. Reads alone give the weighted shares (`weighted_reads`). Two attempts, a write gather per tenant and the turn kept while a tenant's bursts are in flight, left the figure (`make measure-weights`) |
+| Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4 (memport.rst, Tenant arbitration; phase `flight` of `tb_memport`; design-review finding 55) |
+| The hot unit's unit test `reserve` misses its own bound in Verilator | 205 cycles against 200 on seed 1 (the simulator's seeds 1 to 4 stay at 178 or below). The bound counts the R data of the reads in flight when the read starts, but the testbench's memory returns a beat of any due burst at random, so it has no finite worst case; a memory model that returns bursts in grant order is needed before the bound can be derived |
+| The hot unit's request slots are taken in arrival order across tenants | Not binding for the measured shares; a load that fills them with one tenant's requests could hold others back ahead of the per-tenant paths (found by reasoning, no test) |
+| A write gather of a request that overflows is not closed at once | That request's last response can come up to 256 cycles late (doc/hot_codec.rst, Known limits) |
+| The memory port's per-channel borrow pointers have no test of their own | Only `a_two_level_equal` in `tb_memport` checks the borrower order; the grant proof takes the weights as fixed before the wait, and a weight write is checked in simulation only (phase `clamp`) |
 | The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
 | The top-level test `fg_behind_bg` does not fail on the memory port from before the per-class paths | Its stimulus never made a job's fill wait at the limiter; the fault is shown by the translation cache's unit test `test_job_fill_held` |
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
