@@ -97,11 +97,13 @@ routed `imc_cold`.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` (also in `make test`) |
-| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.95, 24.93, 25.15, 24.97 % | 25 % +/- 3 % each | `make measure-share` |
-| Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 28.35, 27.64, 27.15 % (tenant 0 16.86 %, 652 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
-| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 17.55, 17.74, 17.16 % (tenant 0 47.54 %, of which 10,213 background beats; 25 promotions, 31 demotions, 43 promotions skipped); tenants 1 to 3 moved 5,007 to 5,176 beats each, as many as in `make measure-share`, on a port carrying 0.29 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
+| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.91, 24.99, 25.05, 25.05 % | 25 % +/- 3 % each | `make measure-share` |
+| Shares of memory-port beats at weights 1, 2, 3 and 4, every tenant keeping ten 16-line reads outstanding, ARREADY high in 3 % of cycles, 26,000 cycles | 10.03, 19.98, 30.64, 39.34 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_reads`) |
+| The same with half the requests 16-line writes, ARREADY and AWREADY high in 12 % of cycles | 24.39, 26.15, 24.87, 24.59 % (not met, listed) | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_mixed`) |
+| Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 27.97, 28.19, 26.98 % (tenant 0 16.86 %, 653 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
+| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 17.38, 17.81, 17.46 % (tenant 0 47.35 %, of which 10,259 background beats; 25 promotions, 31 demotions, 50 promotions skipped); tenants 1 to 3 moved 5,103 to 5,230 beats each, as many as in `make measure-share`, on a port carrying 0.29 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
 | Epoch scan of four 16 GiB partitions (one page short in the last, from the width of PART_LIMIT) | walk with no candidate region 4,108 cycles; 8 candidate regions, entries cached, 4,539; 256 candidate regions with 256 demotions, 306,885 cached and 314,904 not cached | the specification's formula (4,768; 294,752; 299,040) | `make measure-scan` |
-| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 417 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
+| Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 404 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
@@ -165,7 +167,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
 | Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. No x reaches the memory or tenant ports, but APB read data carries x from cycle 10,182, while the test polls the demotion count, which the testbench then reads as 0. The flop that holds the x is not found |
-| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 43 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.55, 17.74 and 17.16 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
+| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 50 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.38, 17.81 and 17.46 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | A page release, an all-zero demotion or a promotion to ZERO can leave its page's old chunks charged and on no list | When its entry is written back and a reset comes before the job's first free, RESTORE of the last flush succeeds and those chunks stay charged until INIT; no chunk gets two owners (interface specification, Page release, Reset; design-review finding 42) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
@@ -214,7 +216,7 @@ Python 3 with the `lz4` package.
 | `make pnr`, `make pnr-unit UNIT=name` | Place and route of the units at the slow and fast corners, two at a time (outside CI) |
 | `make equiv UNIT=name NETLIST=path [PARAMS=...]`, `make equiv-units` | Equivalence of a netlist to the unit's RTL (outside CI) |
 | `make gate-test`, `make gate-reset` | Top-level tests on the synthesized netlist, and its control outputs after reset from x (outside CI) |
-| `make measure-latency`, `make measure-share`, `make measure-churn-share`, `make measure-churn-promote`, `make measure-job-rate`, `make measure-scan` | The latency, fairness, job rate and scan time figures above |
+| `make measure-latency`, `make measure-share`, `make measure-weights`, `make measure-churn-share`, `make measure-churn-promote`, `make measure-job-rate`, `make measure-scan` | The latency, fairness, weighted share, job rate and scan time figures above |
 
 ### CI
 
