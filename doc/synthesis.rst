@@ -65,7 +65,7 @@ File                         Contents
 The summary script fails the run if a report it reads is missing, empty or holds a line it cannot
 parse, if the netlist is missing, and if the worst endpoint disagrees with the reported worst slack.
 A run with a negative slack also ends with an error, after all files are written. The whole design
-(about 914,000 cells) took about eight minutes of CPU time and the largest unit (``imc_migrate``)
+(about 935,000 cells) took about eight minutes of CPU time and the largest unit (``imc_migrate``)
 under two. On two threads of a loaded machine the whole design took from 16 to over 30 minutes,
 and one run at the earlier limit of 30 minutes was stopped while it wrote its netlist.
 
@@ -75,7 +75,9 @@ Synthesis gives three views of timing, and each summary shows all three:
   an ideal clock, wire loads estimated from fan-out and no repair. This is the figure that passes
   or fails a run.
 * The same netlist timed without wire loads shows what the logic depth alone costs. A path that
-  fails here has too many levels of logic for one cycle, and only the RTL can fix it.
+  fails here has too many levels of logic for one cycle, and only the RTL can fix it, unless the
+  miss comes from a small cell that drives the pins of many cells or macros. Their capacitance
+  still counts here, and layout is expected to buffer such a net.
 * The layout estimate of synthesis adds wires, a clock tree and the buffering and sizing that
   layout is expected to do. It also lets input paths start later by the depth of the clock tree.
 
@@ -86,9 +88,9 @@ close to the clock changes from run to run, and a small change in one unit can m
 another by a hundred ps or more. We therefore build every path between registers as if it were
 10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered netlist. The
 clock and the constraints stay as they are, and the netlist is still timed against 3,125 ps. On
-the tree of the timing round the whole design met the clock with the derate and missed it by
-359.6 ps without it (``make synth`` and ``make synth SYNTH_DERATE=0``). The derate cost no area
-(184,854 um2 against 184,947 um2 without it).
+commit 29c31c2 the whole design met the clock with the derate, but for the write mask pins under
+Failing paths, and missed it by 336.8 ps without it (``make synth`` and ``make synth
+SYNTH_DERATE=0``). The derate cost 0.1% of the area (201,583.5 um2 against 201,310.3 um2).
 
 Constraints
 -----------
@@ -132,33 +134,33 @@ Results
 
 Every figure below was measured by the make target named in its row. The rows with a derate of
 10% come from the default runs, and the rows marked "off" from the same targets with
-``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). The rows of ``imc_alloc``
+``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). All runs had
+``SYNTH_THREADS=4``. The rows of ``imc_memport``, ``imc_hot`` and ``imc_top`` were run on commit
+29c31c2, the final tree with the per-tenant hot read and write paths. The rows of ``imc_alloc``
 were run on commit bebb1d1, after the allocator's last change (its idle output waits for the
 figures of the last operation). The rows of ``imc_regs``, ``imc_xlat``, ``imc_migrate``,
-``imc_cold`` and ``imc_ingress`` were run on commit e955fa9 with ``SYNTH_THREADS=4``, except the
-derate rows of ``imc_cold`` and ``imc_ingress``. Those two were run on the tree before the last
-changes of the translation cache, registers, migration engine and allocator, which holds the same
-sources of both units and the same package, shared RTL, constraints and flow scripts. Between
-e955fa9 and bebb1d1 only the allocator's RTL changed among the units' sources, the shared RTL,
-the macros, the constraints and the flow scripts. The
-rows of ``imc_memport``, ``imc_hot`` and ``imc_top`` come from the tree at the end of the timing
-round (``SYNTH_THREADS=2``, ``make synth-units`` for ``imc_memport``) and were not run again on
-this tree. "Without wires" gives the worst slack and the number of failing endpoints of the same
-netlist without wire loads. Every run on the two later trees gave four warnings, all of them the
-note that the port delays take the ideal clock edge at their reference pin (Constraints above).
-The runs of the timing round, whose constraints had no reference pin, gave none.
+``imc_cold`` and ``imc_ingress`` were run on commit e955fa9, except the derate rows of
+``imc_cold`` and ``imc_ingress``. Those two were run on the tree before the last changes of the
+translation cache, registers, migration engine and allocator, which holds the same sources of
+both units and the same package, shared RTL, constraints and flow scripts. From e955fa9 to
+29c31c2 the sources of these units, the shared RTL, the macros, the constraints and the flow
+scripts did not change, but for the allocator's RTL at bebb1d1. The package changed only the
+memory port's requester numbers, which the other units name in comments alone. "Without wires"
+gives the worst slack and the number of failing endpoints of the same netlist without wire loads.
+Every run gave four warnings, all of them the note that the port delays take the ideal clock edge
+at their reference pin (Constraints above).
 
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 Top         Derate Cells   Registers Macros Worst slack Failing Without wires Layout estimate Measured by
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 imc_alloc   10%    30,269  6,978     0      +291.8 ps   0       +505.6 ps, 0  +12 ps          ``make synth-unit UNIT=alloc``
 imc_alloc   off    30,165  6,978     0      +58.9 ps    0       +363.5 ps, 0  +152 ps         ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
-imc_memport 10%    22,822  5,312     0      +207.3 ps   0       +413.0 ps, 0  +14 ps          ``make synth-units``
-imc_memport off    22,720  5,312     0      +51.0 ps    0       +198.4 ps, 0  +31 ps          ``make synth-units SYNTH_DERATE=0``
+imc_memport 10%    28,009  5,856     0      +249.5 ps   0       +398.7 ps, 0  +2 ps           ``make synth-unit UNIT=memport``
+imc_memport off    26,968  5,856     0      +14.6 ps    0       +212.3 ps, 0  +18 ps          ``make synth-unit UNIT=memport SYNTH_DERATE=0``
 imc_regs    10%    30,895  6,804     0      +440.1 ps   0       +528.5 ps, 0  +29 ps          ``make synth-unit UNIT=regs``
 imc_regs    off    33,033  6,804     0      +246.6 ps   0       +510.7 ps, 0  +38 ps          ``make synth-unit UNIT=regs SYNTH_DERATE=0``
-imc_hot     10%    126,279 31,277    8      +143.7 ps   0       +603.8 ps, 0  +89 ps          ``make synth-unit UNIT=hot``
-imc_hot     off    126,736 31,277    8      +58.7 ps    0       +539.6 ps, 0  +43 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
+imc_hot     10%    141,605 32,612    25     +367.5 ps   0       -9,253.8, 576 +58 ps          ``make synth-unit UNIT=hot``
+imc_hot     off    141,987 32,612    25     -57.9 ps    1       -1,176.3, 576 +33 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
 imc_xlat    10%    137,213 34,878    4      +191.6 ps   0       +529.1 ps, 0  +9 ps           ``make synth-unit UNIT=xlat``
 imc_xlat    off    137,086 34,878    4      +67.6 ps    0       +447.3 ps, 0  +4 ps           ``make synth-unit UNIT=xlat SYNTH_DERATE=0``
 imc_cold    10%    230,797 50,716    56     +130.0 ps   0       +795.1 ps, 0  +12 ps          ``make synth-unit UNIT=cold``
@@ -167,30 +169,66 @@ imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       +506.6 ps, 0  +1
 imc_ingress off    199,511 28,317    68     -119.3 ps   59      +431.5 ps, 0  +59 ps          ``make synth-unit UNIT=ingress SYNTH_DERATE=0``
 imc_migrate 10%    380,145 87,038    136    +163.8 ps   0       +635.0 ps, 0  +85 ps          ``make synth-unit UNIT=migrate``
 imc_migrate off    380,694 87,038    136    -156.9 ps   184     +479.7 ps, 0  +141 ps         ``make synth-unit UNIT=migrate SYNTH_DERATE=0``
-imc_top     10%    914,441 194,361   184    +34.6 ps    0       +595.8 ps, 0  +126 ps         ``make synth``
-imc_top     off    914,757 194,361   184    -359.6 ps   552     +249.3 ps, 0  +175 ps         ``make synth SYNTH_DERATE=0``
+imc_top     10%    935,189 198,935   233    +2.0 ps     0       -1,059.0, 576 +146 ps         ``make synth``
+imc_top     off    933,879 198,935   233    -336.8 ps   3,190   -1,248.4, 576 +0 ps           ``make synth SYNTH_DERATE=0``
 =========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
 
 The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec now appears in three
-rows. The macros are ``fakeregfile_64x64`` in ``imc_hot`` and ``imc_ingress``,
-``fakeram7_256x256`` in ``imc_xlat``, 24 ``fakeregfile_128x64`` with 32 ``fakeregfile_64x64`` in
-``imc_cold``, and 80 more ``fakeregfile_128x64`` in ``imc_migrate`` besides its ``imc_cold``. The
-whole design holds all of them, and its row is from a tree whose ``imc_migrate`` had fewer.
+rows. The macros are 16 ``fakeregfile_128x64`` with 9 ``fakeregfile_64x64`` in ``imc_hot``,
+``fakeregfile_64x64`` in ``imc_ingress``, ``fakeram7_256x256`` in ``imc_xlat``, 24
+``fakeregfile_128x64`` with 32 ``fakeregfile_64x64`` in ``imc_cold``, and 80 more
+``fakeregfile_128x64`` in ``imc_migrate`` besides its ``imc_cold``. The whole design holds all of
+them (233).
 
 Failing paths
 -------------
 
-No path fails without wire loads, so none is too deep for the clock by its logic alone. Every
-failure below comes from the fan-out wire loads of an unbuffered netlist. Every unit and the whole
-design meet the clock with the derate, and the failures are those of the runs without it.
+**Write mask of the hot beat store** (``make synth``, ``make synth-unit UNIT=hot``)
 
-**Whole design without the derate** (``make synth SYNTH_DERATE=0``, tree of the timing round)
+One path fails without wire loads in the whole design and in ``imc_hot``, with and without the
+derate. It ends at the 576 write mask pins of the beat store of the hot write gather
+(``u_hot.u_commit.u_burst.u_beats``, nine ``fakeregfile_64x64``) and starts at the commit's lane
+register ``u_commit.lane_r``. The lane selects its tenant's gather state, which decides whether
+the offer merges into the beat just written, and that decision picks every mask bit between the
+offer's strobe and 1. This logic takes 1.0 to 1.6 ns. Synthesis then drives 144 mask pins from
+one small cell (an ``OR2x2`` in the whole design, a ``NAND2x1`` and an ``AO21x1`` in a row in
+``imc_hot``), about 720 fF of pin capacitance with no buffer, and these last cells take 2.5 to
+11 ns.
 
-The 552 failing endpoints all start in the write commit of ``imc_hot``, but for five from an input.
-The read pointer of a tenant's order FIFO selects its head entry, and the write rules, the update
-arbitration and the gather decision follow before the outstanding counts, the gather buffer and
-the line counts of ``imc_hot_reqs`` are written. The unit alone meets the clock without the derate
-(``make synth-unit UNIT=hot SYNTH_DERATE=0``), and the whole design meets it with the derate.
+=========== ====== ============= ================= ===============
+Top         Derate Without wires With wires, timed Layout estimate
+                                 again
+=========== ====== ============= ================= ===============
+imc_top     10%    -1,059.0 ps   -1,811.8 ps       +146 ps
+imc_hot     10%    -9,253.8 ps   -10,516.1 ps      +58 ps
+imc_hot     off    -1,176.3 ps   not run           +33 ps
+=========== ====== ============= ================= ===============
+
+The report of the synthesis run gives these pins a positive slack with wire loads (+654.5 ps in
+the whole design, +1,253.8 ps in ``imc_hot``), so its worst slack with wires (+2.0 ps and
++367.5 ps) leaves them out. We timed both written netlists of commit 29c31c2 again, read as
+written, with the libraries, wire model and constraints of the run. Every endpoint but these
+576 gave the figure of the run's own report, and these missed by the third column. That timing
+was a short script of the synthesis tool outside the make targets, which is not committed. The
+layout estimate, which buffers high fan-out nets, meets. Neither ``imc_hot`` nor the whole design
+is laid out, so whether layout's buffering closes the path is not known, and we list it as open.
+A fix in the RTL would register the write port of the beat store (enable, address, data and
+mask), at the cost of forwarding a beat written in the cycle before a read of it.
+
+**Hot read scheduler without the derate** (``make synth-unit UNIT=hot SYNTH_DERATE=0``)
+
+``imc_hot`` misses by 57.9 ps on one endpoint, from the line position of a tenant's read
+generator (``u_rd_sched.g_gen[2].u_gen.cur_line_r``) into the count of beats in use
+(``u_rd_sched.beats_used_r[29]``). The next endpoints of that count meet with +4.4 and +7.5 ps.
+With the derate the same path is the worst of the unit (+367.5 ps) and of the whole design
+(+2.0 ps).
+
+**Whole design without the derate** (``make synth SYNTH_DERATE=0``, commit 29c31c2)
+
+The run misses by 336.8 ps on 3,190 of 228,509 endpoints, and its layout estimate meets with
+0 ps to spare. Without wire loads only the beat store's mask pins above fail, so the other misses
+come from fan-out loads. All but ten failing endpoints start in four places, three of them in the
+per-tenant hot paths and one in the memory port's write admission.
 
 .. list-table::
    :header-rows: 1
@@ -202,39 +240,32 @@ the line counts of ``imc_hot_reqs`` are written. The unit alone meets the clock 
      - Endpoints
      - Through
    * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
-     - ``u_hot.u_commit.b_out_r``
-     - -359.6 ps
-     - 78
-     - Head entry, write rules and gather decision into the B counts
-   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
-     - ``u_hot.u_reqs.lines_left_r``
-     - -217.7 ps
-     - 62
-     - The same decision as ``o_commit_valid`` into the line counts
-   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
-     - ``u_hot.u_commit.gather_data_r``
-     - -195.7 ps
-     - 321
-     - The same decision into the gather buffer enables
-   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
-     - ``u_hot.u_commit.gather_next_r``, ``upd_out_r``, ``gather_strb_r``, ``u_hot.u_reqs.park_line_r``
-     - -85.7 ps
-     - 66
-     - The same decision into the gather state and the update counts
-   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
-     - ``u_ingress.u_trackers.disp_r``, ``disp_pend_r``
-     - -61.1 ps
-     - 20
-     - The commit through ``imc_hot_reqs`` into the dispatch of the ingress trackers
-   * - ``i_s_awsize``
-     - ``u_ingress.u_front.g_port[*].entry_r``
-     - -44.9 ps
-     - 5
-     - The burst size of a host port into its entry register
+     - ``u_hot.u_commit.u_burst.ent_state_r``, ``ent_beats_r``, ``ent_addr_r``, ``ent_slot_r``
+       and the closed-burst FIFO
+     - -336.8 ps
+     - 486
+     - A tenant's head write into the write entry that its gather opens or extends
+   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
+     - ``u_hot.u_rd_sched.beats_used_r``, ``bursts_r``, ``bursts_used_r``, ``u_gen.next_r``
+     - -247.1 ps
+     - 1,990
+     - A read generator's line position into the beat count and the burst table
+   * - ``u_memport.u_limiter.wr_admit_r``
+     - Hot burst issue and FIFOs, the read and write slot tables, the DRR beat counts,
+       ``u_migrate`` and ``u_xlat`` request state
+     - -193.8 ps
+     - 546
+     - The background limiter's write admission through the issue decision
+   * - ``u_hot.u_reqs.info_r``
+     - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_exc_map_r``
+     - -150.1 ps
+     - 158
+     - A request's page information into the exception map of a read generator
 
-We cut this path twice in this round (below) and stop here. The cut we would try next is a head
-register per tenant, loaded from the FIFO a cycle ahead, with the gather decision worked out for
-the registered head only.
+The other ten are 8 endpoints from ``u_ingress.g_port[*].u_rsp.u_rd_pick.last_r`` into the read
+buffer macros (-17.3 ps), one in a migration job's line decoder (-7.6 ps) and one in the hot
+write sequencer (-2.1 ps). The cold parser path that misses in ``imc_migrate`` alone meets here
+with +110.0 ps.
 
 **Units without the derate** (``make synth-units SYNTH_DERATE=0``)
 
@@ -243,18 +274,18 @@ the registered head only.
 the whole cycle and meets. ``imc_migrate`` misses by 156.9 ps on 184 endpoints, all of them in the
 parsers of its cold codec (``u_cold.g_lane[*].u_dec.u_parser.in_token_r`` to ``window_r``). The
 same path meets in ``imc_cold`` alone (+103.6 ps without the derate), and in the whole design of
-the timing round with and without the derate (+240.2 ps without it in ``make synth
-SYNTH_DERATE=0``). Both units read the same cold sources, and the difference comes from how
+29c31c2 with and without the derate (+110.0 ps without it in ``make synth SYNTH_DERATE=0``). Both units read the same cold sources, and the difference comes from how
 synthesis builds the codec among the migration engine's logic. The scanner endpoint that missed
 by 92.1 ps in ``imc_migrate`` on an earlier tree (``u_scan.u_access.rd_stale_r``, then from
 ``u_scan.cand_word_r``) now meets with +487.8 ps from the registered word select ``rd_word_r``.
 
-Cuts of this round
-~~~~~~~~~~~~~~~~~~
+Cuts of the timing round
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures before a cut come from ``make synth`` and ``make synth-units`` on the tree at the start
-of this round, with and without the derate, and the figures after it from the runs in the table
-above. Each is the worst slack with wire loads at the endpoints named.
+These cuts were made in the timing round, before the per-tenant hot paths. The figures before a
+cut come from ``make synth`` and ``make synth-units`` on the tree at the start of that round, with
+and without the derate, and the figures after it from the runs at its end, which the Results
+table no longer holds. Each is the worst slack with wire loads at the endpoints named.
 
 .. list-table::
    :header-rows: 1
@@ -293,10 +324,10 @@ Figures marked "off" are without the derate, and the others with it. The first r
 ``make synth``, the second from ``make synth-unit UNIT=cold`` with the derate and
 ``make synth-unit UNIT=migrate`` without it before the cut, and from ``make synth-units`` in the
 ``imc_cold`` rows after it. The read scheduler had missed by 29.6 ps with the derate in an earlier
-run of the whole design and met it in the run at the start of this round, so its row compares the
+run of the whole design and met it in the run at the start of that round, so its row compares the
 runs without the derate. The fifth and sixth rows are from ``make synth``. The commit row starts
-from a run of this round with the decoder and commit attempts below taken back. Without the derate
-its path misses by more than at the start of the round, as listed above. The arbiter (``imc_rr_arb``) is shared by
+from a run of that round with the decoder and commit attempts below taken back. Without the derate
+its path missed by more than at the start of the round. The arbiter (``imc_rr_arb``) is shared by
 ``imc_hot``, ``imc_ingress``, ``imc_xlat`` and ``imc_migrate``, and its outputs are unchanged for
 every request pattern and pointer.
 
@@ -341,7 +372,7 @@ Layout
 ------
 
 We place and route the block unit by unit with the stock OpenROAD-flow-scripts on ASAP7. The whole
-design has about 915,000 cells, and a block past 40,000 cells is laid out at reduced sizes or unit
+design has about 935,000 cells, and a block past 40,000 cells is laid out at reduced sizes or unit
 by unit. ``make pnr`` lays out every unit listed in ``syn/pnr/units.mk``, two at a time with four
 threads each, and ``make pnr-unit UNIT=name`` lays out one. Each run synthesizes its unit again at
 the size it is laid out at, with the script, libraries and derate of ``make synth``, and the flow
@@ -378,7 +409,7 @@ units come from the Results table above.
 ================ =============== ========================== ========= ======================================
 Unit             Shipped size    Parameters                 Cells     Reason
 ================ =============== ========================== ========= ======================================
-``imc_memport``  same            none                       22,822    Under 40,000 cells
+``imc_memport``  same            none                       28,009    Under 40,000 cells
 ``imc_regs``     same            none                       30,895    Under 40,000 cells
 ``imc_alloc``    same            none                       30,269    Under 40,000 cells
 ``imc_ingress``  200,017 cells   ``TRACKERS=8 RESERVED=1``  44,208    The trackers are the part that
@@ -396,7 +427,7 @@ Unit             Shipped size    Parameters                 Cells     Reason
 ``imc_xlat``     137,213 cells   not laid out                         Its top has no size parameter. Its
                                                                       sets and ways are package constants
                                                                       that set widths across the unit
-``imc_hot``      126,279 cells   not laid out                         Its top has no size parameter, and
+``imc_hot``      141,605 cells   not laid out                         Its top has no size parameter, and
                                                                       the tenant count is a package
                                                                       constant
 ``imc_migrate``  380,145 cells   not laid out                         Its top has no size parameter, and it
@@ -424,13 +455,14 @@ PNR_UNITS="alloc regs" PNR_PARALLEL=1`` on commit e955fa9 (606 s for both units,
 of 0.5 to 10). Those of
 ``imc_ingress`` and ``imc_cold`` come from ``make pnr-unit`` on the tree before it, which holds the
 same sources of both units, the same package, configuration and constraints (load averages of 1
-to 36). The row of ``imc_memport`` comes from an earlier tree and was not run again.
+to 36). The row of ``imc_memport`` comes from ``make pnr-unit UNIT=memport`` on commit 29c31c2
+(395 s, at load averages of 11 to 21).
 
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
 Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   Unrouted Minutes Measured by
                         um2      %
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
-``imc_memport`` 29,222  3,718    52.3  +307.6   +8.1    +653.9   +3.7    0     0        10      ``make pnr-unit UNIT=memport``
+``imc_memport`` 34,744  4,387    51.3  +265.0   +2.0    +636.5   +2.4    0     0        7       ``make pnr-unit UNIT=memport``
 ``imc_regs``    33,451  4,477    47.8  +463.9   +26.5   +738.8   +14.8   0     0        5       ``make pnr PNR_UNITS="alloc regs"``
 ``imc_alloc``   34,409  4,805    48.9  +629.4   +6.9    +833.3   +3.7    0     0        5       ``make pnr-unit UNIT=alloc``
 ``imc_ingress`` 59,203  22,760   47.5  +637.7   +13.7   +800.4   +6.5    0     0        11      ``make pnr-unit UNIT=ingress``
@@ -438,10 +470,11 @@ Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   U
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
 
 On an earlier tree ``make pnr`` ran all five units in one call, two at a time, in 997 s (about
-17 minutes), and failed on ``imc_cold`` alone. It has not been run in one call on this tree.
+17 minutes), and failed on ``imc_cold`` alone. It has not been run in one call on the final tree.
 
 Every unit but ``imc_cold`` met every check. Hold repair added 326 buffers in ``imc_alloc`` and
-318 in ``imc_regs``, whose clock trees have 5.3 ps and 5.8 ps of skew, and 1,902 in
+318 in ``imc_regs``, whose clock trees have 5.3 ps and 5.8 ps of skew, 493 in ``imc_memport``,
+whose tree has 65.8 ps of skew, and 1,902 in
 ``imc_ingress``, whose tree has 282 ps of skew among its 68 macros. The cells column counts these
 buffers and those of the other repairs. The area of ``imc_ingress`` includes its macros.
 
@@ -473,16 +506,10 @@ Synthesis does not time hold, so the minimum delays and the hold uncertainty are
 layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``imc_migrate``
 and of the whole block has not been run, nor has any netlist simulation with timing.
 
-``imc_memport``, ``imc_hot`` and the whole design have not been synthesized or laid out on this
-tree. The whole design was last synthesized after the scanner, memory port and allocator changes
-were merged, on a tree before the last changes of the translation cache, registers, migration
-engine and allocator. With the derate it met the clock with +28.7 ps (912,805 cells, 216 macros,
-no endpoint of 225,071 failing, +561.1 ps without wire loads, ``make synth``), and its worst paths
-ran from the background limiter's ``wr_admit_r`` into the read slot pool. Without the derate it
-missed by 395.7 ps on 1,053 endpoints (``make synth SYNTH_DERATE=0``), worst from a migration
-job's load count through the memory port's read issue into its slot table. ``imc_memport`` of
-those merges was synthesized on its own branch only, where it met with +226.1 ps with the derate
-(``make synth-unit``).
+``make synth-units`` was not run in one call on the final tree. Its steps ran one unit at a time
+on the commits named in the Results table. The whole design was not timed again from
+its written netlist by a make target, so the with-wire figure of the beat store's mask pins rests
+on the script named under Failing paths.
 
 Checks after synthesis and layout
 ---------------------------------
@@ -507,7 +534,7 @@ compared at their pins: their models are read for the ports only, and their Libe
 them as cells without a function in both designs. The netlist is copied into the run folder, and
 tap, fill and decap cells are left out of the copy because they have no pins. Synthesis stages
 are hints only, so the proof does not trust them. Without readable stages the proof of
-``imc_hot`` had not finished after ten minutes, and with them it took four and a half.
+``imc_hot`` had not finished after ten minutes, and with them it took 214 s on commit 29c31c2.
 
 The job states what the proof claims:
 
@@ -578,18 +605,19 @@ Results
 
 The equivalence runs below had four threads each, on a machine of 8 cores shared with other
 work, so the wall clocks are long by an unknown factor. The load average was 0.5 to 40 in the
-runs of this tree and 7 to 36 in those of the tree before it.
+runs on commits e955fa9, bebb1d1 and 29c31c2, and 7 to 36 in those of the tree before them.
 
 Every netlist in the first table was written by ``make equiv-synth UNIT=name SYNTH_THREADS=4`` at
 shipped size and proved with ``make equiv UNIT=name NETLIST=build/eq/synth/<name>/imc_<name>.v
-STAGES=build/eq/synth/<name>/stages``. The row of ``imc_alloc`` was run on commit bebb1d1, and
+STAGES=build/eq/synth/<name>/stages``. The rows of ``imc_memport`` and ``imc_hot`` were run on
+commit 29c31c2, the row of ``imc_alloc`` on commit bebb1d1, and
 those of ``imc_regs``, ``imc_xlat`` and ``imc_migrate`` on commit e955fa9, whose sources of these
 three units are the same. The rows of ``imc_ingress`` and ``imc_cold`` were run on the
 tree before the last changes of the translation cache, registers, migration engine and allocator.
 The sources of these two units, the package and shared RTL they read, the constraints and the
-flow scripts are the same on both trees.
-``imc_memport`` and ``imc_hot`` have not been proved on this tree. Macros are boxes compared at
-their pins. The wall clock covers the reference, the job and the proof.
+flow scripts are the same on all three trees. Between e955fa9 and 29c31c2 the package changed
+only the memory port's requester numbers, which the other units name in comments alone. Macros
+are boxes compared at their pins. The wall clock covers the reference, the job and the proof.
 
 ============== ======== ====== ==================== ========== ======================================
 Unit           Cells    Macros Result               Wall clock Measured by
@@ -600,8 +628,8 @@ imc_xlat       137,069  4      equivalent           513 s      ``make equiv``
 imc_migrate    380,020  136    equivalent           376 s      ``make equiv``
 imc_ingress    199,880  68     equivalent           528 s      ``make equiv``
 imc_cold       230,004  56     equivalent           458 s      ``make equiv``
-imc_memport                    not run on this tree
-imc_hot                        not run on this tree
+imc_memport    27,915   0      equivalent           63 s       ``make equiv``
+imc_hot        141,097  25     equivalent           214 s      ``make equiv``
 ============== ======== ====== ==================== ========== ======================================
 
 The proof of ``imc_migrate`` took the most memory, about 10.6 GB, and those of ``imc_cold`` and
@@ -609,7 +637,8 @@ The proof of ``imc_migrate`` took the most memory, about 10.6 GB, and those of `
 
 The routed netlists are the ``final.v`` of each unit's layout run in the Routed figures table,
 proved with ``make equiv UNIT=name NETLIST=build/pnr/<name>/final.v EQ_NAME=<name>_routed``. The
-routed ``imc_alloc`` (commit bebb1d1) and ``imc_regs`` (commit e955fa9) were proved with the
+routed ``imc_memport`` (commit 29c31c2), ``imc_alloc`` (commit bebb1d1) and ``imc_regs`` (commit
+e955fa9) were proved with the
 stages of their shipped-size proof above (``STAGES=build/eq/synth/<name>/stages``), which are
 only hints. The routed ``imc_ingress`` is built with ``TRACKERS=8 RESERVED=1``, so the same
 ``PARAMS`` elaborate its reference, and it was proved without stages.
@@ -621,45 +650,43 @@ imc_alloc      shipped           equivalent           22 s       ``make equiv UN
 imc_regs       shipped           equivalent           58 s       ``make equiv UNIT=regs NETLIST=...``
 imc_ingress    TRACKERS=8,       equivalent           119 s      ``make equiv UNIT=ingress
                RESERVED=1                                        PARAMS="TRACKERS=8 RESERVED=1" ...``
-imc_memport    shipped           not run on this tree
+imc_memport    shipped           equivalent           114 s      ``make equiv UNIT=memport NETLIST=...``
 ============== ================= ==================== ========== =======================================
 
-The gate-level tests and the reset from x have not been run on this tree. Their last runs were on
-the tree before the timing cuts of the hot unit, cold decompressor, ingress and arbiter, with the
-netlist of ``make synth`` on that tree (916,125 cells, 184 macros). The cycle counts of
-``partition`` and of ``cold_read`` in the RTL were then 58,175 and 18,586.
+The gate-level tests and the reset from x below ran on commit 29c31c2 with the netlist of ``make
+synth`` on that tree (935,189 cells, 233 macros), each from its own folder (``GATE_OUT``) beside
+the other work on the machine. In the RTL (``make test-top`` with the same two tests) ``partition``
+runs 61,777 cycles and ``cold_read`` 17,051, with 125 memory reads and 134 writes.
 
-=========================== ==== ======= ================= =========== ===================
+=========================== ==== ======= ================= =========== =====================================
 Test                        Seed Cycles  Result            Wall clock  Measured by
-=========================== ==== ======= ================= =========== ===================
-``partition``               1    58,175  passed            18 min 20 s ``make gate-test``
-``cold_read``               1    63,498  failed            9 min 50 s  ``make gate-test``
-``cold_read``, random start 1    unknown killed, no result 24 min 44 s ``make gate-test``
-``cold_read``, known start  1    18,586  passed            2 min 1 s   ``make gate-test``
-``cold_read``, SEED=2 start 1    18,586  passed            1 min 56 s  ``make gate-test``
-reset from x                none 2,020   passed            2 min 30 s  ``make gate-reset``
-=========================== ==== ======= ================= =========== ===================
+=========================== ==== ======= ================= =========== =====================================
+``partition``               1    61,777  passed            12 min 47 s ``make gate-test``
+``cold_read``               1    67,229  failed            12 min 58 s ``make gate-test``
+``cold_read``, known start  1    17,051  passed            1 min 46 s  ``make gate-test GATE_INIT=known``
+reset from x                none 2,020   passed            46 s        ``make gate-reset``
+=========================== ==== ======= ================= =========== =====================================
 
 ``partition`` ran the same number of cycles on the netlist as on the RTL, and its DRAM image
-checked clean (256 pages, 62 of them HOT). ``cold_read`` failed on the netlist started from x.
-CNT_DEMOTIONS of tenant 0 was still 0 after 60,000 cycles where 4 were expected, and fewer memory
-reads reached the DRAM model than in the whole RTL test (160 against 189). Started from known
-values instead (``GATE_INIT=known``, every cell flop random and every macro word 0), the same
-netlist passed ``cold_read`` in 18,586 cycles with 189 memory reads and 132 writes, exactly as the
-RTL, with the start values of ``SEED`` 1 and of ``SEED`` 2 (the test's own seed was 1 in both).
-The equivalence proofs of ``imc_migrate``, ``imc_cold`` and ``imc_regs`` on that tree showed that
-the netlist does what the RTL does from any start, so the failure from x comes from an x that the
-cell models carry where the RTL's conditions drop it.
+checked clean (256 pages, 64 of them HOT). ``cold_read`` failed on the netlist started from x, as
+on the trees before. CNT_DEMOTIONS of tenant 0 was still 0 after 60,000 cycles where 4 were
+expected, and fewer memory reads reached the DRAM model than in the whole RTL test (96 against
+125). Started from known values instead (every cell flop random by ``SEED`` 1 and every macro word
+0), the same netlist passed ``cold_read`` in 17,051 cycles with 125 memory reads and 134 writes,
+exactly as the RTL, and its DRAM image checked clean. The reset from x passed, and the RTL run
+without reset that must fail first failed with 9 outputs unknown.
 
-A run from x with a watcher on the block's outputs (not committed) saw no x on the memory port or
-the tenant ports. The first x was on ``o_prdata`` with ``o_pready`` high, at cycle 10,182, while
-the test polls the demotion count. The testbench keeps read data in two-state variables, so the
-count reads as 0 and the test waits until its limit. Which flop holds the x is not found. The run
-from random two-state values was ended by the system with signal 9 before it finished, at a time
-when the shared machine had little memory left. ``cold_read`` from x stays a known issue in the
-README, because a start from x is the check that sign-off asks for.
+On an earlier tree the equivalence proofs of ``imc_migrate``, ``imc_cold`` and ``imc_regs``
+showed that the netlist does what the RTL does from any start, so the failure from x comes from
+an x that the cell models carry where the RTL's conditions drop it. A run from x with a watcher on
+the block's outputs (not committed) saw no x on the memory port or the tenant ports then. The
+first x was on ``o_prdata`` with ``o_pready`` high, while the test polls the demotion count. The
+testbench keeps read data in two-state variables, so the count reads as 0 and the test waits until
+its limit. Which flop holds the x is not found, and the watcher was not run on the final tree.
+``cold_read`` from x stays a known issue in the README, because a start from x is the check that
+sign-off asks for.
 
-On the tree before this one, ``smoke`` (seed 1) also passed on the netlist of ``make synth``
+On an earlier tree (2936e11), ``smoke`` (seed 1) also passed on the netlist of ``make synth``
 started from x, in 7,513 cycles as in the RTL, with its DRAM image checked clean (``make
 gate-test GATE_TESTS=smoke:1``, 172 s). That run checked the gate-level file list after new
 test packages joined the testbench.
@@ -667,13 +694,11 @@ test packages joined the testbench.
 What was not run
 ~~~~~~~~~~~~~~~~
 
-* The whole design as one equivalence proof (about 914,000 cells). The units were proved one by
+* The whole design as one equivalence proof (about 935,000 cells). The units were proved one by
   one, and the glue of ``imc_top`` between them is not proved.
-* Equivalence of ``imc_memport`` and ``imc_hot`` on this tree, and of the routed ``imc_memport``.
 * Equivalence of a routed ``imc_cold`` (``LANES=1``), because its layout does not close, and of
-  its synthesized netlist at that size on this tree. ``imc_hot``, ``imc_xlat`` and
+  its synthesized netlist at that size on the final tree. ``imc_hot``, ``imc_xlat`` and
   ``imc_migrate`` are not in the layout flow's list of units, so they have no routed netlist.
-* The gate-level tests and the reset from x on this tree.
 * A gate-level run of the routed netlists, and any run with timing (SDF).
 * The gate-level tests other than ``partition``, ``cold_read`` and ``smoke``.
 * ``make equiv-units`` from start to end. Its steps ran one by one as described under Results.
