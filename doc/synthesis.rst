@@ -207,9 +207,12 @@ imc_hot     off    -1,176.3 ps   not run           +33 ps
 The report of the synthesis run gives these pins a positive slack with wire loads (+654.5 ps in
 the whole design, +1,253.8 ps in ``imc_hot``), so its worst slack with wires (+2.0 ps and
 +367.5 ps) leaves them out. We timed both written netlists of commit 29c31c2 again, read as
-written, with the libraries, wire model and constraints of the run. Every endpoint but these
-576 gave the figure of the run's own report, and these missed by the third column. That timing
-was a short script of the synthesis tool outside the make targets, which is not committed. The
+written, with the libraries, wire model and constraints of the run. Without wire loads both
+timings agree at every endpoint. With wire loads these 576 missed by the third column, and many
+other endpoints came out lower than in the run's report, by up to 760 ps, but none of them failed.
+The worst of the others stayed at +2.0 ps in the whole design and fell to +194.5 ps in
+``imc_hot``. That timing was a short script of the synthesis tool outside the make targets, which
+is not committed. The
 layout estimate, which buffers high fan-out nets, meets. Neither ``imc_hot`` nor the whole design
 is laid out, so whether layout's buffering closes the path is not known, and we list it as open.
 A fix in the RTL would register the write port of the beat store (enable, address, data and
