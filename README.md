@@ -109,29 +109,28 @@ routed `imc_cold`.
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
 | Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 84 runs | 50 of 50 | every one | `make coverage` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (912,805 cells, 216 macros) | +28.7 ps (none of 225,071 endpoints failing) | 0 | `make synth` |
-| The same without wire loads | +561.1 ps (none failing) | 0 | `make synth` |
-| The same with estimated wire loads and no derate | -395.7 ps (1,053 of 225,071 endpoints) | 0 | `make synth SYNTH_DERATE=0` |
-| Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +307.6 / +653.9 ps, hold +8.1 / +3.7 ps, 0, 0 (29,222 cells, 3,718 um2, 52.3 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=memport` |
-| The same, `imc_regs` at its shipped size | setup +439.5 / +726.3 ps, hold +22.5 / +10.8 ps, 0, 0 (33,385 cells, 4,467 um2, 47.7 %, 10 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=regs` |
-| The same, `imc_alloc` at its shipped size | setup +601.4 / +879.4 ps, hold +14.4 / +3.8 ps, 0, 0 (34,098 cells, 4,763 um2, 48.9 %, 16 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=alloc` |
-| The same, `imc_ingress` with 8 trackers (`TRACKERS=8 RESERVED=1`) | setup +682.3 / +840.0 ps, hold +15.9 / +10.2 ps, 0, 0 (60,754 cells, 22,990 um2 with 68 macros, 48.1 %, 21 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=ingress` |
-| The same, `imc_cold` with one lane (`LANES=1`) | not met: 478 DRC violations left and nets unrouted after two attempts; setup and hold met after global routing (16 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=cold` |
-| Wall clock of the layout of all five units, two at a time with 4 threads each | 997 s; the four units above met with the same figures, and `imc_cold` stopped at the same 478 violations, so the target fails | none stated | `make pnr` |
-| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved (23,058 to 378,195 cells, 33 s to 48 min each on a loaded machine) | every unit proved | `make equiv-synth`, `make equiv` |
-| Equivalence of the routed netlists to their RTL | proved: `imc_memport`, `imc_alloc` and `imc_regs` at shipped size, `imc_ingress` at 8 trackers (42 s to 4 min each); no routed `imc_cold` yet | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
-| Top-level test `partition` on the synthesized whole design (916,125 cells), every flop starting at x | passed, 58,175 cycles as in RTL, 18 min 20 s | passes | `make gate-test` |
-| Top-level test `cold_read` on the same netlist | from x failed, no demotion counted within 60,000 cycles (9 min 50 s). From known values it passed, 18,586 cycles as in RTL (2 min 1 s) | passes from x | `make gate-test` |
-| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known (2 min 30 s) | every one known | `make gate-reset` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (935,189 cells, 233 macros), as synthesis reports it | +2.0 ps (none of 228,509 endpoints failing); the written netlist timed again misses by 1,811.8 ps on the 576 write-mask pins of the hot unit's write-entry store (listed) | 0 | `make synth` |
+| The same without wire loads | -1,059.0 ps, 576 failing, all on those mask pins | 0 | `make synth` |
+| The same with estimated wire loads and no derate | -336.8 ps (3,190 of 228,509 endpoints) | 0 | `make synth SYNTH_DERATE=0` |
+| Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +265.0 / +636.5 ps, hold +2.0 / +2.4 ps, 0, 0 (34,744 cells, 4,387 um2, 51.3 %, 7 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=memport` |
+| The same, `imc_regs` at its shipped size | setup +463.9 / +738.8 ps, hold +26.5 / +14.8 ps, 0, 0 (33,451 cells, 4,477 um2, 47.8 %, 5 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="alloc regs"` |
+| The same, `imc_alloc` at its shipped size | setup +629.4 / +833.3 ps, hold +6.9 / +3.7 ps, 0, 0 (34,409 cells, 4,805 um2, 48.9 %, 5 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=alloc` |
+| The same, `imc_ingress` with 8 trackers (`TRACKERS=8 RESERVED=1`) | setup +637.7 / +800.4 ps, hold +13.7 / +6.5 ps, 0, 0 (59,203 cells, 22,760 um2 with 68 macros, 47.5 %, 11 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=ingress` |
+| The same, `imc_cold` with one lane (`LANES=1`) | not met: 620 router DRC violations, and the final report refused the touching nets, so it wrote no slack (8 min; third attempt) | no negative slack, 0, 0 | `make pnr-unit UNIT=cold` |
+| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved (27,915 to 380,020 cells, 18 s to 528 s each) | every unit proved | `make equiv-synth`, `make equiv` |
+| Equivalence of the routed netlists to their RTL | proved: `imc_memport`, `imc_alloc` and `imc_regs` at shipped size, `imc_ingress` at 8 trackers (22 s to 119 s each); no routed `imc_cold` | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
+| Top-level test `partition` on the synthesized whole design (935,189 cells), every flop starting at x | passed, 61,777 cycles as in RTL, image clean, 12 min 47 s | passes | `make gate-test` |
+| Top-level test `cold_read` on the same netlist | from x failed, no demotion counted within 60,000 cycles (12 min 58 s). From known values it passed, 17,051 cycles as in RTL (1 min 46 s) | passes from x | `make gate-test`, `make gate-test GATE_INIT=known` |
+| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known, and the RTL without reset fails the check first (46 s) | every one known | `make gate-reset` |
 
-The whole-design synthesis figures are from one run of each target on this tree. Its worst paths
-run from the memory port's background limiter (`u_memport.u_limiter.wr_admit_r`) into the read
-slot pool. The unit tables of doc/synthesis.rst come from the tree before the scanner, memory port
-and allocator changes, and doc/synthesis.rst says which units were synthesized again after them.
-The layout rows come from that tree too, so `imc_memport`, `imc_alloc` and `imc_regs` were not laid
-out again with those changes. The layout rows give WC before BC, and the wall clock of each run on a machine shared with other work. Units past
-40,000 cells are laid out at the reduced sizes named, and doc/synthesis.rst (Layout) gives the
-reasons.
+The synthesis, layout, equivalence and gate-level figures were run on this tree's RTL. The
+layouts of `imc_regs` and `imc_ingress` and the checks of the units other than `imc_memport`,
+`imc_hot` and `imc_alloc` ran on earlier commits whose RTL of those units is the same, and
+doc/synthesis.rst names the commit of each figure. `make pnr` of all units in one call was not
+run on this tree. The layout rows give WC before BC, and the wall clock of each run on a machine
+shared with other work. Units past 40,000 cells are laid out at the reduced sizes named, and
+doc/synthesis.rst (Layout) gives the reasons. `imc_xlat`, `imc_hot`, `imc_migrate` and the whole
+block are not laid out.
 
 The formal proofs and their results are in doc/formal.rst (`make formal`). The responses,
 page-lock and grant-bound proofs close by induction, and the chunk-ownership proof is bounded.
@@ -147,10 +146,10 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 120 cycles against 122,557, worst write 263 against 374,745), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
 | The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
 | The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
-| The cold codec at one lane does not route | 478 DRC violations on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, so nets stay unrouted and `make pnr` fails; a second attempt with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
+| The cold codec at one lane does not route | After three attempts: 620 router DRC violations on M4 and M5 in the last (23 shorts), after which the final report refused 25 touching nets and wrote no slack; the first left 478 on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, and a second with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
 | `imc_xlat`, `imc_hot` and `imc_migrate` are not placed and routed | Each is past 40,000 cells and its top has no size parameter; their sizes are package constants that set widths across the unit, and `imc_migrate` holds a whole cold codec of four lanes |
-| `imc_ingress` and `imc_cold` are laid out above 40,000 cells | With 8 trackers `imc_ingress` has 42,780 cells, because its port fronts and buffers are about 38,000 cells alone; one lane, the smallest build of `imc_cold`, has 58,267 |
-| The layout of each unit counts its port delays from the clock at one of its registers | The skew between that register and the others counts against every port path (309 ps of tree skew in `imc_ingress`, whose hold repair added 5,446 buffers); the whole block has not been laid out |
+| `imc_ingress` and `imc_cold` are laid out above 40,000 cells | With 8 trackers `imc_ingress` has 44,208 cells, because its port fronts and buffers are about 38,000 cells alone; one lane, the smallest build of `imc_cold`, has 60,280 |
+| The layout of each unit counts its port delays from the clock at one of its registers | The skew between that register and the others counts against every port path (282 ps of tree skew in `imc_ingress`, whose hold repair added 1,902 buffers); the whole block has not been laid out |
 | Cold compression one page at a time, start after the done pulses, takes up to 1,028 cycles per generated page | The drain of the last sequence adds to each page; with the early start of doc/cold_codec.rst the rate is 1,024 (`make test-cold`) |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
@@ -172,7 +171,8 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A page release, an all-zero demotion or a promotion to ZERO can leave its page's old chunks charged and on no list | When its entry is written back and a reset comes before the job's first free, RESTORE of the last flush succeeds and those chunks stay charged until INIT; no chunk gets two owners (interface specification, Page release, Reset; design-review finding 42) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
-| Without the derate the whole design misses the clock | -395.7 ps on 1,053 endpoints (`make synth SYNTH_DERATE=0`), worst from a migration job's load count (`u_migrate.g_job[0].u_job.u_load.count_r`) through the memory port's read issue into its slot table and read pool; with the derate it meets with +28.7 ps (`make synth`), and without wire loads with +434.5 ps. On the tree before the merges of this round the same run missed by 359.6 ps in the hot unit's write commit, which was cut twice |
+| Without the derate the whole design misses the clock | -336.8 ps on 3,190 endpoints (`make synth SYNTH_DERATE=0`), worst from the hot unit's commit order FIFO into the write entries, its read generators into the beat and burst counts, and the memory port's write admission; `imc_hot` alone misses by 57.9 ps on one endpoint and `imc_migrate` alone by 156.9 ps in its cold parser (`make synth-unit SYNTH_DERATE=0`), where `imc_cold` alone meets |
+| The hot unit's write-entry store misses the clock at its write-mask pins | One small cell after about 1.0 to 1.6 ns of logic from `u_hot.u_commit.lane_r` drives 144 mask pins of each of the nine `fakeregfile_64x64` of `u_hot.u_commit.u_burst.u_beats`. Synthesis reports the whole design met (+2.0 ps), but without wire loads it misses by 1,059.0 ps and the written netlist timed again by 1,811.8 ps (doc/synthesis.rst). The fix is a register stage on the store's write port with forwarding for a read of the beat just written; not done, and `imc_hot` is not laid out |
 | `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`, on the tree before the scanner, memory port and allocator merges) |
 | The bound checker's background bounds have no deliberate test bug that fires in a top-level test | With the turn removed on a copy, the top-level tests still passed, because no top-level load holds a job back (as for `job_starve_other`); the turn's removal is caught by `tb_memport` and by the grant proof's F6 (`make formal`) |
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
