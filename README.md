@@ -165,7 +165,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
-| Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 18,586 cycles. Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles and memory traffic, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. No x reaches the memory or tenant ports, but APB read data carries x from cycle 10,182, while the test polls the demotion count, which the testbench then reads as 0. The flop that holds the x is not found |
+| Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 17,051 cycles (96 memory reads by then against the RTL's 125). Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. On an earlier tree no x reached the memory or tenant ports, but APB read data carried x from cycle 10,182 while the test polled the demotion count, which the testbench then read as 0 (not traced again on this tree). The flop that holds the x is not found |
 | `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 50 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.38, 17.81 and 17.46 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | A page release, an all-zero demotion or a promotion to ZERO can leave its page's old chunks charged and on no list | When its entry is written back and a reset comes before the job's first free, RESTORE of the last flush succeeds and those chunks stay charged until INIT; no chunk gets two owners (interface specification, Page release, Reset; design-review finding 42) |
