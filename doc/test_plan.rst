@@ -1069,9 +1069,9 @@ Results of the four tests (seed 1, simulator, ``make test-top`` with these names
 Test                  Tenant 0  Tenant 1  Tenant 2  Tenant 3  Beats    Address wait
 ===================== ========= ========= ========= ========= ======== ==================
 weighted_reads        10.03 %   19.98 %   30.64 %   39.34 %   12,810   AR 96.9 %
-weighted_mixed        22.41 %   25.98 %   25.52 %   26.08 %   24,765   AR 22.3 %, AW 87.7 %
+weighted_mixed        24.39 %   26.15 %   24.87 %   24.59 %   24,609   AR 22.5 %, AW 87.8 %
 weighted_equal        25.00 %   25.21 %   25.08 %   24.71 %   12,886   AR 96.9 %
-weighted_equal_mixed  24.66 %   24.80 %   25.24 %   25.30 %   24,658   AR 21.6 %, AW 87.9 %
+weighted_equal_mixed  24.33 %   25.09 %   24.97 %   25.62 %   24,875   AR 22.1 %, AW 87.6 %
 ===================== ========= ========= ========= ========= ======== ==================
 
 weighted_mixed fails and is listed in ``dv/tests/known_issues.txt``. Its writes now reach the
