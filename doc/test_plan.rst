@@ -1116,47 +1116,43 @@ directed tests, and we do not count them yet.
 Results
 -------
 
-These are the results of the last runs on the integrated RTL (``rtl/imc.f``).
+These are the results of the last runs on the integrated RTL (``rtl/imc.f``), from the clean-clone
+CI run that the README records, and from the measurement targets run once each on the same RTL.
 
 =============================== ======================================================================
 Target                          Result
 =============================== ======================================================================
-``make test-dv-selftest``       3 simulations and 12 checker cases pass.
+``make test-dv-selftest``       3 simulations pass.
 ``make lint-dv``                Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
                                 slang: clean.
-``make test-top``               36 of the 41 runs pass, including every image check. The five known
-                                issues (model cases 3 and 4, update_hol, err_memory_two_paths and
-                                alloc_error_exact) fail as listed. All 42 cover points are
-                                reached. The five space, quota and watermark tests also pass on
-                                seeds 2 and 3 (eight runs, outside the list). In earlier runs, 53
-                                of 54 further runs on seeds 6 to 17 of the random, hot_spot,
-                                back_to_back, reset_traffic, wrap_narrow and error tests passed. mem_error seed 8 passed in simulation but its image
-                                check wanted DRAM behind a line whose write had failed. The checker
-                                no longer requires that, its image then checks clean, and the seed
-                                joined the list.
-``make test-top-verilator``     29 runs pass and the same two known issues fail. 40 of the 41 cover
-                                points are reached (not the same-ID reads on consecutive cycles).
-                                This was run before the five space, quota and watermark tests
-                                joined the list. Those five pass on seed 1 in Verilator on their
-                                own, and the whole list has not been run again there.
-``make measure-latency``        15 cycles added to a 64-cycle memory read (target 16): PASS.
-``make measure-share``          25.01%, 25.01%, 25.01% and 24.98% of 19,876 beats in 100,000 cycles
-                                (target 25% +/- 3%): PASS.
-``make measure-job-rate``       426 cycles per 4 KB page (591 from AW to B, 165 without the job). The
-                                job's background traffic spans 547 cycles for 17 R and 65 W beats,
-                                and the 64 W beats of the new chunk spread over 121 cycles.
-``make measure-churn-promote``  Tenants 1 to 3 at 18.08, 18.48 and 18.66% of 28,525 beats in 100,000
-                                cycles, tenant 0 at 44.79% (target at least 23.75% each): FAIL. In
-                                the window tenant 0 had 33 promotions, 36 demotions, 12 promotions
-                                skipped and 10 demotions given up, and its jobs moved 9,896
-                                background beats. 5 epochs started and 5 were skipped, because
-                                scans ran longer than EPOCH_CYCLES. Tenants 1 to 3 got 5,156 to
-                                5,322 beats each, no fewer than in measure-share, because the port
-                                is far from saturated.
-``make measure-scan``           No figure. The second epoch after INIT, with no candidate region,
-                                was still busy after its 60,000-cycle limit, because this tree's
-                                scanner looks up every page of every region whose access bit is
-                                clear, one lookup at a time.
+``make test-top``               94 of the 95 runs pass, including every image check. The one listed
+                                known issue, weighted_mixed, fails as listed. All 50 cover points
+                                are reached.
+``make test-top-verilator``     The same 95 runs: 94 pass and weighted_mixed fails as listed. All 50
+                                cover points are reached.
+``make coverage``               98.0 % of lines and 97.3 % of branches, 50 of 50 cover points, over
+                                the 95 Verilator runs.
+``make measure-latency``        15 cycles added to a 64-cycle memory read (target 16): PASS. It also
+                                runs in ``make test``.
+``make measure-share``          24.91, 24.99, 25.05 and 25.05 % of 19,951 beats in 100,000 cycles
+                                (target 25 % +/- 3): PASS.
+``make measure-weights``        weighted_reads 10.03, 19.98, 30.64 and 39.34 %: PASS. weighted_mixed
+                                24.39, 26.15, 24.87 and 24.59 %: FAIL, listed.
+``make measure-job-rate``       404 cycles per 4 KB page (597 from AW to B, 193 without the job). The
+                                job's background traffic spans 552 cycles for 17 R and 65 W beats,
+                                and the 64 W beats of the new chunk take 64 cycles.
+``make measure-churn-share``    Tenants 1 to 3 at 27.97, 28.19 and 26.98 %, tenant 0 at 16.86 % with
+                                653 promotions skipped at its quota: PASS.
+``make measure-churn-promote``  Tenants 1 to 3 at 17.38, 17.81 and 17.46 % of 29,363 beats, tenant 0
+                                at 47.35 % (target at least 23.75 % each): FAIL, listed. In the
+                                window tenant 0 had 25 promotions, 31 demotions, 50 promotions
+                                skipped and 39 demotions given up, and its jobs moved 10,259
+                                background beats. Tenants 1 to 3 got 5,103 to 5,230 beats each,
+                                no fewer than in measure-share, because the port is far from
+                                saturated.
+``make measure-scan``           The walk with no candidate region 4,108 cycles, 8 cached candidate
+                                regions 4,539 (formula 4,768), 256 candidate regions 306,885 cached
+                                and 314,904 not cached (formula 294,752 and 299,040): FAIL, listed.
 =============================== ======================================================================
 
 The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.

@@ -107,8 +107,8 @@ routed `imc_cold`.
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
-| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.9 % of lines, 97.5 % of branches | 90 % each | `make coverage` |
-| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 84 runs | 50 of 50 | every one | `make coverage` |
+| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 98.0 % of lines, 97.3 % of branches | 90 % each | `make coverage` |
+| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 95 runs | 50 of 50 | every one | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (935,189 cells, 233 macros), as synthesis reports it | +2.0 ps (none of 228,509 endpoints failing); the written netlist timed again misses by 1,811.8 ps on the 576 write-mask pins of the hot unit's write-entry store (listed) | 0 | `make synth` |
 | The same without wire loads | -1,059.0 ps, 576 failing, all on those mask pins | 0 | `make synth` |
 | The same with estimated wire loads and no derate | -336.8 ps (3,190 of 228,509 endpoints) | 0 | `make synth SYNTH_DERATE=0` |
@@ -240,9 +240,11 @@ took 5 minutes here, and six top-level tests in Verilator took between 2 and 37 
 
 | Run | Wall clock | Load average (1 min) at start | Result |
 | --- | --- | --- | --- |
-| `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, before these changes | 33 m 54 s | not recorded | passed |
-| `.ci/run` on a clean clone of this tree (before its last change, which only moved a testbench helper) with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed (M008 and M025 waived), 68 top-level tests in each simulator with the 5 listed known issues failing as listed, coverage 97.9 % of lines and 97.5 % of branches |
-| `.ci/run` on a clean clone of this tree (before its last change, which only edited this section) with an empty HOME | about 19 m 40 s | about 1 | passed: 14 formal runs with none failed (F5 a listed known issue), 62 mutant rows killed (M008 and M025 waived, M021, M034 and M036 skipped as no line holds their old text, M041 and M044 skipped as their old text stood on several lines), 83 top-level tests in each simulator, all passing (the two listed known issues are measurements outside the regression), coverage 97.7 % of lines and 97.2 % of branches |
+| `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, on an earlier tree | 33 m 54 s | not recorded | passed |
+| `.ci/run` on a clean clone of an earlier tree with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed, 68 top-level tests in each simulator with the 5 listed known issues failing as listed |
+| `.ci/run` on a clean clone of this tree (before its last changes, which only edited the README, the test plan, the synthesis document and the text of one known-issue line) with an empty HOME | 48 m 45 s | about 10 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived, M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 95 top-level tests in each simulator with the one listed known issue (`weighted_mixed`) failing as listed, cover points 50 of 50, coverage 98.0 % of lines and 97.3 % of branches |
 
-The first run shared the machine with other work. The second shared it only with a testbench
-lint and two top-level tests in the simulator, and the third with nothing else.
+The first run shared the machine with other work, and the second only with a testbench lint and
+two top-level tests. The third shared it with the sign-off runs of the final tree (whole-design
+synthesis, two gate-level tests, a layout and four equivalence proofs) and four measurement runs,
+and took 48 m 45 s against the half hour that CI aims at.
