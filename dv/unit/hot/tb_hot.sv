@@ -1480,6 +1480,32 @@ module tb_hot;
     return worst;
   endfunction
 
+  // Streams of tenants first to 3
+  task automatic start_streams(input int first);
+    for (int t = first; t < 4; t++) begin
+      automatic int tt = t;
+      stream_on[tt] = 1;
+      fork
+        stream(tt);
+      join_none
+    end
+  endtask
+
+  function automatic void stop_streams();
+    for (int t = 0; t < 4; t++) stream_on[t] = 0;
+  endfunction
+
+  // Tenants 1 to 3 stream for a number of cycles, keeping the worst open wait of each, then
+  // stop and drain
+  task automatic watch_streams(input int cycles, ref int worst[4]);
+    repeat (cycles) begin
+      @(posedge clk);
+      for (int t = 1; t < 4; t++) if (worst_open(t) > worst[t]) worst[t] = worst_open(t);
+    end
+    stop_streams();
+    repeat (400) @(posedge clk);
+  endtask
+
   // Tenant 0's read and write paths are refused for 2,000 cycles while it has reads and writes
   // waiting. Tenants 1 to 3 keep two 16-line reads or 4-line writes each in flight, and each
   // must finish within 200 cycles: the R data of all six requests (96 beats at the model's
@@ -1503,19 +1529,8 @@ module tb_hot;
     submit_locked(16, 1, 20, 23, 0, ok);
     stream_write_pct = 50;
     stream_depth = 2;
-    for (int t = 1; t < 4; t++) begin
-      automatic int tt = t;
-      stream_on[tt] = 1;
-      fork
-        stream(tt);
-      join_none
-    end
-    repeat (2000) begin
-      @(posedge clk);
-      for (int t = 1; t < 4; t++) if (worst_open(t) > worst[t]) worst[t] = worst_open(t);
-    end
-    for (int t = 1; t < 4; t++) stream_on[t] = 0;
-    repeat (400) @(posedge clk);
+    start_streams(1);
+    watch_streams(2000, worst);
     for (int t = 1; t < 4; t++) if (max_latency[t] > worst[t]) worst[t] = max_latency[t];
     $display("hol: tenant 0 refused, %0d of its requests done; tenants 1 to 3 finished %0d, %0d, %0d, worst %0d, %0d, %0d cycles",
              done_by_tenant[0] - done_before[0], done_by_tenant[1] - done_before[1],
@@ -1547,19 +1562,8 @@ module tb_hot;
     for (int k = 0; k < 4; k++) submit_locked(4 * k, 0, 16 * k, 16 * k + 15, 0, ok);
     repeat (100) @(posedge clk);
     stream_depth = 2;
-    for (int t = 1; t < 4; t++) begin
-      automatic int tt = t;
-      stream_on[tt] = 1;
-      fork
-        stream(tt);
-      join_none
-    end
-    repeat (1500) begin
-      @(posedge clk);
-      for (int t = 1; t < 4; t++) if (worst_open(t) > worst[t]) worst[t] = worst_open(t);
-    end
-    for (int t = 1; t < 4; t++) stream_on[t] = 0;
-    repeat (400) @(posedge clk);
+    start_streams(1);
+    watch_streams(1500, worst);
     stream_depth = 4;
     $display("reserve: tenant 0 refused with %0d beats in use; tenants 1 to 3 finished %0d, %0d, %0d, worst %0d, %0d, %0d cycles",
              u_dut.u_rd_sched.beats_used_r[0], done_by_tenant[1] - done_before[1],
@@ -1620,13 +1624,7 @@ module tb_hot;
     page_lines[hpn0][9] = '0;
     build_page(hpn0, 0);
     if (!entries[hpn0].zero_map[9]) fail("zero starve: line 9 is not a zero line");
-    for (int t = 1; t < 4; t++) begin
-      automatic int tt = t;
-      stream_on[tt] = 1;
-      fork
-        stream(tt);
-      join_none
-    end
+    start_streams(1);
     repeat (300) @(posedge clk);
     done_before = done_by_tenant[0];
     start = cycle;
@@ -1635,7 +1633,7 @@ module tb_hot;
     $display("zero starve: zero line read done after %0d cycles", cycle - start);
     if (cycle - start > 60)
       fail($sformatf("zero starve: zero line read took %0d cycles", cycle - start));
-    for (int t = 1; t < 4; t++) stream_on[t] = 0;
+    stop_streams();
     wait_idle();
   endtask
 
@@ -1650,18 +1648,12 @@ module tb_hot;
     mem_lat_min = 24;
     mem_lat_max = 40;
     rd_weighted = 1;
-    for (int t = 0; t < 4; t++) begin
-      automatic int tt = t;
-      stream_on[tt] = 1;
-      fork
-        stream(tt);
-      join_none
-    end
+    start_streams(0);
     repeat (4000) @(posedge clk);
     rd_count = 1;
     repeat (26000) @(posedge clk);
     rd_count = 0;
-    for (int t = 0; t < 4; t++) stream_on[t] = 0;
+    stop_streams();
     for (int t = 0; t < 4; t++) total += rd_grant_beats[t];
     $display("weights hot: beats %0d/%0d/%0d/%0d (%0.1f/%0.1f/%0.1f/%0.1f %%), valid %0.1f/%0.1f/%0.1f/%0.1f %% of %0d cycles",
              rd_grant_beats[0], rd_grant_beats[1], rd_grant_beats[2], rd_grant_beats[3],
