@@ -40,7 +40,8 @@ SYNTH_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # One run, of the shell variables top and list
 # The macro models of rtl/macros.f are taken out of the list, so each macro stays a black box
-# timed by its Liberty file.
+# timed by its Liberty file. The written netlist is then timed again in a second run of the
+# tool, with the same libraries, wire model and constraints.
 SYNTH_RUN = ( set -e; \
   out=$(SYNTH_OUT)/$$top; \
   test -f $$list || { echo "synthesis: $$list does not exist"; exit 1; }; \
@@ -48,20 +49,26 @@ SYNTH_RUN = ( set -e; \
     test -f $$file || { echo "synthesis: $$file is missing"; exit 1; }; \
   done; \
   mkdir -p $$out; \
-  rm -f $$out/*.txt $$out/$$top.v $$out/synth.log; \
+  rm -f $$out/*.txt $$out/$$top.v $$out/synth.log $$out/netlist_timing.log; \
   grep -vxF -f rtl/macros.f $$list > $$out/sources.f; \
   echo "synthesis: $$top from $$list, $(SYNTH_THREADS) threads"; \
-  TMPDIR=/tmp \
-  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" \
-  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-  SYNTH_LEFS="$(SYNTH_LEFS)" \
-  SYNTH_RC="$(SYNTH_RC)" \
-  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-  SYNTH_DERATE="$(SYNTH_DERATE)" \
+  export TMPDIR=/tmp \
+    SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" \
+    SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+    SYNTH_LEFS="$(SYNTH_LEFS)" \
+    SYNTH_RC="$(SYNTH_RC)" \
+    SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+    SYNTH_DERATE="$(SYNTH_DERATE)"; \
   timeout $(SYNTH_TIMEOUT) $(SYNTH) tools/synth.tcl $$top $$out/sources.f $$out $(SYNTH_SDC) \
     $(SYNTH_THREADS) $(SYNTH_MEMORY_MAX_BITS) > $$out/synth.log 2>&1 \
   || { grep -E 'ERROR|^  at ' $$out/synth.log || true; \
        echo "synthesis: $$top failed, see $$out/synth.log"; exit 1; }; \
+  echo "synthesis: timing the netlist of $$top again"; \
+  timeout $(SYNTH_TIMEOUT) $(SYNTH) tools/netlist_timing.tcl $$top $$out/$$top.v $$out \
+    $(SYNTH_SDC) $(SYNTH_THREADS) > $$out/netlist_timing.log 2>&1 \
+  || { grep -E 'ERROR|^  at ' $$out/netlist_timing.log || true; \
+       echo "synthesis: timing of the netlist of $$top failed, see $$out/netlist_timing.log"; \
+       exit 1; }; \
   $(PYTHON) tools/synth_summary.py $$out $$list )
 
 .PHONY: synth synth-unit synth-units

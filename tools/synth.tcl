@@ -1,21 +1,8 @@
 # gatesyn script for synth.mk: one top at the slow corner
 lassign $argv top source_list out_dir sdc_file threads memory_bits
 
-proc env_words { name } {
-  if { ![info exists ::env($name)] || [string trim $::env($name)] eq "" } {
-    error "$name is not set"
-  }
-  return [string trim $::env($name)]
-}
-
-# Libraries
-# Standard cells go first because the first library sets the units (ps, fF). The macros
-# follow, each from its own Liberty file, and stay black boxes with that file's timing.
-set macro_libs [env_words SYNTH_MACRO_LIBS]
-set macros [lmap file $macro_libs { file rootname [file tail $file] }]
-read_liberty -dont_use [env_words SYNTH_DONT_USE] {*}[env_words SYNTH_CELL_LIBS] {*}$macro_libs
-read_lef {*}[env_words SYNTH_LEFS]
-flow_source [env_words SYNTH_RC]
+source [file join [file dirname [info script]] synth_libs.tcl]
+set macros [lmap file [env_words SYNTH_MACRO_LIBS] { file rootname [file tail $file] }]
 
 # Sources
 set sources {}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of one gatesyn run (results, cell usage, endpoint list and log) in summary.txt."""
+"""Summary of one gatesyn run and of the second timing of its netlist, in summary.txt."""
 
 import re
 import sys
@@ -109,6 +109,18 @@ def register_name(pin):
     return re.sub(r"\$_[A-Za-z0-9_]+/[A-Za-z]+$", "", pin)
 
 
+def check_worst(path, endpoints, results):
+    worst = endpoints[0][0]
+    reported = float(results["worst slack"])
+    if abs(worst - reported) > 0.1:
+        raise ReportError(f"{path}: worst endpoint {worst} ps disagrees with the result "
+                          f"{reported} ps")
+
+
+def failing_count(endpoints):
+    return sum(1 for item in endpoints if item[0] < 0)
+
+
 def main():
     if len(sys.argv) != 3:
         print("usage: synth_summary.py BUILD_DIR SOURCE_LIST", file=sys.stderr)
@@ -123,22 +135,40 @@ def main():
         bare = read_endpoints(folder / "endpoints_no_wires.txt")
         estimate = read_estimate(folder / "synth.log")
         warnings = read_warnings(folder / "synth.log")
-        for name in ("timing.txt", "estimate.txt"):
+        netlist_results = read_results(folder / "netlist_results.txt")
+        netlist = read_endpoints(folder / "netlist_endpoints.txt")
+        netlist_bare = read_endpoints(folder / "netlist_endpoints_no_wires.txt")
+        netlist_warnings = read_warnings(folder / "netlist_timing.log")
+        for name in ("timing.txt", "estimate.txt", "netlist_timing.txt"):
             report_lines(folder / name)
         if not (folder / f"{top}.v").is_file():
             raise ReportError(f"{folder}/{top}.v: no netlist")
+        check_worst(folder / "endpoints.txt", endpoints, results)
+        check_worst(folder / "netlist_endpoints.txt", netlist, netlist_results)
+        # Every timing must see the same endpoints, or one of them hides a path.
+        names = {end for _, _, end in endpoints}
+        for path, timing in (("endpoints_no_wires.txt", bare),
+                             ("netlist_endpoints.txt", netlist),
+                             ("netlist_endpoints_no_wires.txt", netlist_bare)):
+            if {end for _, _, end in timing} != names:
+                raise ReportError(f"{folder}/{path}: its endpoints differ from those of "
+                                  f"endpoints.txt")
     except ReportError as error:
         print(f"synthesis summary of {top}: {error}", file=sys.stderr)
         return 2
 
-    worst = endpoints[0][0]
-    reported = float(results["worst slack"])
-    if abs(worst - reported) > 0.1:
-        print(f"synthesis summary of {top}: worst endpoint {worst} ps disagrees with "
-              f"the result {reported} ps", file=sys.stderr)
-        return 2
-    failing = [item for item in endpoints if item[0] < 0]
-    bare_failing = [item for item in bare if item[0] < 0]
+    # Each endpoint at its lowest slack of the four timings
+    lowest = {}
+    for timing in (endpoints, bare, netlist, netlist_bare):
+        for slack, start, end in timing:
+            if end not in lowest or slack < lowest[end][0]:
+                lowest[end] = (slack, start, end)
+    merged = sorted(lowest.values(), key=lambda item: item[0])
+    worst = merged[0][0]
+    failing = failing_count(merged)
+    all_warnings = dict(warnings)
+    for code, count in netlist_warnings.items():
+        all_warnings[code] = all_warnings.get(code, 0) + count
 
     lines = [
         f"top                      {top}",
@@ -148,25 +178,29 @@ def main():
         f"macros                   {sum(macros.values())}"
         + "".join(f"  {name} x{count}" for name, count in sorted(macros.items())),
         f"area (um2)               {results['area']}",
-        f"worst setup slack (ps)   {reported:.1f}",
-        f"total negative (ps)      {float(results['total negative slack']):.1f}",
-        f"failing endpoints        {len(failing)} of {len(endpoints)}",
-        f"without wires (ps)       {bare[0][0]:.1f}, {len(bare_failing)} failing",
+        f"worst setup slack (ps)   {worst:.1f}",
+        f"failing endpoints        {failing} of {len(merged)}",
+        f"synthesis report (ps)    {endpoints[0][0]:.1f}, {failing_count(endpoints)} failing, "
+        f"total {float(results['total negative slack']):.1f}",
+        f"  without wires (ps)     {bare[0][0]:.1f}, {failing_count(bare)} failing",
+        f"netlist timed (ps)       {netlist[0][0]:.1f}, {failing_count(netlist)} failing, "
+        f"total {float(netlist_results['total negative slack']):.1f}",
+        f"  without wires (ps)     {netlist_bare[0][0]:.1f}, {failing_count(netlist_bare)} failing",
         f"layout estimate (ps)     {estimate}",
         f"run time                 {results['cpu']} of CPU, {results['peak memory']} peak",
-        f"warnings in log          {sum(warnings.values())}"
-        + "".join(f"  {code} x{count}" for code, count in sorted(warnings.items())),
+        f"warnings in logs         {sum(all_warnings.values())}"
+        + "".join(f"  {code} x{count}" for code, count in sorted(all_warnings.items())),
         "",
         f"{'slack':>8}  start -> end",
     ]
-    for slack, start, end in endpoints[:WORST_PATHS]:
+    for slack, start, end in merged[:WORST_PATHS]:
         lines.append(f"{slack:8.1f}  {register_name(start)} -> {register_name(end)}")
     text = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(text)
     print(text, end="")
 
     if failing:
-        print(f"timing of {top}: {len(failing)} failing endpoints, worst {worst:.1f} ps")
+        print(f"timing of {top}: {failing} failing endpoints, worst {worst:.1f} ps")
         return 1
     print(f"timing of {top}: met")
     return 0
