@@ -270,11 +270,15 @@ module imc_hot_wr_burst
   logic [     RAM_W-1:0] ram_rd_data;
   logic [WR_ENTRY_W-1:0] wr_entry;
   logic [BEAT_IDX_W-1:0] wr_beat;
+  logic [    STRB_W-1:0] wr_keep;
 
+  // The address and mask are taken from the gather state and the head line alone, so the
+  // offer, which depends on the field update's ready in the same cycle, reaches only the write
+  // enable.
   always_comb begin
     wr_entry = gather_entry_r[i_lane];
     wr_beat  = BEAT_IDX_W'(gather_beats_r[i_lane]);
-    if (o_open) begin
+    if (!can_append) begin
       wr_entry = free_entry[WR_ENTRY_W-1:0];
       wr_beat  = '0;
     end else if (same_beat) begin
@@ -282,12 +286,43 @@ module imc_hot_wr_burst
     end
   end
 
-  assign ram_wr_en   = i_offer;
-  assign ram_wr_addr = RAM_ADDR_W'(wr_entry * MAX_WR_BEATS) + RAM_ADDR_W'(wr_beat);
-  assign ram_wr_data = {i_offer_strb, i_offer_data};
-  // The mask is taken from the gather state and the head line alone, so the offer, which depends
-  // on the field update's ready in the same cycle, reaches only the write enable.
-  assign ram_wr_mask = (can_append && same_beat) ? {i_offer_strb, byte_mask(i_offer_strb)} : '1;
+  assign wr_keep = (can_append && same_beat) ? i_offer_strb : '1;
+
+  // Write stage
+  // The gather decision ends at these flops, and the store is written one cycle after the
+  // offer. The mask is held as one bit per data byte and one per strobe and expanded behind
+  // the flops, so none of them drives more than eight macro pins. Slot strobes come in groups
+  // of 16 bytes or more, so the mask flops are kept apart. Joined, one flop would drive 144
+  // mask pins.
+  logic                  stage_valid_r;
+  logic [RAM_ADDR_W-1:0] stage_addr_r;
+  logic [     RAM_W-1:0] stage_data_r;
+  (* keep *)
+  logic [    STRB_W-1:0] stage_byte_keep_r;
+  (* keep *)
+  logic [    STRB_W-1:0] stage_strb_keep_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= i_offer;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_lane_active) begin
+      stage_addr_r      <= RAM_ADDR_W'(wr_entry * MAX_WR_BEATS) + RAM_ADDR_W'(wr_beat);
+      stage_data_r      <= {i_offer_strb, i_offer_data};
+      stage_byte_keep_r <= wr_keep;
+      stage_strb_keep_r <= wr_keep;
+    end
+  end
+
+  assign ram_wr_en   = stage_valid_r;
+  assign ram_wr_addr = stage_addr_r;
+  assign ram_wr_data = stage_data_r;
+  assign ram_wr_mask = {stage_strb_keep_r, byte_mask(stage_byte_keep_r)};
 
   imc_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
@@ -592,5 +627,13 @@ module imc_hot_wr_burst
   a_reserve_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     shared_used <= COUNT_W'(WR_SHARED_ENTRIES));
+  a_offer_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer |-> i_lane_active);
+  // A beat is staged in the cycle after its offer. Its entry closes in that cycle at the
+  // earliest and is read three cycles later, after its closed queue, its path's request
+  // register and the grant-order queue, so a read never needs the staged beat forwarded.
+  a_read_not_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_rd_en && stage_valid_r |-> ram_rd_addr != stage_addr_r);
 
 endmodule
