@@ -465,12 +465,26 @@ module tb_hot;
   // W ready in percent of cycles, or the address channel's figure when negative
   int wdata_pct = -1;
   bit wr_hold = 0;
+  // A write path whose ready is held high, valid or not, so its bursts are granted in their
+  // first valid cycle
+  int wr_ready_early = -1;
+  // W beats taken while the log is on, with their DRAM beat and cycle
+  typedef struct {
+    longint       beat;
+    logic [511:0] data;
+    logic [63:0]  strb;
+    longint       at;
+  } w_beat_t;
+  bit      w_log_on = 0;
+  w_beat_t w_log[$];
 
   // W beats must follow the order of the write grants, which wr_jobs keeps. A beat that
   // belonged to another burst lands on the wrong address and shows up in the page checks.
   always @(posedge clk) begin
-    mem_wr_ready <= ($urandom_range(0, 99) < ready_pct && !wr_hold) ?
-        pick_path(mem_wr_valid & ~(mem_wr_valid & mem_wr_ready) & ~wr_refuse) : '0;
+    if (wr_ready_early >= 0) mem_wr_ready <= 4'(1) << wr_ready_early;
+    else
+      mem_wr_ready <= ($urandom_range(0, 99) < ready_pct && !wr_hold) ?
+          pick_path(mem_wr_valid & ~(mem_wr_valid & mem_wr_ready) & ~wr_refuse) : '0;
     mem_wdata_ready <= ($urandom_range(0, 99) < (wdata_pct < 0 ? ready_pct : wdata_pct));
   end
 
@@ -500,6 +514,7 @@ module tb_hot;
         automatic logic [511:0] old = dram_read(beat);
         for (int k = 0; k < 64; k++) if (mem_wdata.strb[k]) old[8*k+:8] = mem_wdata.data[8*k+:8];
         dram[beat] = old;
+        if (w_log_on) w_log.push_back('{beat, mem_wdata.data, mem_wdata.strb, cycle});
         wr_beats++;
         wr_jobs[0].next++;
         if (mem_wdata.last != (wr_jobs[0].next == wr_jobs[0].beats)) fail("write last flag");
@@ -1263,6 +1278,99 @@ module tb_hot;
                      wr_bursts - bursts_before));
   endtask
 
+  // Slot writes offered to the write burst entries, seen at that module's ports: the cycle of
+  // the latest one, and how many landed in the beat offered in the cycle before
+  longint last_offer_cycle = 0;
+  int     same_beat_runs = 0;
+  bit     offer_before = 0;
+  longint offer_addr_before = 0;
+
+  always @(posedge clk) begin
+    automatic bit offer = rst_n && u_dut.u_commit.u_burst.i_offer;
+    automatic longint addr = longint'(u_dut.u_commit.u_burst.i_offer_addr);
+    if (offer) begin
+      if (offer_before && !u_dut.u_commit.u_burst.o_open && addr == offer_addr_before)
+        same_beat_runs++;
+      last_offer_cycle = cycle;
+    end
+    offer_before      = offer;
+    offer_addr_before = addr;
+  end
+
+  // Writes of one to eight lines of tenant 0 to a page of 16 B slots, so up to four lines share
+  // a beat and go in on consecutive cycles. The last line of a request closes its burst at
+  // once, the path is granted in its first valid cycle and every W beat is taken, so the beat
+  // is read from the store as early as the unit allows (six cycles from the last offer to the
+  // W beat). Each W beat must hold exactly the encoded lines under their strobes.
+  localparam int EARLIEST_W_GAP = 6;
+
+  task automatic same_beat_test();
+    automatic int hpn = 0;
+    automatic int firsts[6] = '{0, 4, 9, 12, 20, 33};
+    automatic int lasts[6] = '{3, 5, 11, 19, 23, 33};
+    automatic int saved_ready = ready_pct;
+    automatic int runs_before = same_beat_runs;
+    automatic longint min_gap = 1 << 30;
+    automatic entry_t e = entries[hpn];
+    automatic longint chunk = longint'(e.layout.hot.chunk_ptr);
+    bit ok;
+    wait_idle();
+    if (e.ptype != PAGE_HOT || e.layout.hot.slot_size != SLOT_16 || e.layout.hot.exc_count != 0)
+    begin
+      fail("same beat: page 0 is not laid out in 16 B slots without exceptions");
+      return;
+    end
+    ready_pct = 100;
+    wdata_pct = 100;
+    wr_ready_early = page_tenant(hpn);
+    foreach (firsts[r]) begin
+      automatic int first = firsts[r];
+      automatic int last = lasts[r];
+      automatic int beats = (last / 4) - (first / 4) + 1;
+      w_log.delete();
+      w_log_on = 1;
+      submit(hpn, 1, first, last, 0, 6, 0, ok);
+      if (!ok) fail($sformatf("same beat: write of lines %0d to %0d not submitted", first, last));
+      wait_idle();
+      w_log_on = 0;
+      if (w_log.size() != beats) begin
+        fail($sformatf("same beat: lines %0d to %0d sent %0d W beats, want %0d", first, last,
+                       w_log.size(), beats));
+        continue;
+      end
+      foreach (w_log[k]) begin
+        automatic logic [63:0] want_strb = '0;
+        automatic logic [511:0] want_data = '0;
+        for (int i = first; i <= last; i++) begin
+          automatic enc_result_t m = encode(page_lines[hpn][i]);
+          if (chunk + i / 4 != w_log[k].beat || m.zero) continue;
+          for (int b = 0; b < 16; b++) begin
+            want_strb[16*(i%4)+b] = 1'b1;
+            want_data[8*(16*(i%4)+b)+:8] = m.image[b];
+          end
+        end
+        if (w_log[k].strb != want_strb)
+          fail($sformatf("same beat: lines %0d to %0d, beat %0d strobe %h want %h", first, last,
+                         k, w_log[k].strb, want_strb));
+        for (int b = 0; b < 64; b++)
+        if (want_strb[b] && w_log[k].data[8*b+:8] !== want_data[8*b+:8])
+          fail($sformatf("same beat: lines %0d to %0d, beat %0d byte %0d is %h want %h", first,
+                         last, k, b, w_log[k].data[8*b+:8], want_data[8*b+:8]));
+      end
+      if (w_log[$].at - last_offer_cycle < min_gap) min_gap = w_log[$].at - last_offer_cycle;
+    end
+    ready_pct = saved_ready;
+    wdata_pct = -1;
+    wr_ready_early = -1;
+    $display("same beat: %0d lines offered into the beat of the cycle before, last offer to its W beat in %0d cycles at the least",
+             same_beat_runs - runs_before, min_gap);
+    if (same_beat_runs - runs_before < 6)
+      fail("same beat: fewer than six lines went into the beat offered in the cycle before");
+    if (min_gap != EARLIEST_W_GAP)
+      fail($sformatf("same beat: last offer to W beat took %0d cycles at the least, want %0d",
+                     min_gap, EARLIEST_W_GAP));
+  endtask
+
   // All four tenants write 16 full lines to 64 B slot pages at once, twice, behind a port
   // that takes an address in about one cycle of eight and write data in every cycle. The
   // commit stage takes the tenants' lines in turn, and every 16-line write must still leave
@@ -1866,6 +1974,7 @@ module tb_hot;
     if (resets_done != 2) fail("reset phase did not finish");
 
     gather_test();
+    same_beat_test();
     blocked_update_test();
 
     // Per-tenant paths
