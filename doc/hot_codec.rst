@@ -179,6 +179,12 @@ the beats of the entry at its head, read from the register file one beat ahead i
 register. The port takes write beats in grant order, so the two orders agree, and a burst that
 waits for its tenant's turn holds no other tenant's beats. An entry is freed by its last W beat.
 
+Slot writes reach the register file through a write stage, one cycle after the commit stage
+offers them, so the choice of entry, beat and write mask ends at flops. A staged beat never needs
+forwarding, because its entry closes in the staging cycle at the earliest and its first read
+comes three cycles later, behind the closed-entry queue, the path's request register and the
+grant-order queue.
+
 One tenant whose updates are held up must not take the resources that the others need, so the
 shared ones are split:
 

@@ -49,48 +49,64 @@ Each run writes its results to ``build/syn/<top>/``:
 File                         Contents
 ============================ ====================================================
 ``<top>.v``                  Netlist
-``summary.txt``              Cells, registers, macros, the three slack figures
-                             below and the ten worst paths
+``summary.txt``              Cells, registers, macros, the slack figures below
+                             and the ten worst endpoints
 ``timing.txt``               The ten worst paths in full
 ``endpoints.txt``            Every timing endpoint with its slack and worst start
 ``endpoints_no_wires.txt``   The same without wire loads
+``netlist_*.txt``            The ten worst paths, both endpoint lists and the
+                             results of the written netlist timed again
+                             (``netlist_timing.txt``,
+                             ``netlist_endpoints.txt``,
+                             ``netlist_endpoints_no_wires.txt``,
+                             ``netlist_results.txt``)
 ``estimate.txt``             The latest paths by the layout estimate, and the
                              largest operators
 ``results.txt``              Cells, area and slacks as synthesis reports them
 ``cells.txt``                Cell usage
 ``memories.txt``             Arrays that were built from flops
 ``synth.log``                Messages of the run
+``netlist_timing.log``       Messages of the second timing
 ============================ ====================================================
 
-The summary script fails the run if a report it reads is missing, empty or holds a line it cannot
-parse, if the netlist is missing, and if the worst endpoint disagrees with the reported worst slack.
-A run with a negative slack also ends with an error, after all files are written. The whole design
+After synthesis the target reads the written netlist back in a second run of the tool and times
+it again, as written, with the same libraries, wire model and constraints. The summary script
+fails the run if a report it reads is missing, empty or holds a line it cannot parse, if the
+netlist is missing, if the worst endpoint of either timing disagrees with its reported worst
+slack, and if the four endpoint lists do not name the same endpoints. A run with a negative slack
+in any of the four ends with an error, after all files are written. The whole design
 (about 935,000 cells) took about eight minutes of CPU time and the largest unit (``imc_migrate``)
 under two. On two threads of a loaded machine the whole design took from 16 to over 30 minutes,
 and one run at the earlier limit of 30 minutes was stopped while it wrote its netlist.
 
-Synthesis gives three views of timing, and each summary shows all three:
+Each summary shows four views of timing:
 
-* The worst slack and the failing endpoints are those of the netlist as synthesis wrote it, with
-  an ideal clock, wire loads estimated from fan-out and no repair. This is the figure that passes
-  or fails a run.
-* The same netlist timed without wire loads shows what the logic depth alone costs. A path that
-  fails here has too many levels of logic for one cycle, and only the RTL can fix it, unless the
-  miss comes from a small cell that drives the pins of many cells or macros. Their capacitance
-  still counts here, and layout is expected to buffer such a net.
+* The synthesis run's own report times its netlist with an ideal clock, wire loads estimated
+  from fan-out and no repair.
+* The written netlist is timed again with the same wire model. This timing sees loads that the
+  run's own report can leave out. On commit 29c31c2 the run gave the write mask pins of the hot
+  beat store +654.5 ps in the whole design, while the written netlist missed there by 1,811.8 ps.
+* Both netlists are timed without wire loads, which shows what the logic depth alone costs. The
+  two have agreed at every endpoint in every run so far. A path that fails here has too many
+  levels of logic for one cycle, and only the RTL can fix it, unless the miss comes from a small
+  cell that drives the pins of many cells or macros. Their capacitance still counts here, and
+  layout is expected to buffer such a net.
 * The layout estimate of synthesis adds wires, a clock tree and the buffering and sizing that
   layout is expected to do. It also lets input paths start later by the depth of the clock tree.
 
+The summary's worst slack and failing endpoints take every endpoint at its lowest slack over the
+first three views, and these figures pass or fail a run.
+
 Synthesis builds each path just fast enough for its layout estimate and spends the rest on area. Its
 netlist still has high fan-out nets driven by small cells, which layout is expected to buffer and
-size, and most of the gap between the first two figures comes from them. Which paths are left that
-close to the clock changes from run to run, and a small change in one unit can move paths of
-another by a hundred ps or more. We therefore build every path between registers as if it were
-10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered netlist. The
-clock and the constraints stay as they are, and the netlist is still timed against 3,125 ps. On
-commit 29c31c2 the whole design met the clock with the derate, but for the write mask pins under
-Failing paths, and missed it by 336.8 ps without it (``make synth`` and ``make synth
-SYNTH_DERATE=0``). The derate cost 0.1% of the area (201,583.5 um2 against 201,310.3 um2).
+size, and most of the gap between the figures with and without wires comes from them. Which paths
+are left that close to the clock changes from run to run, and a small change in one unit can move
+paths of another by a hundred ps or more. We therefore build every path between registers as if
+it were 10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered
+netlist. The clock and the constraints stay as they are, and the netlist is still timed against
+3,125 ps. On commit 29c31c2 the whole design met the clock with the derate, but for the write
+mask pins under Failing paths, and missed it by 336.8 ps without it (``make synth`` and ``make
+synth SYNTH_DERATE=0``). The derate cost 0.1% of the area (201,583.5 um2 against 201,310.3 um2).
 
 Constraints
 -----------
@@ -134,9 +150,11 @@ Results
 
 Every figure below was measured by the make target named in its row. The rows with a derate of
 10% come from the default runs, and the rows marked "off" from the same targets with
-``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). All runs had
-``SYNTH_THREADS=4``. The rows of ``imc_memport``, ``imc_hot`` and ``imc_top`` were run on commit
-29c31c2, the final tree with the per-tenant hot read and write paths. The rows of ``imc_alloc``
+``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). The rows of ``imc_hot``
+were run on commit 17c9521, which adds the write stage of the beat store, with
+``SYNTH_THREADS=2``, and all other runs had ``SYNTH_THREADS=4``. The same inputs give the same
+netlist at any number of threads. The rows of ``imc_memport`` and ``imc_top`` were run on commit
+29c31c2, the tree with the per-tenant hot read and write paths. The rows of ``imc_alloc``
 were run on commit bebb1d1, after the allocator's last change (its idle output waits for the
 figures of the last operation). The rows of ``imc_regs``, ``imc_xlat``, ``imc_migrate``,
 ``imc_cold`` and ``imc_ingress`` were run on commit e955fa9, except the derate rows of
@@ -145,33 +163,37 @@ translation cache, registers, migration engine and allocator, which holds the sa
 both units and the same package, shared RTL, constraints and flow scripts. From e955fa9 to
 29c31c2 the sources of these units, the shared RTL, the macros, the constraints and the flow
 scripts did not change, but for the allocator's RTL at bebb1d1. The package changed only the
-memory port's requester numbers, which the other units name in comments alone. "Without wires"
-gives the worst slack and the number of failing endpoints of the same netlist without wire loads.
-Every run gave four warnings, all of them the note that the port delays take the ideal clock edge
-at their reference pin (Constraints above).
+memory port's requester numbers, which the other units name in comments alone. "Worst slack"
+and "Failing" are those of the synthesis run's own report. "Timed again" gives the worst slack
+and the number of failing endpoints of the written netlist timed again with wire loads, which
+the make targets did only in the runs of ``imc_hot``. The figure of ``imc_top`` in that column
+came from a script outside the make targets (Failing paths). "Without wires" gives the same of
+the netlist without wire loads. Every run gave four warnings, all of them the note that the port
+delays take the ideal clock edge at their reference pin (Constraints above), and the second
+timing of ``imc_hot`` gave the same four.
 
-=========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
-Top         Derate Cells   Registers Macros Worst slack Failing Without wires Layout estimate Measured by
-=========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
-imc_alloc   10%    30,269  6,978     0      +291.8 ps   0       +505.6 ps, 0  +12 ps          ``make synth-unit UNIT=alloc``
-imc_alloc   off    30,165  6,978     0      +58.9 ps    0       +363.5 ps, 0  +152 ps         ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
-imc_memport 10%    28,009  5,856     0      +249.5 ps   0       +398.7 ps, 0  +2 ps           ``make synth-unit UNIT=memport``
-imc_memport off    26,968  5,856     0      +14.6 ps    0       +212.3 ps, 0  +18 ps          ``make synth-unit UNIT=memport SYNTH_DERATE=0``
-imc_regs    10%    30,895  6,804     0      +440.1 ps   0       +528.5 ps, 0  +29 ps          ``make synth-unit UNIT=regs``
-imc_regs    off    33,033  6,804     0      +246.6 ps   0       +510.7 ps, 0  +38 ps          ``make synth-unit UNIT=regs SYNTH_DERATE=0``
-imc_hot     10%    141,605 32,612    25     +367.5 ps   0       -9,253.8, 576 +58 ps          ``make synth-unit UNIT=hot``
-imc_hot     off    141,987 32,612    25     -57.9 ps    1       -1,176.3, 576 +33 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
-imc_xlat    10%    137,213 34,878    4      +191.6 ps   0       +529.1 ps, 0  +9 ps           ``make synth-unit UNIT=xlat``
-imc_xlat    off    137,086 34,878    4      +67.6 ps    0       +447.3 ps, 0  +4 ps           ``make synth-unit UNIT=xlat SYNTH_DERATE=0``
-imc_cold    10%    230,797 50,716    56     +130.0 ps   0       +795.1 ps, 0  +12 ps          ``make synth-unit UNIT=cold``
-imc_cold    off    230,928 50,716    56     +103.6 ps   0       +647.3 ps, 0  +69 ps          ``make synth-unit UNIT=cold SYNTH_DERATE=0``
-imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       +506.6 ps, 0  +16 ps          ``make synth-unit UNIT=ingress``
-imc_ingress off    199,511 28,317    68     -119.3 ps   59      +431.5 ps, 0  +59 ps          ``make synth-unit UNIT=ingress SYNTH_DERATE=0``
-imc_migrate 10%    380,145 87,038    136    +163.8 ps   0       +635.0 ps, 0  +85 ps          ``make synth-unit UNIT=migrate``
-imc_migrate off    380,694 87,038    136    -156.9 ps   184     +479.7 ps, 0  +141 ps         ``make synth-unit UNIT=migrate SYNTH_DERATE=0``
-imc_top     10%    935,189 198,935   233    +2.0 ps     0       -1,059.0, 576 +146 ps         ``make synth``
-imc_top     off    933,879 198,935   233    -336.8 ps   3,190   -1,248.4, 576 +0 ps           ``make synth SYNTH_DERATE=0``
-=========== ====== ======= ========= ====== =========== ======= ============= =============== ===========================================
+=========== ====== ======= ========= ====== =========== ======= ============= ============= =============== ===============================================
+Top         Derate Cells   Registers Macros Worst slack Failing Timed again   Without wires Layout estimate Measured by
+=========== ====== ======= ========= ====== =========== ======= ============= ============= =============== ===============================================
+imc_alloc   10%    30,269  6,978     0      +291.8 ps   0       not run       +505.6 ps, 0  +12 ps          ``make synth-unit UNIT=alloc``
+imc_alloc   off    30,165  6,978     0      +58.9 ps    0       not run       +363.5 ps, 0  +152 ps         ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
+imc_memport 10%    28,009  5,856     0      +249.5 ps   0       not run       +398.7 ps, 0  +2 ps           ``make synth-unit UNIT=memport``
+imc_memport off    26,968  5,856     0      +14.6 ps    0       not run       +212.3 ps, 0  +18 ps          ``make synth-unit UNIT=memport SYNTH_DERATE=0``
+imc_regs    10%    30,895  6,804     0      +440.1 ps   0       not run       +528.5 ps, 0  +29 ps          ``make synth-unit UNIT=regs``
+imc_regs    off    33,033  6,804     0      +246.6 ps   0       not run       +510.7 ps, 0  +38 ps          ``make synth-unit UNIT=regs SYNTH_DERATE=0``
+imc_hot     10%    143,198 33,263    25     +288.6 ps   0       +289.9 ps, 0  +672.4 ps, 0  +37 ps          ``make synth-unit UNIT=hot``
+imc_hot     off    144,527 33,263    25     +61.9 ps    0       +34.6 ps, 0   +533.2 ps, 0  +89 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
+imc_xlat    10%    137,213 34,878    4      +191.6 ps   0       not run       +529.1 ps, 0  +9 ps           ``make synth-unit UNIT=xlat``
+imc_xlat    off    137,086 34,878    4      +67.6 ps    0       not run       +447.3 ps, 0  +4 ps           ``make synth-unit UNIT=xlat SYNTH_DERATE=0``
+imc_cold    10%    230,797 50,716    56     +130.0 ps   0       not run       +795.1 ps, 0  +12 ps          ``make synth-unit UNIT=cold``
+imc_cold    off    230,928 50,716    56     +103.6 ps   0       not run       +647.3 ps, 0  +69 ps          ``make synth-unit UNIT=cold SYNTH_DERATE=0``
+imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       not run       +506.6 ps, 0  +16 ps          ``make synth-unit UNIT=ingress``
+imc_ingress off    199,511 28,317    68     -119.3 ps   59      not run       +431.5 ps, 0  +59 ps          ``make synth-unit UNIT=ingress SYNTH_DERATE=0``
+imc_migrate 10%    380,145 87,038    136    +163.8 ps   0       not run       +635.0 ps, 0  +85 ps          ``make synth-unit UNIT=migrate``
+imc_migrate off    380,694 87,038    136    -156.9 ps   184     not run       +479.7 ps, 0  +141 ps         ``make synth-unit UNIT=migrate SYNTH_DERATE=0``
+imc_top     10%    935,189 198,935   233    +2.0 ps     0       -1,811.8, 576 -1,059.0, 576 +146 ps         ``make synth``
+imc_top     off    933,879 198,935   233    -336.8 ps   3,190   not run       -1,248.4, 576 +0 ps           ``make synth SYNTH_DERATE=0``
+=========== ====== ======= ========= ====== =========== ======= ============= ============= =============== ===============================================
 
 The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec now appears in three
 rows. The macros are 16 ``fakeregfile_128x64`` with 9 ``fakeregfile_64x64`` in ``imc_hot``,
@@ -183,48 +205,29 @@ them (233).
 Failing paths
 -------------
 
-**Write mask of the hot beat store** (``make synth``, ``make synth-unit UNIT=hot``)
+**Write mask of the hot beat store** (``make synth``, commit 29c31c2)
 
-One path fails without wire loads in the whole design and in ``imc_hot``, with and without the
-derate. It ends at the 576 write mask pins of the beat store of the hot write gather
-(``u_hot.u_commit.u_burst.u_beats``, nine ``fakeregfile_64x64``) and starts at the commit's lane
-register ``u_commit.lane_r``. The lane selects its tenant's gather state, which decides whether
-the offer merges into the beat just written, and that decision picks every mask bit between the
-offer's strobe and 1. This logic takes 1.0 to 1.6 ns. Synthesis then drives 144 mask pins from
-one small cell (an ``OR2x2`` in the whole design, a ``NAND2x1`` and an ``AO21x1`` in a row in
-``imc_hot``), about 720 fF of pin capacitance with no buffer, and these last cells take 2.5 to
-11 ns.
+The rows of ``imc_top`` come from commit 29c31c2, on which the beat store of the hot write gather
+(``u_hot.u_commit.u_burst.u_beats``, nine ``fakeregfile_64x64``) was written in the cycle of the
+offer. There the path from the commit's lane register ``u_commit.lane_r`` through the tenant's
+gather state to the store's 576 write mask pins fails without wire loads (-1,059.0 ps). It is
+1.0 to 1.6 ns of logic, after which one small cell drives 144 mask pins, about 720 fF with no
+buffer. The run's own report gives these pins +654.5 ps with wire loads, so its worst slack
+(+2.0 ps) leaves them out. The written netlist, timed again with the libraries, wire model and
+constraints of the run by a script outside the make targets, misses there by 1,811.8 ps. Many
+other endpoints came out lower in that timing than in the run's report, by up to 760 ps, but
+none of them failed.
 
-=========== ====== ============= ================= ===============
-Top         Derate Without wires With wires, timed Layout estimate
-                                 again
-=========== ====== ============= ================= ===============
-imc_top     10%    -1,059.0 ps   -1,811.8 ps       +146 ps
-imc_hot     10%    -9,253.8 ps   -10,516.1 ps      +58 ps
-imc_hot     off    -1,176.3 ps   not run           +33 ps
-=========== ====== ============= ================= ===============
-
-The report of the synthesis run gives these pins a positive slack with wire loads (+654.5 ps in
-the whole design, +1,253.8 ps in ``imc_hot``), so its worst slack with wires (+2.0 ps and
-+367.5 ps) leaves them out. We timed both written netlists of commit 29c31c2 again, read as
-written, with the libraries, wire model and constraints of the run. Without wire loads both
-timings agree at every endpoint. With wire loads these 576 missed by the third column, and many
-other endpoints came out lower than in the run's report, by up to 760 ps, but none of them failed.
-The worst of the others stayed at +2.0 ps in the whole design and fell to +194.5 ps in
-``imc_hot``. That timing was a short script of the synthesis tool outside the make targets, which
-is not committed. The
-layout estimate, which buffers high fan-out nets, meets. Neither ``imc_hot`` nor the whole design
-is laid out, so whether layout's buffering closes the path is not known, and we list it as open.
-A fix in the RTL would register the write port of the beat store (enable, address, data and
-mask), at the cost of forwarding a beat written in the cycle before a read of it.
-
-**Hot read scheduler without the derate** (``make synth-unit UNIT=hot SYNTH_DERATE=0``)
-
-``imc_hot`` misses by 57.9 ps on one endpoint, from the line position of a tenant's read
-generator (``u_rd_sched.g_gen[2].u_gen.cur_line_r``) into the count of beats in use
-(``u_rd_sched.beats_used_r[29]``). The next endpoints of that count meet with +4.4 and +7.5 ps.
-With the derate the same path is the worst of the unit (+367.5 ps) and of the whole design
-(+2.0 ps).
+From commit 17c9521 on, the store's write port has a register stage (Hot codec, Use in the hot
+unit), so the gather decision ends at flops. The mask is held as one bit per data byte and one
+per strobe. Slot strobes come in groups of 16 bytes or more, so synthesis would join the mask
+flops of each group and leave one flop to drive 144 pins again. The mask flops are therefore
+kept apart in the RTL, and each drives at most eight pins. In ``imc_hot`` the mask pins then have
++2,660.0 ps with wire loads in both timings and +2,686.8 ps without them, with and without the
+derate. The inputs of the stage's flops have +985.5 ps or more with the derate and +1,063.1 ps
+or more without it, in every timing (``make synth-unit UNIT=hot`` with and without
+``SYNTH_DERATE=0``). The whole design has not been synthesized since, so its rows still show the
+miss.
 
 **Whole design without the derate** (``make synth SYNTH_DERATE=0``, commit 29c31c2)
 
@@ -510,9 +513,11 @@ layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``
 and of the whole block has not been run, nor has any netlist simulation with timing.
 
 ``make synth-units`` was not run in one call on the final tree. Its steps ran one unit at a time
-on the commits named in the Results table. The whole design was not timed again from
-its written netlist by a make target, so the with-wire figure of the beat store's mask pins rests
-on the script named under Failing paths.
+on the commits named in the Results table. Only the runs of ``imc_hot`` timed their written
+netlist again, because the other rows predate that step. ``make synth`` has not been run since
+the write stage of the hot beat store, so the whole design's figures, and its with-wire figure
+at the store's mask pins, which rests on the script named under Failing paths, are those of
+commit 29c31c2.
 
 Checks after synthesis and layout
 ---------------------------------
