@@ -355,17 +355,23 @@ module tb_hot;
   endfunction
 
   // The port grants at most one read and one write per cycle, and picks the path at random
-  // among those not refused. With weighted grants on, a read goes to the valid path of the
-  // largest smooth weighted round-robin credit, as a port with weights 1 to 4 would.
+  // among those not refused. With weighted grants on, a channel gives its grant to the valid
+  // path of the largest smooth weighted round-robin credit, as a port with weights 1 to 4 would.
+  // Address ready figures of their own (ar_pct, aw_pct) leave the other channels at ready_pct.
   bit [3:0] rd_refuse = '0;
   bit [3:0] wr_refuse = '0;
-  bit       rd_weighted = 0;
-  int       rd_weight[4] = '{1, 2, 3, 4};
-  int       rd_credit[4] = '{0, 0, 0, 0};
+  int       ar_pct = -1;
+  int       aw_pct = -1;
+  bit       weighted = 0;
+  int       port_weight[4] = '{1, 2, 3, 4};
+  longint   rd_credit[4] = '{0, 0, 0, 0};
+  longint   wr_credit[4] = '{0, 0, 0, 0};
   longint   rd_grant_beats[4] = '{0, 0, 0, 0};
+  longint   wr_grant_beats[4] = '{0, 0, 0, 0};
   longint   rd_valid_cycles[4] = '{0, 0, 0, 0};
-  longint   rd_count_cycles = 0;
-  bit       rd_count = 0;
+  longint   wr_valid_cycles[4] = '{0, 0, 0, 0};
+  longint   share_cycles = 0;
+  bit       share_count = 0;
 
   function automatic logic [3:0] pick_path(input logic [3:0] allowed);
     int list[$];
@@ -374,27 +380,46 @@ module tb_hot;
     return 4'(1) << list[$urandom_range(0, list.size() - 1)];
   endfunction
 
+  function automatic logic [3:0] weighted_pick(input logic [3:0] live, input longint credit[4]);
+    automatic int best = -1;
+    for (int t = 0; t < 4; t++)
+    if (live[t] && (best < 0 || credit[t] + port_weight[t] > credit[best] + port_weight[best]))
+      best = t;
+    return (best < 0) ? '0 : 4'(1) << best;
+  endfunction
+
+  // A grant moves the weights of every valid path over to those paths, out of the winner
+  function automatic void charge(ref longint credit[4], input logic [3:0] valid, input int winner);
+    for (int v = 0; v < 4; v++) begin
+      if (valid[v]) begin
+        credit[v] += port_weight[v];
+        credit[winner] -= port_weight[v];
+      end
+    end
+  endfunction
+
+  function automatic bit addr_ready(input int pct);
+    return $urandom_range(0, 99) < (pct < 0 ? ready_pct : pct);
+  endfunction
+
   always @(posedge clk) begin
     automatic logic [3:0] rd_pick = '0;
     automatic logic [3:0] rd_live = mem_rd_valid & ~(mem_rd_valid & mem_rd_ready) & ~rd_refuse;
-    if (rd_weighted) begin
-      if (rd_live != '0 && $urandom_range(0, 99) < ready_pct) begin
-        automatic int best = -1;
-        for (int t = 0; t < 4; t++)
-        if (rd_live[t] && (best < 0 || rd_credit[t] + rd_weight[t] > rd_credit[best] + rd_weight[best]))
-          best = t;
-        rd_pick = 4'(1) << best;
-      end
-    end else if ($urandom_range(0, 99) < ready_pct) begin
+    if (weighted) begin
+      if (rd_live != '0 && addr_ready(ar_pct)) rd_pick = weighted_pick(rd_live, rd_credit);
+    end else if (addr_ready(ar_pct)) begin
       rd_pick = pick_path(rd_live);
     end
     mem_rd_ready <= rd_pick;
   end
 
   always @(posedge clk) begin
-    if (rst_n && rd_count) begin
-      rd_count_cycles++;
-      for (int t = 0; t < 4; t++) if (mem_rd_valid[t]) rd_valid_cycles[t]++;
+    if (rst_n && share_count) begin
+      share_cycles++;
+      for (int t = 0; t < 4; t++) begin
+        if (mem_rd_valid[t]) rd_valid_cycles[t]++;
+        if (mem_wr_valid[t]) wr_valid_cycles[t]++;
+      end
     end
     for (int t = 0; t < 4; t++) begin
       if (rst_n && mem_rd_valid[t] && mem_rd[t].tenant != TENANT_W'(t))
@@ -412,11 +437,8 @@ module tb_hot;
         if (mem_rd[t].mclass != CLASS_DATA || mem_rd[t].bg) fail("read class or background flag");
         rd_jobs.push_back(j);
         rd_beats_total += j.beats;
-        if (rd_count) rd_grant_beats[t] += j.beats;
-        if (rd_weighted) begin
-          for (int v = 0; v < 4; v++) if (mem_rd_valid[v]) rd_credit[v] += rd_weight[v];
-          for (int v = 0; v < 4; v++) if (mem_rd_valid[v]) rd_credit[t] -= rd_weight[v];
-        end
+        if (share_count) rd_grant_beats[t] += j.beats;
+        if (weighted) charge(rd_credit, mem_rd_valid, t);
       end
     end
   end
@@ -462,6 +484,7 @@ module tb_hot;
   int wr_beats = 0;
   int wr_bursts_tenant[4] = '{0, 0, 0, 0};
   int wr_short_tenant[4] = '{0, 0, 0, 0};
+  int wr_beats_tenant[4] = '{0, 0, 0, 0};
   // W ready in percent of cycles, or the address channel's figure when negative
   int wdata_pct = -1;
   bit wr_hold = 0;
@@ -469,8 +492,10 @@ module tb_hot;
   // W beats must follow the order of the write grants, which wr_jobs keeps. A beat that
   // belonged to another burst lands on the wrong address and shows up in the page checks.
   always @(posedge clk) begin
-    mem_wr_ready <= ($urandom_range(0, 99) < ready_pct && !wr_hold) ?
-        pick_path(mem_wr_valid & ~(mem_wr_valid & mem_wr_ready) & ~wr_refuse) : '0;
+    automatic logic [3:0] wr_live = mem_wr_valid & ~(mem_wr_valid & mem_wr_ready) & ~wr_refuse;
+    if (weighted) mem_wr_ready <= (wr_live != '0 && addr_ready(aw_pct) && !wr_hold) ?
+        weighted_pick(wr_live, wr_credit) : '0;
+    else mem_wr_ready <= (addr_ready(aw_pct) && !wr_hold) ? pick_path(wr_live) : '0;
     mem_wdata_ready <= ($urandom_range(0, 99) < (wdata_pct < 0 ? ready_pct : wdata_pct));
   end
 
@@ -490,6 +515,8 @@ module tb_hot;
         wr_bursts++;
         wr_bursts_tenant[t]++;
         if (j.beats < 4) wr_short_tenant[t]++;
+        if (share_count) wr_grant_beats[t] += j.beats;
+        if (weighted) charge(wr_credit, mem_wr_valid, t);
       end
     end
     if (rst_n && mem_wdata_valid && mem_wdata_ready) begin
@@ -501,6 +528,7 @@ module tb_hot;
         for (int k = 0; k < 64; k++) if (mem_wdata.strb[k]) old[8*k+:8] = mem_wdata.data[8*k+:8];
         dram[beat] = old;
         wr_beats++;
+        wr_beats_tenant[wr_jobs[0].tenant]++;
         wr_jobs[0].next++;
         if (mem_wdata.last != (wr_jobs[0].next == wr_jobs[0].beats)) fail("write last flag");
         if (wr_jobs[0].next == wr_jobs[0].beats) begin
@@ -788,14 +816,19 @@ module tb_hot;
   } pending_t;
 
   pending_t         pend                       [int];  // by tracker tag
+  // Cycles a request is offered before it is withdrawn, 0 for no limit
+  int               submit_patience = 0;
   // Requests in flight per page, as line masks. Requests on one page run side by side
   // unless their lines overlap and one is a write, as the page lock table allows.
   bit       [ 63:0] busy_rd                    [NUM_PAGES+1];
+  // Reads may overlap, so a line stays busy until the last read on it finishes
+  int               readers                    [NUM_PAGES+1]            [64];
   bit       [ 63:0] busy_wr                    [NUM_PAGES+1];
   bit               frozen                     [NUM_PAGES+1];
   bit       [ 63:0] future_valid               [NUM_PAGES+1];
   logic     [511:0] future_lines               [NUM_PAGES+1]            [64];
-  bit       [ 63:0] buf_busy                   [          4];
+  // Each tenant has a read and a write buffer of 64 lines, as the ingress has
+  bit       [ 63:0] buf_busy                   [          4][2];
   int               next_tag = 0;
   int               reset_epoch = 0;
   int               rewrites = 0;
@@ -805,13 +838,21 @@ module tb_hot;
   int               resp_err_count = 0;
   longint           read_latency_min = 1 << 30;
 
-  // Allocate n contiguous buffer lines of a tenant, modulo 64
-  function automatic int alloc_buf(input int tenant, input int n);
+  function automatic void mark_reads(input int hpn, input int first, input int last,
+                                    input int step);
+    for (int i = first; i <= last; i++) begin
+      readers[hpn][i] += step;
+      busy_rd[hpn][i] = (readers[hpn][i] != 0);
+    end
+  endfunction
+
+  // Allocate n contiguous lines of a tenant's read or write buffer, modulo 64
+  function automatic int alloc_buf(input int tenant, input bit write, input int n);
     for (int base = 0; base < 64; base++) begin
       automatic bit ok = 1;
-      for (int k = 0; k < n; k++) if (buf_busy[tenant][(base+k)%64]) ok = 0;
+      for (int k = 0; k < n; k++) if (buf_busy[tenant][write][(base+k)%64]) ok = 0;
       if (ok) begin
-        for (int k = 0; k < n; k++) buf_busy[tenant][(base+k)%64] = 1'b1;
+        for (int k = 0; k < n; k++) buf_busy[tenant][write][(base+k)%64] = 1'b1;
         return base;
       end
     end
@@ -826,6 +867,14 @@ module tb_hot;
     int base;
     automatic int tenant = page_tenant(hpn);
     automatic int epoch = reset_epoch;
+    automatic int hot_start = hot_lines_want[tenant];
+    automatic int zero_start = zero_lines_want[tenant];
+    automatic int err_start = err_memory_want[tenant];
+    automatic int shared_start = shared_page_starts;
+    int hot_added, zero_added, err_added, shared_added;
+    automatic int tag;
+    automatic int waited = 0;
+    automatic bit refused = 0;
     ok = 0;
     if (frozen[hpn]) return;
     if (((write ? (busy_rd[hpn] | busy_wr[hpn]) : busy_wr[hpn]) & line_mask(first, last)) != 0)
@@ -833,12 +882,12 @@ module tb_hot;
     // Tags are tracker numbers, and the ingress never reuses one still in use
     for (int tries = 0; tries < 96 && pend.exists(next_tag); tries++) next_tag = (next_tag + 1) % 96;
     if (pend.exists(next_tag)) return;
-    base = alloc_buf(tenant, last - first + 1);
+    base = alloc_buf(tenant, write, last - first + 1);
     if (base < 0) return;
     ok = 1;
     if ((busy_rd[hpn] | busy_wr[hpn]) != 0) shared_page_starts++;
     if (write) busy_wr[hpn] |= line_mask(first, last);
-    else busy_rd[hpn] |= line_mask(first, last);
+    else mark_reads(hpn, first, last, 1);
     p.hpn = hpn;
     p.tenant = tenant;
     p.nlines = last - first + 1;
@@ -938,14 +987,40 @@ module tb_hot;
     end
     if (p.expect_mem_err) err_memory_want[tenant]++;
     if (epoch != reset_epoch) return;
-    pend[next_tag] = p;
+    // Counts this request added, taken back if it is withdrawn
+    hot_added    = hot_lines_want[tenant] - hot_start;
+    zero_added   = zero_lines_want[tenant] - zero_start;
+    err_added    = err_memory_want[tenant] - err_start;
+    shared_added = shared_page_starts - shared_start;
+    tag = next_tag;
+    pend[tag] = p;
     next_tag = (next_tag + 1) % 96;
     @(negedge clk);
     req_valid = 1'b1;
     req = p.r;
-    do @(posedge clk); while (!req_ready && epoch == reset_epoch);
+    forever begin
+      @(posedge clk);
+      waited++;
+      if (req_ready || epoch != reset_epoch) break;
+      if (submit_patience > 0 && waited >= submit_patience) begin
+        refused = 1;
+        break;
+      end
+    end
     @(negedge clk);
     if (epoch == reset_epoch) req_valid = 1'b0;
+    if (!refused) return;
+
+    // Withdrawn, as imc_xlat offers another answer when the unit refuses one
+    ok = 0;
+    if (write) busy_wr[hpn] &= ~line_mask(first, last);
+    else mark_reads(hpn, first, last, -1);
+    for (int k = 0; k < p.nlines; k++) buf_busy[tenant][write][(base+k)%64] = 1'b0;
+    hot_lines_want[tenant]  -= hot_added;
+    zero_lines_want[tenant] -= zero_added;
+    err_memory_want[tenant] -= err_added;
+    shared_page_starts      -= shared_added;
+    pend.delete(tag);
   endtask
 
   function automatic bit [63:0] line_mask(input int first, input int last);
@@ -991,7 +1066,7 @@ module tb_hot;
         if (int'(cycle - p.start) > max_latency[p.tenant])
           max_latency[p.tenant] = int'(cycle - p.start);
         if (p.r.req.write) busy_wr[p.hpn] &= ~line_mask(first, last);
-        else busy_rd[p.hpn] &= ~line_mask(first, last);
+        else mark_reads(p.hpn, first, last, -1);
         if (done.resp == RESP_SLVERR) resp_err_count++;
         park_count[int'(done.park)]++;
         if (p.lookup_err) begin
@@ -1077,7 +1152,8 @@ module tb_hot;
                        busy_wr[p.hpn] | future_valid[p.hpn]);
           end
         end
-        for (int k = 0; k < p.nlines; k++) buf_busy[p.tenant][(int'(p.r.req.buf_base)+k)%64] = 1'b0;
+        for (int k = 0; k < p.nlines; k++)
+        buf_busy[p.tenant][p.r.req.write][(int'(p.r.req.buf_base)+k)%64] = 1'b0;
         if (frozen[p.hpn] && busy_rd[p.hpn] == '0 && busy_wr[p.hpn] == '0) migrate(p.hpn);
         pend.delete(tag);
       end
@@ -1372,12 +1448,14 @@ module tb_hot;
     pend.delete();
     for (int hpn = 0; hpn <= NUM_PAGES; hpn++) begin
       busy_rd[hpn] = '0;
+      for (int i = 0; i < 64; i++) readers[hpn][i] = 0;
       busy_wr[hpn] = '0;
       frozen[hpn] = 1'b0;
       future_valid[hpn] = '0;
     end
     for (int t = 0; t < 4; t++) begin
-      buf_busy[t] = '0;
+      buf_busy[t][0] = '0;
+      buf_busy[t][1] = '0;
       hot_lines_seen[t] = 0;
       hot_lines_want[t] = 0;
       zero_lines_seen[t] = 0;
@@ -1407,6 +1485,7 @@ module tb_hot;
   bit       stream_on[4] = '{0, 0, 0, 0};
   int       stream_lines = 16;
   int       stream_write_pct = 0;
+  int       stream_write_lines = 4;
   int       stream_depth = 4;
 
   // Tests listed in the known-issues list report their failures without failing the run
@@ -1440,9 +1519,11 @@ module tb_hot;
   endfunction
 
   task automatic submit_locked(input int hpn, input bit write, input int first, input int last,
-                               input int mask_mode, output bit ok);
+                               input int mask_mode, output bit ok, input int patience = 0);
     port_lock.get(1);
+    submit_patience = patience;
     submit(hpn, write, first, last, mask_mode, 6, 0, ok);
+    submit_patience = 0;
     port_lock.put(1);
   endtask
 
@@ -1454,20 +1535,20 @@ module tb_hot;
     end
   endfunction
 
-  // Keeps one tenant's reads (and writes, if asked) going until its flag drops
+  // Keeps one tenant's reads (and writes, if asked) going until its flag drops. A request the
+  // unit refuses is withdrawn at once and offered again a few cycles later, so the other
+  // tenants' requests get the port, as imc_xlat offers another tenant's answer.
   task automatic stream(input int tenant);
-    automatic int n = 0;
     while (stream_on[tenant]) begin
       automatic bit ok;
       automatic int hpn = tenant + 4 * $urandom_range(0, NUM_PAGES / 4 - 1);
       automatic bit write = ($urandom_range(0, 99) < stream_write_pct);
-      automatic int len = write ? 4 : stream_lines;
+      automatic int len = write ? stream_write_lines : stream_lines;
       automatic int first = $urandom_range(0, 64 - len);
       while (stream_on[tenant] && open_requests(tenant) >= stream_depth) @(posedge clk);
       if (!stream_on[tenant]) break;
-      submit_locked(hpn, write, first, first + len - 1, 0, ok);
-      if (!ok) @(posedge clk);
-      n++;
+      submit_locked(hpn, write, first, first + len - 1, 0, ok, 1);
+      if (!ok) repeat (4) @(posedge clk);
     end
   endtask
 
@@ -1480,9 +1561,9 @@ module tb_hot;
     return worst;
   endfunction
 
-  // Streams of tenants first to 3
-  task automatic start_streams(input int first);
-    for (int t = first; t < 4; t++) begin
+  // Streams of tenants first to last
+  task automatic start_streams(input int first, input int last = 3);
+    for (int t = first; t <= last; t++) begin
       automatic int tt = t;
       stream_on[tt] = 1;
       fork
@@ -1637,44 +1718,191 @@ module tb_hot;
     wait_idle();
   endtask
 
-  // The port grants the read paths in the ratio 1:2:3:4 while they are valid, once in about
-  // 30 cycles. Every path must stay valid back to back, so the beats follow the weights
-  // within two points.
-  task automatic weights_hot_test();
+  // The port grants the valid paths of each channel in the ratio 1:2:3:4, a read address in
+  // rd_pct % of cycles and a write address in wr_pct %, with 24 to 40 cycles of latency. Every
+  // tenant keeps depth requests of the given length open, write_pct % of them full-line
+  // writes. Every path must stay valid back to back, so each tenant's share of the beats of
+  // both channels follows the weights within two points.
+  task automatic weights_test(input string name, input int lines, input int write_pct,
+                              input int rd_pct, input int wr_pct, input int depth);
+    automatic longint beats[4];
     automatic longint total = 0;
-    automatic int saved_ready = ready_pct;
     wait_idle();
-    ready_pct = 3;
+    for (int t = 0; t < 4; t++) begin
+      rd_grant_beats[t]  = 0;
+      wr_grant_beats[t]  = 0;
+      rd_valid_cycles[t] = 0;
+      wr_valid_cycles[t] = 0;
+      rd_credit[t]       = 0;
+      wr_credit[t]       = 0;
+    end
+    share_cycles = 0;
+    ar_pct = rd_pct;
+    aw_pct = wr_pct;
+    wdata_pct = 100;
     mem_lat_min = 24;
     mem_lat_max = 40;
-    rd_weighted = 1;
+    weighted = 1;
+    stream_lines = lines;
+    stream_write_lines = lines;
+    stream_write_pct = write_pct;
+    stream_depth = depth;
     start_streams(0);
     repeat (4000) @(posedge clk);
-    rd_count = 1;
+    share_count = 1;
     repeat (26000) @(posedge clk);
-    rd_count = 0;
+    share_count = 0;
     stop_streams();
-    for (int t = 0; t < 4; t++) total += rd_grant_beats[t];
-    $display("weights hot: beats %0d/%0d/%0d/%0d (%0.1f/%0.1f/%0.1f/%0.1f %%), valid %0.1f/%0.1f/%0.1f/%0.1f %% of %0d cycles",
-             rd_grant_beats[0], rd_grant_beats[1], rd_grant_beats[2], rd_grant_beats[3],
-             100.0 * rd_grant_beats[0] / total, 100.0 * rd_grant_beats[1] / total,
-             100.0 * rd_grant_beats[2] / total, 100.0 * rd_grant_beats[3] / total,
-             100.0 * rd_valid_cycles[0] / rd_count_cycles,
-             100.0 * rd_valid_cycles[1] / rd_count_cycles,
-             100.0 * rd_valid_cycles[2] / rd_count_cycles,
-             100.0 * rd_valid_cycles[3] / rd_count_cycles, rd_count_cycles);
     for (int t = 0; t < 4; t++) begin
-      automatic real share = 100.0 * rd_grant_beats[t] / total;
-      check_case("weights_hot", total != 0 && share >= 10.0 * (t + 1) - 2.0 &&
-                 share <= 10.0 * (t + 1) + 2.0,
-                 $sformatf("weights hot: tenant %0d got %0.1f %% of the beats, want %0d +/- 2",
-                           t, share, 10 * (t + 1)));
+      beats[t] = rd_grant_beats[t] + wr_grant_beats[t];
+      total += beats[t];
     end
-    rd_weighted = 0;
-    ready_pct = saved_ready;
+    if (total == 0) total = 1;
+    $display("%s: beats %0d/%0d/%0d/%0d (%0.1f/%0.1f/%0.1f/%0.1f %%), valid read %0.1f/%0.1f/%0.1f/%0.1f %%, write %0.1f/%0.1f/%0.1f/%0.1f %% of %0d cycles",
+             name, beats[0], beats[1], beats[2], beats[3], 100.0 * beats[0] / total,
+             100.0 * beats[1] / total, 100.0 * beats[2] / total, 100.0 * beats[3] / total,
+             100.0 * rd_valid_cycles[0] / share_cycles, 100.0 * rd_valid_cycles[1] / share_cycles,
+             100.0 * rd_valid_cycles[2] / share_cycles, 100.0 * rd_valid_cycles[3] / share_cycles,
+             100.0 * wr_valid_cycles[0] / share_cycles, 100.0 * wr_valid_cycles[1] / share_cycles,
+             100.0 * wr_valid_cycles[2] / share_cycles, 100.0 * wr_valid_cycles[3] / share_cycles,
+             share_cycles);
+    if (write_pct != 0)
+      $display("%s: read beats %0d/%0d/%0d/%0d, write beats %0d/%0d/%0d/%0d", name,
+               rd_grant_beats[0], rd_grant_beats[1], rd_grant_beats[2], rd_grant_beats[3],
+               wr_grant_beats[0], wr_grant_beats[1], wr_grant_beats[2], wr_grant_beats[3]);
+    for (int t = 0; t < 4; t++) begin
+      automatic real share = 100.0 * beats[t] / total;
+      check_case(name, share >= 10.0 * (t + 1) - 2.0 && share <= 10.0 * (t + 1) + 2.0,
+                 $sformatf("%s: tenant %0d got %0.1f %% of the beats, want %0d +/- 2", name, t,
+                           share, 10 * (t + 1)));
+    end
+    weighted = 0;
+    ar_pct = -1;
+    aw_pct = -1;
+    wdata_pct = -1;
+    stream_lines = 16;
+    stream_write_lines = 4;
+    stream_write_pct = 0;
+    stream_depth = 4;
     wait_idle();
     mem_lat_min = 4;
     mem_lat_max = 40;
+  endtask
+
+  // Request slots. Each tenant has four of its own, and takes one of the 16 shared only while
+  // none of its requests waits for the address generator or the write sequencer.
+  // First tenant 0's read path is refused, so its first two one-line reads wait in the read
+  // path's request stage, the third in the address generator and the fourth in the table. Its
+  // fifth read must be refused while a read of tenant 1 is taken.
+  // Then tenant 0 reads alone with 300 cycles of memory latency, so every read it has is in
+  // flight. It must get 20 slots, its own four and the 16 shared, and a read of tenant 1 must
+  // still be taken.
+  task automatic slots_test();
+    automatic int taken;
+    wait_idle();
+    rd_refuse[0] = 1;
+    offer_reads(0, 24, taken);
+    $display("slots: tenant 0 with its read path refused got %0d slots", taken);
+    check_case("slots", taken == 4,
+               $sformatf("slots: tenant 0 got %0d slots with its reads waiting, want 4", taken));
+    offer_reads(1, 1, taken);
+    if (taken != 1) fail("slots: a read of tenant 1 was refused while tenant 0 held its slots");
+    rd_refuse[0] = 0;
+    wait_idle();
+
+    mem_lat_min = 300;
+    mem_lat_max = 300;
+    offer_reads(0, 24, taken);
+    $display("slots: tenant 0 with its reads in flight got %0d slots", taken);
+    check_case("slots", taken == 20,
+               $sformatf("slots: tenant 0 got %0d slots with its reads in flight, want 20", taken));
+    offer_reads(1, 1, taken);
+    if (taken != 1) fail("slots: a read of tenant 1 was refused while tenant 0 held 20 slots");
+    wait_idle();
+    mem_lat_min = 4;
+    mem_lat_max = 40;
+  endtask
+
+  // Offers one-line reads of a tenant, each for 20 cycles, until one is refused or count are
+  // taken
+  task automatic offer_reads(input int tenant, input int count, output int taken);
+    taken = 0;
+    for (int k = 0; k < count; k++) begin
+      automatic bit ok;
+      submit_locked(tenant + 4 * (k % 6), 0, 40 + k / 6, 40 + k / 6, 0, ok, 20);
+      if (!ok) break;
+      taken++;
+    end
+  endtask
+
+  // Tenant 1 streams 16-line full-line writes, four at a time, first alone and then while
+  // tenant 0's write path is refused with up to eight 8-line writes of tenant 0 in the unit.
+  // Every other path and buffer is ready in every cycle. Tenant 0 backs up, so it takes no line
+  // of the write sequencer and no shared pool entry or commit credit, and tenant 1 must keep
+  // 90 % of its lone W beat rate (the margin covers the random B delays). Each write of tenant 1
+  // must finish within 160 cycles. The sequencer moves the 64 lines of the four writes at five
+  // lines per seven cycles at least (five commit credits against the seven-cycle round trip
+  // from the pick to the commit), 90 cycles. The last line then takes about 25 cycles from its
+  // issue to its AW, 6 to its last W beat, up to 30 to its B and 2 to the completion, 153 in all.
+  task automatic backlog_test();
+    automatic int lone_beats;
+    automatic int lone_worst;
+    automatic int beats;
+    automatic int worst;
+    automatic int waiting = 0;
+    automatic bit ok;
+    wait_idle();
+    ready_pct = 100;
+    wdata_pct = 100;
+    stream_write_pct = 100;
+    stream_write_lines = 16;
+    stream_depth = 4;
+    stream_window(1, lone_beats, lone_worst);
+
+    wr_refuse[0] = 1;
+    for (int k = 0; k < 8; k++) begin
+      submit_locked(4 * (k % 6), 1, 8 * (k / 6), 8 * (k / 6) + 7, 0, ok, 20);
+      if (!ok) break;
+      waiting++;
+    end
+    repeat (200) @(posedge clk);
+    stream_window(1, beats, worst);
+    $display("backlog: tenant 1 alone %0d W beats in 3,000 cycles, worst %0d cycles; beside %0d refused writes of tenant 0 %0d beats, worst %0d cycles",
+             lone_beats, lone_worst, waiting, beats, worst);
+    if (waiting < 4) fail($sformatf("backlog: tenant 0 got only %0d writes in", waiting));
+    if (open_requests(0) != waiting) fail("backlog: a write of tenant 0 finished while refused");
+    check_case("backlog", beats * 10 >= lone_beats * 9,
+               $sformatf("backlog: tenant 1 moved %0d W beats beside tenant 0's writes, %0d alone",
+                         beats, lone_beats));
+    check_case("backlog", worst <= 160 && lone_worst <= 160,
+               $sformatf("backlog: a write of tenant 1 took %0d cycles (%0d alone)", worst,
+                         lone_worst));
+    wr_refuse[0] = 0;
+    stream_write_pct = 0;
+    stream_write_lines = 4;
+    stream_depth = 4;
+    wdata_pct = -1;
+    ready_pct = 70;
+    wait_idle();
+  endtask
+
+  // One tenant streams for 3,000 cycles after 300 to warm up, then stops and drains. Gives its
+  // W beats in the window and the longest time any of its requests took.
+  task automatic stream_window(input int tenant, output int beats, output int worst);
+    automatic int start_beats;
+    worst = 0;
+    max_latency[tenant] = 0;
+    start_streams(tenant, tenant);
+    repeat (300) @(posedge clk);
+    start_beats = wr_beats_tenant[tenant];
+    repeat (3000) begin
+      @(posedge clk);
+      if (worst_open(tenant) > worst) worst = worst_open(tenant);
+    end
+    beats = wr_beats_tenant[tenant] - start_beats;
+    stop_streams();
+    while (open_requests(tenant) != 0) @(posedge clk);
+    if (max_latency[tenant] > worst) worst = max_latency[tenant];
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -1875,7 +2103,11 @@ module tb_hot;
     hol_test();
     reserve_test();
     zero_starve_test();
-    weights_hot_test();
+    weights_test("weights_hot", 16, 0, 3, 3, 4);
+    weights_test("weights_lines", 1, 0, 20, 20, 8);
+    weights_test("weights_mixed", 16, 50, 3, 12, 8);
+    slots_test();
+    backlog_test();
 
     // Final sweep: every page read back
     for (int hpn = 0; hpn < NUM_PAGES; hpn++) submit(hpn, 0, 0, 63, 0, 0, 0, ok);
