@@ -1519,10 +1519,11 @@ module tb_hot;
   endfunction
 
   task automatic submit_locked(input int hpn, input bit write, input int first, input int last,
-                               input int mask_mode, output bit ok, input int patience = 0);
+                               input int mask_mode, output bit ok, input int patience = 0,
+                               input int data_profile = 6);
     port_lock.get(1);
     submit_patience = patience;
-    submit(hpn, write, first, last, mask_mode, 6, 0, ok);
+    submit(hpn, write, first, last, mask_mode, data_profile, 0, ok);
     submit_patience = 0;
     port_lock.put(1);
   endtask
@@ -1835,16 +1836,19 @@ module tb_hot;
     end
   endtask
 
-  // Tenant 1 streams 16-line full-line writes, four at a time, first alone and then while
-  // tenant 0's write path is refused with up to eight 8-line writes of tenant 0 in the unit.
-  // Every other path and buffer is ready in every cycle. Tenant 0 backs up, so it takes no line
-  // of the write sequencer and no shared pool entry or commit credit, and tenant 1 must keep
-  // 90 % of its lone W beat rate (the margin covers the random B delays). Each write of tenant 1
-  // must finish within 160 cycles. The sequencer moves the 64 lines of the four writes at five
-  // lines per seven cycles at least (five commit credits against the seven-cycle round trip
-  // from the pick to the commit), 90 cycles. The last line then takes about 25 cycles from its
-  // issue to its AW, 6 to its last W beat, up to 30 to its B and 2 to the completion, 153 in all.
-  task automatic backlog_test();
+  // Tenant 1 streams 16-line full-line writes, four at a time, first alone and then beside up
+  // to eight 8-line writes of tenant 0 that cannot finish. In the backlog case tenant 0's write
+  // path is refused. In the held_updates case its writes are mostly zero lines, which need
+  // zero-bit updates, and every update of tenant 0 is refused, as imc_xlat does while its miss
+  // registers are busy. Every other path and buffer is ready in every cycle. Tenant 0 backs up
+  // either way, so it takes no line of the write sequencer and no shared pool entry or commit
+  // credit, and tenant 1 must keep 90 % of its lone W beat rate (the margin covers the random
+  // B delays). Each write of tenant 1 must finish within 160 cycles. The sequencer moves the 64
+  // lines of the four writes at five lines per seven cycles at least (five commit credits
+  // against the seven-cycle round trip from the pick to the commit), 90 cycles. The last line
+  // then takes about 25 cycles from its issue to its AW, 6 to its last W beat, up to 30 to its
+  // B and 2 to the completion, 153 in all.
+  task automatic backlog_test(input string name, input bit held);
     automatic int lone_beats;
     automatic int lone_worst;
     automatic int beats;
@@ -1859,25 +1863,29 @@ module tb_hot;
     stream_depth = 4;
     stream_window(1, lone_beats, lone_worst);
 
-    wr_refuse[0] = 1;
+    @(negedge clk);
+    if (held) block_upd_tenant = 0;
+    else wr_refuse[0] = 1;
     for (int k = 0; k < 8; k++) begin
-      submit_locked(4 * (k % 6), 1, 8 * (k / 6), 8 * (k / 6) + 7, 0, ok, 20);
+      submit_locked(4 * (k % 6), 1, 8 * (k / 6), 8 * (k / 6) + 7, 0, ok, 20, held ? 3 : 6);
       if (!ok) break;
       waiting++;
     end
     repeat (200) @(posedge clk);
     stream_window(1, beats, worst);
-    $display("backlog: tenant 1 alone %0d W beats in 3,000 cycles, worst %0d cycles; beside %0d refused writes of tenant 0 %0d beats, worst %0d cycles",
-             lone_beats, lone_worst, waiting, beats, worst);
-    if (waiting < 4) fail($sformatf("backlog: tenant 0 got only %0d writes in", waiting));
-    if (open_requests(0) != waiting) fail("backlog: a write of tenant 0 finished while refused");
-    check_case("backlog", beats * 10 >= lone_beats * 9,
-               $sformatf("backlog: tenant 1 moved %0d W beats beside tenant 0's writes, %0d alone",
-                         beats, lone_beats));
-    check_case("backlog", worst <= 160 && lone_worst <= 160,
-               $sformatf("backlog: a write of tenant 1 took %0d cycles (%0d alone)", worst,
+    $display("%s: tenant 1 alone %0d W beats in 3,000 cycles, worst %0d cycles; beside %0d stuck writes of tenant 0 %0d beats, worst %0d cycles",
+             name, lone_beats, lone_worst, waiting, beats, worst);
+    if (waiting < 4) fail($sformatf("%s: tenant 0 got only %0d writes in", name, waiting));
+    if (open_requests(0) != waiting) fail($sformatf("%s: a write of tenant 0 finished", name));
+    check_case(name, beats * 10 >= lone_beats * 9,
+               $sformatf("%s: tenant 1 moved %0d W beats beside tenant 0's writes, %0d alone",
+                         name, beats, lone_beats));
+    check_case(name, worst <= 160 && lone_worst <= 160,
+               $sformatf("%s: a write of tenant 1 took %0d cycles (%0d alone)", name, worst,
                          lone_worst));
+    @(negedge clk);
     wr_refuse[0] = 0;
+    block_upd_tenant = -1;
     stream_write_pct = 0;
     stream_write_lines = 4;
     stream_depth = 4;
@@ -2107,7 +2115,8 @@ module tb_hot;
     weights_test("weights_lines", 1, 0, 20, 20, 8);
     weights_test("weights_mixed", 16, 50, 3, 12, 8);
     slots_test();
-    backlog_test();
+    backlog_test("backlog", 0);
+    backlog_test("held_updates", 1);
 
     // Final sweep: every page read back
     for (int hpn = 0; hpn < NUM_PAGES; hpn++) submit(hpn, 0, 0, 63, 0, 0, 0, ok);
