@@ -95,6 +95,8 @@ module imc_hot
   logic      [   LINE_W-1:0]             overflow_line;
   logic                                  zero_wr_valid;
   logic      [   SLOT_W-1:0]             zero_wr_slot;
+  logic      [NUM_SLOTS-1:0]             wr_aside;
+  logic      [NUM_TENANTS-1:0]           wr_backed_up;
   logic                                  reqs_idle;
 
   imc_hot_reqs u_reqs (
@@ -114,6 +116,8 @@ module imc_hot
       .i_rd_take       (rd_take),
       .i_wr_take_valid (wr_take_valid),
       .i_wr_take_slot  (wr_take_slot),
+      .i_wr_aside      (wr_aside),
+      .i_wr_backed_up  (wr_backed_up),
       .i_line_valid    (line_valid),
       .i_line_host     (line_host),
       .i_line_mem_err  (line_mem_err),
@@ -230,6 +234,8 @@ module imc_hot
   );
 
   // Write sequencing, merge and encode
+  logic     [NUM_TENANTS-1:0][WR_WAIT_W-1:0] wait_beats;
+  logic     [NUM_TENANTS-1:0]                upd_held;
   logic                  commit_pop;
   logic                  enc_valid;
   enc_tag_t              enc_tag;
@@ -252,6 +258,10 @@ module imc_hot
       .o_issue_slot    (wr_issue_slot),
       .o_seq_done_valid(seq_done_valid),
       .o_seq_done_slot (seq_done_slot),
+      .o_aside         (wr_aside),
+      .o_backed_up     (wr_backed_up),
+      .i_wait_beats    (wait_beats),
+      .i_upd_held      (upd_held),
       .o_wbuf_rd_valid (o_wbuf_rd_valid),
       .i_wbuf_rd_ready (i_wbuf_rd_ready),
       .o_wbuf_rd_tenant(o_wbuf_rd_tenant),
@@ -306,6 +316,8 @@ module imc_hot
       .o_zero_wr_slot   (zero_wr_slot),
       .o_wr_err         (wr_err),
       .o_quiet          (quiet),
+      .o_wait_beats     (wait_beats),
+      .o_upd_held       (upd_held),
       .o_upd_valid      (o_upd_valid),
       .i_upd_ready      (i_upd_ready),
       .o_upd            (o_upd),

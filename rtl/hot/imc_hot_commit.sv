@@ -37,6 +37,10 @@ module imc_hot_commit
     output logic      [NUM_SLOTS-1:0]             o_wr_err,
     output logic      [NUM_SLOTS-1:0]             o_quiet,
 
+    // Write backlog per tenant, for the write sequencer
+    output logic [NUM_TENANTS-1:0][WR_WAIT_W-1:0] o_wait_beats,
+    output logic [NUM_TENANTS-1:0]                o_upd_held,
+
     // Field updates at imc_xlat
     output logic           o_upd_valid,
     input  logic           i_upd_ready,
@@ -252,6 +256,9 @@ module imc_hot_commit
       end
     end
   end
+
+  // A head that is not ready waits for its field update
+  assign o_upd_held = lane_valid & ~lane_ready;
 
   // Head line and the rule that applies
   // The heads that are ready take turns, one per cycle, and only the chosen one can write or
@@ -515,6 +522,7 @@ module imc_hot_commit
       .i_offer_data     (offer_data),
       .i_offer_strb     (offer_strb),
       .o_open           (gather_open),
+      .o_wait_beats     (o_wait_beats),
       .o_gather_valid   (gather_valid),
       .o_gather_slot    (gather_slot),
       .o_mem_wr_valid   (o_mem_wr_valid),

@@ -25,6 +25,8 @@ module imc_hot_reqs
     input  logic      [NUM_SLOTS-1:0] i_rd_take,
     input  logic                      i_wr_take_valid,
     input  logic      [   SLOT_W-1:0] i_wr_take_slot,
+    input  logic      [NUM_SLOTS-1:0] i_wr_aside,
+    input  logic    [NUM_TENANTS-1:0] i_wr_backed_up,
 
     // Read lines delivered, and read errors of any line
     input logic              i_line_valid,
@@ -75,51 +77,69 @@ module imc_hot_reqs
   logic      [NUM_SLOTS-1:0][LINE_COUNT_W-1:0] lines_left_r;
 
   // Free slot
-  logic                                        free_found;
-  logic      [   SLOT_W-1:0]                   free_slot;
-  logic                                        accept;
+  // Slots 4t to 4t + 3 are tenant t's own, and the upper 16 are shared. A tenant takes its own
+  // slots first, and a shared one only while no read of it waits for its address generator and
+  // no write of it waits for the write sequencer while it is backed up. Such requests wait for
+  // the tenant's turn at the memory port, and more slots would not bring that turn sooner, so
+  // the shared ones go to tenants whose requests are in flight. Every write waits for the
+  // sequencer for a while, which serves one request at a time, so a write of a tenant that is
+  // not backed up does not count. The flag is registered, so a request accepted in the cycle
+  // before is not seen yet. The ready depends on the offered tenant, and imc_xlat offers
+  // another tenant's answer when one is refused.
+  logic [NUM_TENANTS-1:0]              own_found;
+  logic [NUM_TENANTS-1:0][SLOT_W-1:0]  own_slot;
+  logic                                shared_found;
+  logic [     SLOT_W-1:0]              shared_slot;
+  logic [NUM_TENANTS-1:0]              waiting;
+  logic [NUM_TENANTS-1:0]              waiting_r;
+  logic [TENANT_W-1:0]                 req_tenant;
+  logic                                admit;
+  logic [     SLOT_W-1:0]              free_slot;
+  logic                                accept;
 
   always_comb begin
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (!valid_r[s]) begin
-        free_found = 1'b1;
-        free_slot  = SLOT_W'(s);
-      end
-    end
-  end
-
-  // Slots per tenant
-  // Each tenant has two slots of its own and shares the other eight, so a tenant whose
-  // requests wait on its own updates never takes the last slot from the others. The ready
-  // therefore depends on the offered tenant, and imc_xlat offers another tenant's answer
-  // when one is refused.
-  localparam int RSVD_SLOTS = 2;
-  localparam int SHARED_SLOTS = NUM_SLOTS - NUM_TENANTS * RSVD_SLOTS;
-  localparam int SLOT_COUNT_W = $clog2(NUM_SLOTS + 1);
-
-  logic [NUM_TENANTS-1:0][SLOT_COUNT_W-1:0] tenant_slots;
-  logic [SLOT_COUNT_W-1:0]                  shared_used;
-  logic                                     admit;
-
-  always_comb begin
-    tenant_slots = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (valid_r[s]) begin
-        tenant_slots[info_r[s].tenant] = tenant_slots[info_r[s].tenant] + 1'b1;
-      end
-    end
-    shared_used = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      if (tenant_slots[t] > SLOT_COUNT_W'(RSVD_SLOTS)) begin
-        shared_used = shared_used + tenant_slots[t] - SLOT_COUNT_W'(RSVD_SLOTS);
+      own_found[t] = 1'b0;
+      own_slot[t]  = '0;
+      for (int k = OWN_SLOTS - 1; k >= 0; k--) begin
+        if (!valid_r[t*OWN_SLOTS+k]) begin
+          own_found[t] = 1'b1;
+          own_slot[t]  = SLOT_W'(t * OWN_SLOTS + k);
+        end
+      end
+    end
+    shared_found = 1'b0;
+    shared_slot  = '0;
+    for (int s = NUM_SLOTS - 1; s >= NUM_SLOTS - SHARED_SLOTS; s--) begin
+      if (!valid_r[s]) begin
+        shared_found = 1'b1;
+        shared_slot  = SLOT_W'(s);
       end
     end
   end
 
-  assign admit = free_found && (tenant_slots[i_req.req.tenant] < SLOT_COUNT_W'(RSVD_SLOTS) ||
-      shared_used < SLOT_COUNT_W'(SHARED_SLOTS));
+  always_comb begin
+    waiting = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic write_waits;
+      write_waits = (wr_pending_r[s] || i_wr_aside[s]) && i_wr_backed_up[info_r[s].tenant];
+      if (valid_r[s] && (rd_pending_r[s] || write_waits)) begin
+        waiting[info_r[s].tenant] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+    end else begin
+      waiting_r <= waiting;
+    end
+  end
+
+  assign req_tenant = i_req.req.tenant;
+  assign admit      = own_found[req_tenant] || (shared_found && !waiting_r[req_tenant]);
+  assign free_slot  = own_found[req_tenant] ? own_slot[req_tenant] : shared_slot;
 
   // Reset gates the ready directly, so no request is taken while the table is held in reset.
   assign o_req_ready = admit && i_rst_n;
@@ -350,6 +370,14 @@ module imc_hot_reqs
   a_fill_err_is_memory :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (valid_r & immediate_r & err_r & ~mem_err_r) == '0);
+  a_shared_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && !own_found[req_tenant] |-> free_slot >= SLOT_W'(NUM_SLOTS - SHARED_SLOTS));
+  for (genvar s = 0; s < NUM_SLOTS - SHARED_SLOTS; s++) begin : g_own
+    a_own_slot_tenant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[s] |-> info_r[s].tenant == TENANT_W'(s / OWN_SLOTS));
+  end
   a_read_lines_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_line_valid && i_line_host |-> lines_left_r[i_line_slot] != '0);

@@ -33,6 +33,9 @@ module imc_hot_wr_burst
     output logic [NUM_TENANTS-1:0]             o_gather_valid,
     output logic [NUM_TENANTS-1:0][SLOT_W-1:0] o_gather_slot,
 
+    // Beats of each tenant's open gather and closed entries not yet granted
+    output logic [NUM_TENANTS-1:0][WR_WAIT_W-1:0] o_wait_beats,
+
     // Memory write paths, one per tenant, and the shared data stream
     output logic       [NUM_TENANTS-1:0] o_mem_wr_valid,
     input  logic       [NUM_TENANTS-1:0] i_mem_wr_ready,
@@ -50,7 +53,7 @@ module imc_hot_wr_burst
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int RAM_W = DATA_W + STRB_W;
   localparam int COUNT_W = $clog2(NUM_WR_ENTRIES + 1);
-  localparam int TENANT_DEPTH = WR_RESERVE_ENTRIES + WR_SHARED_ENTRIES;
+  localparam int TENANT_DEPTH = WR_TENANT_ENTRIES;
 
   typedef enum logic [1:0] {
     ENT_FREE    = 2'd0,
@@ -100,9 +103,10 @@ module imc_hot_wr_burst
   end
 
   // Room per tenant
-  // A tenant takes its own two entries first and then a shared one. The room for the choice
-  // of the next head assumes that the head chosen for this cycle opens a burst, so a tenant
-  // that is chosen always finds an entry one cycle later.
+  // A tenant takes its own two entries first and then a shared one, at most three shared, so
+  // tenants whose bursts wait for their turns at the port leave shared entries to the others.
+  // The room for the choice of the next head assumes that the head chosen for this cycle opens
+  // a burst, so a tenant that is chosen always finds an entry one cycle later.
   function automatic logic [NUM_TENANTS-1:0] room(
       input logic [NUM_TENANTS-1:0][COUNT_W-1:0] count);
     logic [COUNT_W-1:0] shared;
@@ -114,7 +118,7 @@ module imc_hot_wr_burst
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       room[t] = (count[t] < COUNT_W'(WR_RESERVE_ENTRIES)) ||
-          (shared < COUNT_W'(WR_SHARED_ENTRIES));
+          ((shared < COUNT_W'(WR_SHARED_ENTRIES)) && (count[t] < COUNT_W'(WR_TENANT_ENTRIES)));
     end
   endfunction
 
@@ -364,6 +368,28 @@ module imc_hot_wr_burst
     end
   end
 
+  // Beats waiting per tenant
+  logic [NUM_TENANTS-1:0][WR_WAIT_W-1:0] closed_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_beats_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        closed_beats_r[t] <= closed_beats_r[t] +
+            (close[t] ? WR_WAIT_W'(gather_beats_r[t]) : '0) -
+            (granted[t] ? WR_WAIT_W'(o_mem_wr[t].len) + 1'b1 : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      o_wait_beats[t] = closed_beats_r[t] +
+          (gather_valid_r[t] ? WR_WAIT_W'(gather_beats_r[t]) : '0);
+    end
+  end
+
   // Grant order
   // The port grants at most one write per cycle, so at most one entry joins per cycle.
   logic                  grant_any;
@@ -563,6 +589,9 @@ module imc_hot_wr_burst
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gather_valid_r[t] |-> gather_beats_r[t] != '0 &&
           gather_beats_r[t] <= BEAT_CNT_W'(MAX_WR_BEATS));
+    a_shared_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ent_count_r[t] <= COUNT_W'(WR_TENANT_ENTRIES));
     a_fits_appends :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_offer && offer_here[t] && !i_offer_exc && head_fits[t] |-> can_append);

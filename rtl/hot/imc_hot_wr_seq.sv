@@ -4,9 +4,10 @@
 // which comes back decoded and is merged under the byte mask. Ready lines are encoded oldest
 // first, against per-tenant credits for the commit store behind the encoder.
 // Every tenant keeps one pool entry and one credit of its own, so a tenant whose lines stop
-// at the commit stage never holds all of them. A request steps aside for other tenants'
-// requests once it has waited for an entry for a while, or at once while its tenant's
-// old-line register is busy, because that register waits on the tenant's turn at the port.
+// at the commit stage never holds all of them. A tenant whose writes already wait for its
+// turn at the memory port, or whose commit head waits for a field update, is backed up: its
+// requests are not loaded and it takes no shared entry or credit, so the sequencer keeps the
+// other tenants' write paths filled and the port's weights set the shares.
 module imc_hot_wr_seq
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -24,6 +25,12 @@ module imc_hot_wr_seq
     output logic      [   SLOT_W-1:0] o_issue_slot,
     output logic                      o_seq_done_valid,
     output logic      [   SLOT_W-1:0] o_seq_done_slot,
+    output logic      [NUM_SLOTS-1:0] o_aside,
+    output logic      [NUM_TENANTS-1:0] o_backed_up,
+
+    // Write backlog behind the sequencer, per tenant
+    input logic [NUM_TENANTS-1:0][WR_WAIT_W-1:0] i_wait_beats,
+    input logic [NUM_TENANTS-1:0]                i_upd_held,
 
     // Write buffer read
     output logic                o_wbuf_rd_valid,
@@ -74,6 +81,18 @@ module imc_hot_wr_seq
   // flow gets an entry back within about eight cycles, so only a stalled one steps aside.
   localparam int STALL_LIMIT = 16;
   localparam int STALL_W = $clog2(STALL_LIMIT + 1);
+
+  // Backlog at which a tenant is backed up, in lines between the issue and the commit stage
+  // plus beats in its open gather and in closed bursts the port has not granted. A tenant whose
+  // bursts the port takes at once stays below about 15 (ten lines between the pool and the
+  // commit stage, an open gather and a burst in its request register), so only a tenant that
+  // waits for the port reaches 18. It then has two bursts waiting and the lines of a third on
+  // their way, which keep its path valid until the sequencer turns to it again.
+  localparam int BACKLOG_LIMIT = 18;
+  localparam int BACKLOG_W = $clog2(NUM_LINE_ENTRIES + COMMIT_DEPTH + (1 << WR_WAIT_W));
+
+  logic [NUM_TENANTS-1:0] backed_up_r;
+  logic [NUM_TENANTS-1:0][BACKLOG_W-1:0] backlog;
 
   function automatic logic [DATA_W-1:0] byte_mask(input logic [STRB_W-1:0] mask);
     logic [DATA_W-1:0] bits;
@@ -145,7 +164,8 @@ module imc_hot_wr_seq
 
   // Pool entries per tenant
   // As with the credits below, a tenant with no entry in use takes its own, and any other
-  // takes one only while more are free than the tenants with none in use still keep.
+  // takes one only while more are free than the tenants with none in use still keep. A
+  // backed-up tenant takes only its own.
   logic [NUM_TENANTS-1:0][LE_COUNT_W-1:0] le_count;
   logic [LE_COUNT_W-1:0] le_total;
   logic [NUM_TENANTS-1:0] pool_full;
@@ -169,8 +189,11 @@ module imc_hot_wr_seq
           keep = keep + 1'b1;
         end
       end
-      pool_full[t] = (le_count[t] == '0) ? (le_total == LE_COUNT_W'(NUM_LINE_ENTRIES)) :
-          (LE_COUNT_W'(NUM_LINE_ENTRIES) - le_total) <= keep;
+      if (le_count[t] == '0) begin
+        pool_full[t] = (le_total == LE_COUNT_W'(NUM_LINE_ENTRIES));
+      end else begin
+        pool_full[t] = backed_up_r[t] || (LE_COUNT_W'(NUM_LINE_ENTRIES) - le_total) <= keep;
+      end
     end
   end
 
@@ -182,15 +205,15 @@ module imc_hot_wr_seq
   logic [    BUF_W-1:0] cur_buf_r;
   logic [ TENANT_W-1:0] cur_tenant_r;
 
-  logic                 arb_valid;
-  logic [   SLOT_W-1:0] arb_slot;
   logic                 load;
-  logic [NUM_SLOTS-1:0] arb_grant;
-  logic [NUM_SLOTS-1:0] arb_req;
+  logic [   SLOT_W-1:0] load_slot;
+  logic                 waiting;
   logic [NUM_SLOTS-1:0] suspended_r;
+  logic [NUM_SLOTS-1:0] aside_r;
   logic [NUM_SLOTS-1:0][LINE_W-1:0] saved_line_r;
   logic [NUM_SLOTS-1:0][BUF_W-1:0] saved_buf_r;
   logic                 suspend;
+  logic                 back_wait;
 
   // The choice of the next request uses the pool state of the cycle before, to keep the pool
   // counts off the path through the arbiter. A request loaded a cycle late, or one that finds
@@ -205,28 +228,106 @@ module imc_hot_wr_seq
     end
   end
 
+  // Choice of the next request
+  // A request that stepped aside because its tenant backed up is loaded ahead of the others
+  // once the tenant is clear, so the tenant's write path is refilled before a request of a
+  // tenant that only borrows the port gets in. Within each group the tenant with the smallest
+  // backlog goes first, because the port has just drained it and its path is the next to run
+  // dry, and the requests of that tenant take turns.
+  logic [NUM_SLOTS-1:0]                    loadable;
+  logic [NUM_SLOTS-1:0]                    new_req;
+  logic [NUM_SLOTS-1:0]                    resume_req;
+  logic [NUM_SLOTS-1:0][TENANT_W-1:0]      slot_tenant;
+  logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] ahead_r;
+  logic                                    new_valid;
+  logic [   SLOT_W-1:0]                    new_slot;
+  logic                                    resume_valid;
+  logic [   SLOT_W-1:0]                    resume_slot;
+
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      arb_req[slot] = (i_wr_pending[slot] || suspended_r[slot]) &&
-          !pool_full_r[i_info[slot].tenant] && !i_rmw_busy[i_info[slot].tenant];
+      slot_tenant[slot] = i_info[slot].tenant;
+      loadable[slot] = !backed_up_r[slot_tenant[slot]] && !pool_full_r[slot_tenant[slot]] &&
+          !i_rmw_busy[slot_tenant[slot]];
+      resume_req[slot] = aside_r[slot] && loadable[slot];
+      new_req[slot] = (i_wr_pending[slot] || (suspended_r[slot] && !aside_r[slot])) &&
+          loadable[slot];
     end
   end
+
+  // Requests of the emptiest tenant among those asking
+  function automatic logic [NUM_SLOTS-1:0] emptiest(
+      input logic [NUM_SLOTS-1:0] req, input logic [NUM_SLOTS-1:0][TENANT_W-1:0] tenant_of,
+      input logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] ahead);
+    logic [NUM_TENANTS-1:0] asking;
+    logic [NUM_TENANTS-1:0] first;
+    asking = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (req[slot]) begin
+        asking[tenant_of[slot]] = 1'b1;
+      end
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      first[t] = asking[t];
+      for (int other = 0; other < NUM_TENANTS; other++) begin
+        if (other != t && asking[other] && ahead[other][t]) begin
+          first[t] = 1'b0;
+        end
+      end
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      emptiest[slot] = req[slot] && first[tenant_of[slot]];
+    end
+  endfunction
+
+  // The order of the tenants is taken from the backlogs of the cycle before, to keep the
+  // backlog adders off the path through the arbiters. Equal backlogs go by tenant number.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        for (int other = 0; other < NUM_TENANTS; other++) begin
+          ahead_r[t][other] <= (backlog[t] < backlog[other]) ||
+              ((backlog[t] == backlog[other]) && (t < other));
+        end
+      end
+    end
+  end
+
+  // Only the index of each choice is kept.
+  /* verilator lint_off PINCONNECTEMPTY */
+  imc_rr_arb #(
+      .N(NUM_SLOTS)
+  ) u_resume_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (emptiest(resume_req, slot_tenant, ahead_r)),
+      .i_take     (load),
+      .o_valid    (resume_valid),
+      .o_grant    (),
+      .o_grant_idx(resume_slot)
+  );
 
   imc_rr_arb #(
       .N(NUM_SLOTS)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (arb_req),
-      .i_take     (load),
-      .o_valid    (arb_valid),
-      .o_grant    (arb_grant),
-      .o_grant_idx(arb_slot)
+      .i_req      (emptiest(new_req, slot_tenant, ahead_r)),
+      .i_take     (load && !resume_valid),
+      .o_valid    (new_valid),
+      .o_grant    (),
+      .o_grant_idx(new_slot)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign load         = arb_valid && !cur_valid_r;
-  assign o_take_valid = load && !suspended_r[arb_slot];
-  assign o_take_slot  = arb_slot;
+  // A request steps aside only for one that can be loaded.
+  assign waiting      = resume_valid || new_valid;
+  assign load         = waiting && !cur_valid_r;
+  assign load_slot    = resume_valid ? resume_slot : new_slot;
+  assign o_take_valid = load && !suspended_r[load_slot];
+  assign o_take_slot  = load_slot;
 
   // Write buffer requests, one line per cycle. An overflow of the request stops it
   // before the next line is read.
@@ -237,12 +338,15 @@ module imc_hot_wr_seq
 
   assign rq_free          = !o_wbuf_rd_valid || i_wbuf_rd_ready;
   assign stop             = cur_valid_r && i_overflow[cur_slot_r];
-  assign old_wait         = cur_valid_r && !stop && i_rmw_busy[cur_tenant_r] && arb_valid;
-  assign issue            = cur_valid_r && !stop && !old_wait && rq_free && free_entry[LE_W] &&
-                            !pool_full[cur_tenant_r];
+  assign old_wait         = cur_valid_r && !stop && i_rmw_busy[cur_tenant_r] && waiting;
+  assign back_wait        = cur_valid_r && !stop && backed_up_r[cur_tenant_r] && waiting;
+  assign issue            = cur_valid_r && !stop && !old_wait && !back_wait && rq_free &&
+                            free_entry[LE_W] && !pool_full[cur_tenant_r];
 
   // A request that has waited STALL_LIMIT cycles for a pool entry steps aside while another
-  // tenant's request waits, and resumes later from the line it stopped at.
+  // request can be loaded, and resumes later from the line it stopped at. It steps aside at
+  // once while its tenant's old-line register is busy, because that register waits on the
+  // tenant's turn at the port, and while its tenant is backed up.
   logic [STALL_W-1:0] stall_r;
 
   always_ff @(posedge i_clk) begin
@@ -255,8 +359,9 @@ module imc_hot_wr_seq
     end
   end
 
-  assign suspend          = old_wait || (cur_valid_r && !stop && pool_full[cur_tenant_r] &&
-                                         arb_valid && (stall_r == STALL_W'(STALL_LIMIT)));
+  assign suspend          = old_wait || back_wait ||
+                            (cur_valid_r && !stop && pool_full[cur_tenant_r] && waiting &&
+                             (stall_r == STALL_W'(STALL_LIMIT)));
 
   assign o_issue_valid    = issue;
   assign o_issue_slot     = cur_slot_r;
@@ -276,15 +381,21 @@ module imc_hot_wr_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       suspended_r <= '0;
+      aside_r     <= '0;
     end else begin
       if (load) begin
-        suspended_r[arb_slot] <= 1'b0;
+        suspended_r[load_slot] <= 1'b0;
+        aside_r[load_slot]     <= 1'b0;
       end
       if (suspend) begin
         suspended_r[cur_slot_r] <= 1'b1;
+        aside_r[cur_slot_r]     <= back_wait;
       end
     end
   end
+
+  assign o_aside     = suspended_r;
+  assign o_backed_up = backed_up_r;
 
   always_ff @(posedge i_clk) begin
     if (suspend) begin
@@ -306,11 +417,11 @@ module imc_hot_wr_seq
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      cur_slot_r   <= arb_slot;
-      cur_line_r   <= start_line[arb_slot];
-      cur_last_r   <= i_info[arb_slot].last_line;
-      cur_buf_r    <= start_buf[arb_slot];
-      cur_tenant_r <= i_info[arb_slot].tenant;
+      cur_slot_r   <= load_slot;
+      cur_line_r   <= start_line[load_slot];
+      cur_last_r   <= i_info[load_slot].last_line;
+      cur_buf_r    <= start_buf[load_slot];
+      cur_tenant_r <= i_info[load_slot].tenant;
     end else if (issue) begin
       cur_line_r <= cur_line_r + 1'b1;
       cur_buf_r  <= cur_buf_r + 1'b1;
@@ -406,7 +517,7 @@ module imc_hot_wr_seq
   // Encoder feed against commit credits
   // Every tenant keeps one credit of its own, and the rest are shared. A tenant with none in
   // use takes its own, and any other takes a credit only while more are free than the
-  // tenants with none in use still keep.
+  // tenants with none in use still keep. A backed-up tenant takes only its own.
   logic [NUM_TENANTS-1:0][CREDIT_COUNT_W-1:0] used_r;
   logic [CREDIT_COUNT_W-1:0] used_total;
   logic                      pick;
@@ -426,8 +537,33 @@ module imc_hot_wr_seq
           keep = keep + 1'b1;
         end
       end
-      can_take[t] = (used_r[t] == '0) ? (used_total != CREDIT_COUNT_W'(COMMIT_DEPTH)) :
-          (CREDIT_COUNT_W'(COMMIT_DEPTH) - used_total) > keep;
+      if (used_r[t] == '0) begin
+        can_take[t] = (used_total != CREDIT_COUNT_W'(COMMIT_DEPTH));
+      end else begin
+        can_take[t] = !backed_up_r[t] && (CREDIT_COUNT_W'(COMMIT_DEPTH) - used_total) > keep;
+      end
+    end
+  end
+
+  // Backed-up tenants
+  // The backlog counts a tenant's lines from their issue until the commit stage applies them
+  // (its pool entries and commit credits in use) and the beats of its open gather and of its
+  // closed bursts that the port has not granted. Counting from the issue raises the flag
+  // before the lines on their way open more bursts. A tenant whose commit head waits for a
+  // field update is backed up as well, because its lines cannot move until imc_xlat answers.
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      backlog[t] = BACKLOG_W'(le_count[t]) + BACKLOG_W'(used_r[t]) + BACKLOG_W'(i_wait_beats[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backed_up_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        backed_up_r[t] <= (backlog[t] >= BACKLOG_W'(BACKLOG_LIMIT)) || i_upd_held[t];
+      end
     end
   end
 
@@ -589,7 +725,10 @@ module imc_hot_wr_seq
       (older_r[e] & ~in_use) == '0 && !older_r[e][e]);
   end
 
-  a_grant_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) arb_valid |-> arb_grant[arb_slot]);
+  a_load_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> !backed_up_r[i_info[load_slot].tenant]);
+  a_aside_suspended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (aside_r & ~suspended_r) == '0);
 
 endmodule
