@@ -155,7 +155,7 @@ module imc_memport
   logic wr_beat;
   logic wr_beat_bg;
   logic [TENANT_W-1:0] wr_beat_tenant;
-  logic wr_beat_last;
+  logic [TENANT_W-1:0] wr_release_tenant;
   logic wr_busy_pipe;
 
   // Slot pools
@@ -289,8 +289,8 @@ module imc_memport
     .i_wr_beats (BEATS_W'(wr_grant_req.len) + 1'b1),
     .i_rd_done  (rd_beat && o_rdata.last),
     .i_rd_done_tenant(rd_beat_tenant),
-    .i_wr_done  (wr_beat && wr_beat_last),
-    .i_wr_done_tenant(wr_beat_tenant),
+    .i_wr_done  (wr_release),
+    .i_wr_done_tenant(wr_release_tenant),
     .i_rd_src   (rd_grant_src),
     .i_rd_bg    (rd_grant_req.bg),
     .i_wr_src   (wr_grant_src),
@@ -441,10 +441,10 @@ module imc_memport
     .o_b           (o_b),
     .o_release     (wr_release),
     .o_release_slot(wr_release_slot),
+    .o_release_tenant(wr_release_tenant),
     .o_beat        (wr_beat),
     .o_beat_bg     (wr_beat_bg),
     .o_beat_tenant (wr_beat_tenant),
-    .o_beat_last   (wr_beat_last),
     .o_busy        (wr_busy_pipe)
   );
 

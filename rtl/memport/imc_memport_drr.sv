@@ -111,9 +111,10 @@ module imc_memport_drr
   end
 
   // Bursts in flight per tenant
-  // A read counts from its registered grant to its last R beat and a write to its last W beat.
+  // A read counts from its registered grant to its last R beat and a write to its B.
   // A tenant whose paths are empty while its bursts are in flight is still backlogged: its next
   // request is on the way from the units, which can only refill a path as buffers come back.
+  // The ingress frees a write's buffer lines only when the write completes, after its B.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_r <= '0;

@@ -38,10 +38,10 @@ module imc_memport_wr_path
 
   output logic                 o_release,
   output logic [WR_SLOT_W-1:0] o_release_slot,
+  output logic [TENANT_W-1:0]  o_release_tenant,
   output logic                 o_beat,
   output logic                 o_beat_bg,
   output logic [TENANT_W-1:0]  o_beat_tenant,
-  output logic                 o_beat_last,
   output logic                 o_busy
 );
 
@@ -64,6 +64,7 @@ module imc_memport_wr_path
   } wbeat_t;
 
   typedef struct packed {
+    logic [TENANT_W-1:0] tenant;
     logic [MEM_WR_SRC_W-1:0] path;
     logic [MEM_CTX_W-1:0]    ctx;
   } wr_slot_t;
@@ -179,13 +180,16 @@ module imc_memport_wr_path
   always_ff @(posedge i_clk) begin
     o_beat_bg     <= beat_out.bg;
     o_beat_tenant <= beat_out.tenant;
-    o_beat_last   <= beat_out.last;
   end
 
   // B channel
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      slot_r[i_alloc_slot] <= '{path: i_alloc_src, ctx: i_alloc_req.ctx};
+      slot_r[i_alloc_slot] <= '{
+          tenant: i_alloc_req.tenant,
+          path: i_alloc_src,
+          ctx: i_alloc_req.ctx
+      };
     end
   end
 
@@ -222,6 +226,7 @@ module imc_memport_wr_path
 
   assign o_release = bvalid_r;
   assign o_release_slot = bid_r;
+  assign o_release_tenant = slot.tenant;
   assign o_busy = order_valid || out_valid || bvalid_r || (o_b_valid != '0);
 
   // Assertions
