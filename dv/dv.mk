@@ -76,7 +76,12 @@ DV_FAULTS_TESTS := \
 # Shares of the memory port's beats at the tenant weights
 DV_WEIGHTS_TESTS := \
   weighted_reads:1 \
+  weighted_reads:2 \
+  weighted_reads:3 \
+  weighted_reads:4 \
   weighted_mixed:1 \
+  weighted_lines:1 \
+  weighted_short:1 \
   weighted_equal:1 \
   weighted_equal_mixed:1
 

@@ -6,24 +6,68 @@ package tb_tests_weights_pkg;
   import tb_dram_pkg::*;
   import tb_env_pkg::*;
 
-  // Load
-  localparam int PAGES = 16;
-  localparam int OUTSTANDING = 10;
-  localparam int BURST_LINES = 16;
-  localparam int WARM_CYCLES = 4000;
-  localparam int WINDOW_CYCLES = 26000;
+  // Loads of the weight tests. A scattered load reads random lines of random pages of the tenant's
+  // own, aligned so that a request stays in its page. The others take line 0 of the next page.
+  typedef struct packed {
+    int pages;
+    int outstanding;
+    int lines;
+    bit mixed;
+    bit scattered;
+    int ready_percent;
+    int warm_cycles;
+    int window_cycles;
+  } weight_load_t;
+
+  localparam weight_load_t READ_LOAD = '{
+      pages: 16,
+      outstanding: 10,
+      lines: 16,
+      mixed: 1'b0,
+      scattered: 1'b0,
+      ready_percent: 3,
+      warm_cycles: 4000,
+      window_cycles: 26000
+  };
+  localparam weight_load_t MIXED_LOAD = '{
+      pages: 16,
+      outstanding: 10,
+      lines: 16,
+      mixed: 1'b1,
+      scattered: 1'b0,
+      ready_percent: 12,
+      warm_cycles: 4000,
+      window_cycles: 40000
+  };
+  localparam weight_load_t LINE_LOAD = '{
+      pages: 64,
+      outstanding: 40,
+      lines: 1,
+      mixed: 1'b0,
+      scattered: 1'b1,
+      ready_percent: 20,
+      warm_cycles: 5000,
+      window_cycles: 30000
+  };
+  localparam weight_load_t SHORT_LOAD = '{
+      pages: 64,
+      outstanding: 40,
+      lines: 4,
+      mixed: 1'b0,
+      scattered: 1'b1,
+      ready_percent: 10,
+      warm_cycles: 5000,
+      window_cycles: 30000
+  };
+
   localparam int READ_LATENCY = 24;
   localparam int LATENCY_SPREAD = 16;
 
-  // DRAM acceptance, in percent of cycles
-  localparam int READ_ONLY_READY = 3;
-  localparam int MIXED_READY = 12;
-
   // We hold every weighted share to the requirements' band at equal weights, 3 points either
   // way, since the memory port specification states the weighted shares without a band. A round
-  // of the deficit round robin at weights 1 to 4 is 640 beats, so the window holds about 19
-  // rounds of the read load and 13 of the mixed one, and a turn more or less at an edge of the
-  // window moves a share by under 2 points.
+  // of the deficit round robin at weights 1 to 4 is 640 beats. The one-line load carries only
+  // about 6,000 beats, so a turn of tenant 3 cut at an edge of its window can move that share by
+  // up to 2.6 points. The other windows hold 18 rounds or more.
   localparam real BAND = 3.0;
 
   // The port limits the tenants when a request waits on the DRAM's ARREADY or AWREADY in most
@@ -44,18 +88,18 @@ package tb_tests_weights_pkg;
 
   // Every page HOT in a 4 KB chunk of random lines with 64-byte slots, one frame each, written
   // straight into DRAM with the allocator's state in the control block for RESTORE
-  task automatic restore_pages(tb_env env);
+  task automatic restore_pages(tb_env env, int pages);
     longint unsigned frames = longint'(env.data_limit) - longint'(env.data_base);
     longint unsigned ctrl = longint'(env.ctrl_base) << 12;
-    int used = PAGES * NUM_TENANTS;
+    int used = pages * NUM_TENANTS;
     byte unsigned bytes[$];
     bit [31:0] status;
 
-    env.program_tenants(PAGES, 16'h100);
+    env.program_tenants(pages, 16'h100);
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      for (int i = 0; i < PAGES; i++) begin
+      for (int i = 0; i < pages; i++) begin
         longint unsigned hpn = env.page_of(t, i);
-        longint unsigned chunk = (longint'(env.data_base) + PAGES * t + i) << 12;
+        longint unsigned chunk = (longint'(env.data_base) + pages * t + i) << 12;
         bit [255:0] entry = '0;
 
         entry[1:0] = 2'd1;
@@ -89,8 +133,8 @@ package tb_tests_weights_pkg;
     tb_tests_cold_pkg::put_value(env, ctrl + 4, used, 4);
     tb_tests_cold_pkg::put_value(env, ctrl + 8, (frames - used) * 4096, 8);
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tb_tests_cold_pkg::put_value(env, ctrl + 16 + 8 * t, PAGES * 4096, 8);
-      tb_tests_cold_pkg::put_value(env, ctrl + 264 + 8 * t, PAGES * 4096, 8);
+      tb_tests_cold_pkg::put_value(env, ctrl + 16 + 8 * t, pages * 4096, 8);
+      tb_tests_cold_pkg::put_value(env, ctrl + 264 + 8 * t, pages * 4096, 8);
     end
 
     env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
@@ -102,18 +146,26 @@ package tb_tests_weights_pkg;
     env.enable_tenants('1);
   endtask
 
-  // Every request is lines 0 to 15 of a page of the tenant's own. The pages and IDs are taken in
-  // turn, so the ten requests in flight share neither a page nor an ID and none waits behind
+  // In the 16-line loads every request takes lines 0 to 15 of the tenant's next page and the next
+  // ID, so the ten requests in flight share neither a page nor an ID and none waits behind
   // another. Reads and writes alternate in the mixed load. A random choice of page, ID or
   // direction gave the tenants up to 6 points apart at equal weights, because a write costs far
-  // more time than a read and a request held by a conflict stalls its tenant.
-  task automatic tenant_traffic(tb_env env, int port, bit mixed);
+  // more time than a read and a request held by a conflict stalls its tenant. The scattered loads
+  // are reads only, which never conflict, so their pages and lines are random.
+  task automatic tenant_traffic(tb_env env, int port, weight_load_t traffic);
     for (int serial = 0; !env.stop_traffic; serial++) begin
-      longint unsigned hpn = env.page_of(port, serial % PAGES);
-      bit write = mixed && serial % 2 == 1;
-      axi_txn t = env.new_txn(port, write, hpn, 0, BURST_LINES - 1);
-      t.id = HOST_ID_W'(serial % PAGES);
-      if (write) for (int k = 0; k < BURST_LINES; k++) t.wdata[k] = env.rng.wide();
+      int index = serial % traffic.pages;
+      int line = 0;
+      bit write = traffic.mixed && serial % 2 == 1;
+      axi_txn t;
+
+      if (traffic.scattered) begin
+        index = int'(env.rng.range(0, traffic.pages - 1));
+        line  = traffic.lines * int'(env.rng.range(0, LINES_PER_PAGE / traffic.lines - 1));
+      end
+      t = env.new_txn(port, write, env.page_of(port, index), 64 * line, traffic.lines - 1);
+      t.id = HOST_ID_W'(serial % traffic.pages);
+      if (write) for (int k = 0; k < traffic.lines; k++) t.wdata[k] = env.rng.wide();
       env.issue(t);
     end
   endtask
@@ -138,14 +190,14 @@ package tb_tests_weights_pkg;
     return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
   endfunction
 
-  task automatic measure_weights(tb_env env, string name, int weights[NUM_TENANTS], bit mixed,
-                                 int ready_percent);
+  task automatic measure_weights(tb_env env, string name, int weights[NUM_TENANTS],
+                                 weight_load_t traffic);
     port_load_t load = '{default: 0};
     int weight_sum = 0;
     bit pass = 1'b1;
     longint start;
 
-    restore_pages(env);
+    restore_pages(env, traffic.pages);
     for (int t = 0; t < NUM_TENANTS; t++) begin
       env.set_weight(t, weights[t]);
       weight_sum += weights[t];
@@ -155,21 +207,21 @@ package tb_tests_weights_pkg;
     env.dram.extra_latency = LATENCY_SPREAD;
     env.dram.write_latency = READ_LATENCY;
     env.dram.write_extra = LATENCY_SPREAD;
-    env.dram.ar_ready_percent = ready_percent;
-    env.dram.aw_ready_percent = mixed ? ready_percent : 100;
+    env.dram.ar_ready_percent = traffic.ready_percent;
+    env.dram.aw_ready_percent = traffic.mixed ? traffic.ready_percent : 100;
     env.dram.beats_by_tenant = '{default: 0};
     env.dram.beats_total = 0;
-    env.max_outstanding = OUTSTANDING;
+    env.max_outstanding = traffic.outstanding;
     env.stop_traffic = 1'b0;
     start = tb_cycle;
     $display("measure-weights: %s set-up done at cycle %0d", name, start);
-    env.dram.measure_from = start + WARM_CYCLES;
-    env.dram.measure_to   = env.dram.measure_from + WINDOW_CYCLES;
+    env.dram.measure_from = start + traffic.warm_cycles;
+    env.dram.measure_to   = env.dram.measure_from + traffic.window_cycles;
     fork
-      tenant_traffic(env, 0, mixed);
-      tenant_traffic(env, 1, mixed);
-      tenant_traffic(env, 2, mixed);
-      tenant_traffic(env, 3, mixed);
+      tenant_traffic(env, 0, traffic);
+      tenant_traffic(env, 1, traffic);
+      tenant_traffic(env, 2, traffic);
+      tenant_traffic(env, 3, traffic);
       watch_port(env, env.dram.measure_from, env.dram.measure_to, load);
       begin
         while (tb_cycle < env.dram.measure_to) env.cycles(100);
@@ -219,17 +271,20 @@ package tb_tests_weights_pkg;
                "%s: the memory port was not the bottleneck, so the shares show nothing", name));
     end
     $display("measure-weights: %s %0d beats in %0d cycles, %s %0d%% of cycles: %s", name,
-             env.dram.beats_total, WINDOW_CYCLES, mixed ? "ARREADY and AWREADY" : "ARREADY",
-             ready_percent, pass ? "PASS" : "FAIL");
+             env.dram.beats_total, traffic.window_cycles,
+             traffic.mixed ? "ARREADY and AWREADY" : "ARREADY", traffic.ready_percent,
+             pass ? "PASS" : "FAIL");
   endtask
 
   task automatic run_weights_test(tb_env env, output bit found);
     found = 1'b1;
     case (env.test_name)
-      "weighted_reads": measure_weights(env, env.test_name, '{1, 2, 3, 4}, 1'b0, READ_ONLY_READY);
-      "weighted_mixed": measure_weights(env, env.test_name, '{1, 2, 3, 4}, 1'b1, MIXED_READY);
-      "weighted_equal": measure_weights(env, env.test_name, '{1, 1, 1, 1}, 1'b0, READ_ONLY_READY);
-      "weighted_equal_mixed": measure_weights(env, env.test_name, '{1, 1, 1, 1}, 1'b1, MIXED_READY);
+      "weighted_reads": measure_weights(env, env.test_name, '{1, 2, 3, 4}, READ_LOAD);
+      "weighted_mixed": measure_weights(env, env.test_name, '{1, 2, 3, 4}, MIXED_LOAD);
+      "weighted_lines": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_LOAD);
+      "weighted_short": measure_weights(env, env.test_name, '{1, 2, 3, 4}, SHORT_LOAD);
+      "weighted_equal": measure_weights(env, env.test_name, '{1, 1, 1, 1}, READ_LOAD);
+      "weighted_equal_mixed": measure_weights(env, env.test_name, '{1, 1, 1, 1}, MIXED_LOAD);
       default: found = 1'b0;
     endcase
   endtask
