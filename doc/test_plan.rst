@@ -1023,23 +1023,32 @@ Tenant weights
 
 These tests check that WEIGHT divides the memory port's beats among the tenants in proportion,
 tenant data included (memory port specification, Tenant arbitration). Each test restores an
-image that the testbench writes into the DRAM model: 16 HOT pages per tenant of random lines, with
-64-byte slots in a 4 KB chunk each, one frame per page, and the allocator's control block to
-match. Every tenant then keeps ten 16-line INCR requests in flight to lines 0 to 15 of its own
-pages. It takes the pages and the IDs in turn, so the requests in flight share neither a page
-nor an ID and none waits behind another. The DRAM model answers after 24 to 40 cycles and
-accepts an address only in a small share of cycles, so the port limits every tenant. We count
-each tenant's R and W beats by the tenant field of AxUSER over 26,000 cycles, after 4,000 cycles
-of warm-up.
+image that the testbench writes into the DRAM model: HOT pages of random lines, with 64-byte
+slots in a 4 KB chunk each, one frame per page, and the allocator's control block to match. The
+DRAM model answers after 24 to 40 cycles and accepts an address only in a small share of cycles,
+so the port limits every tenant. We count each tenant's R and W beats by the tenant field of
+AxUSER over a window that starts after a warm-up.
+
+The tests use two kinds of load. In the 16-line loads every tenant has 16 pages and keeps ten
+16-line INCR requests in flight to lines 0 to 15 of its own pages. It takes the pages and the IDs
+in turn, so the requests in flight share neither a page nor an ID and none waits behind another.
+Writes have every strobe set. The window is 26,000 cycles after 4,000 for reads alone and 40,000
+cycles after 4,000 with writes. In the scattered loads every tenant has 64 pages and keeps forty
+reads in flight, each to a random page of its own and a random line aligned to the read's length,
+so it stays in its page. The IDs are taken in turn, and the window is 30,000 cycles after 5,000.
 
 ===================== ================================================================ ==========
 Test                  Stimulus and checks                                              Covers
 ===================== ================================================================ ==========
-weighted_reads        Reads only, WEIGHT 1, 2, 3 and 4, ARREADY in 3 % of cycles.      Weights
-                      Shares of 10, 20, 30 and 40 %.
-weighted_mixed        Reads and writes alternate, the same weights, ARREADY and        Weights
-                      AWREADY each in 12 % of cycles. Shares of 10, 20, 30 and 40 %
-                      of the beats of both channels together.
+weighted_reads        16-line reads, WEIGHT 1, 2, 3 and 4, ARREADY in 3 % of cycles,   Weights
+                      seeds 1 to 4. Shares of 10, 20, 30 and 40 %.
+weighted_mixed        16-line reads and full-strobe writes alternate, the same         Weights
+                      weights, ARREADY and AWREADY each in 12 % of cycles. Shares of
+                      10, 20, 30 and 40 % of the beats of both channels together.
+weighted_lines        Scattered one-line reads, the same weights, ARREADY in 20 % of   Weights
+                      cycles. Shares of 10, 20, 30 and 40 %.
+weighted_short        Scattered 4-line reads, the same weights, ARREADY in 10 % of     Weights
+                      cycles. Shares of 10, 20, 30 and 40 %.
 weighted_equal        The load of weighted_reads at equal weights. Shares of 25 %.     Weights
 weighted_equal_mixed  The load of weighted_mixed at equal weights. Shares of 25 %.     Weights
 ===================== ================================================================ ==========
@@ -1047,43 +1056,58 @@ weighted_equal_mixed  The load of weighted_mixed at equal weights. Shares of 25 
 Every share must lie within 3 points of the tenant's weight over the sum of the weights. That
 is the requirements' band at equal weights, and we use it for the other weights too, because the
 specification gives none for them. A round of the deficit round robin at weights 1 to 4 is 640
-beats, so the window holds about 19 rounds of the read load and 13 of the mixed one, and one turn
-more or less at an edge of the window moves a share by under 2 points. The tests at equal weights
-show that the load itself is fair. Each test also checks that the port was the bottleneck. In at
-least half of the window's cycles ARVALID or AWVALID must wait for its READY, or else the R or W
-channel must carry at least 0.9 beats per cycle. Each prints its figures on ``measure-weights:``
-lines, and ``make measure-weights`` runs the four. We ran weighted_equal by hand on a copy with
-ARREADY always high and one request per tenant in flight, and the check failed as it should,
-with R at 0.786 beats per cycle and no address wait.
+beats. The window of weighted_lines carries about 6,000 beats, nine rounds, so a turn of tenant 3
+cut at an edge of the window can move its share by up to 2.6 points. The other windows hold 18
+rounds or more. The tests at equal weights show that the 16-line loads themselves are fair. Each
+test also checks that the port was the bottleneck. In at least half of the window's cycles
+ARVALID or AWVALID must wait for its READY, or else the R or W channel must carry at least 0.9
+beats per cycle. Each prints its figures on ``measure-weights:`` lines, and ``make
+measure-weights`` runs them all. We ran weighted_equal by hand on a copy with ARREADY always high
+and one request per tenant in flight, and the check failed as it should, with R at 0.786 beats
+per cycle and no address wait.
 
 In the mixed load the write address channel limits the port. A 16-line host write reaches the
-port as four bursts of four beats (3,769 write bursts for 921 host writes in the run below), and
-AWVALID waits in 88 % of the cycles while ARVALID waits in 22 % and the R and W channels each
-carry about 0.48 beats per cycle. The tenants therefore do not saturate both channels, as the
-specification's example of the shares assumes. Each tenant's reads follow its writes, because
-it has only ten requests in flight, so we expect the weighted shares of all beats here as well.
+port as about four bursts of four beats (5,392 write bursts for 1,312 host writes in the run
+below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 21 % and the R and W
+channels each carry about 0.47 beats per cycle. The tenants therefore do not saturate both
+channels, as the specification's example of the shares assumes. Each tenant's reads follow its
+writes, because it has only ten requests in flight, so we expect the weighted shares of all beats
+here as well. In the scattered loads the read address channel limits the port, and ARVALID waits
+in 80 % (one-line reads) and 90 % (4-line reads) of the cycles.
 
-Results of the four tests (seed 1, simulator, ``make test-top`` with these names) on this tree:
+Results on this tree, from one run of ``make measure-weights`` in the simulator. Runs of ``make
+test-top`` with the same names, weighted_equal aside, gave the same figures, and weighted_lines
+in Verilator (``make test-top-verilator``) gave 23.89, 25.62, 25.17 and 25.32 %.
 
-===================== ========= ========= ========= ========= ======== ==================
-Test                  Tenant 0  Tenant 1  Tenant 2  Tenant 3  Beats    Address wait
-===================== ========= ========= ========= ========= ======== ==================
-weighted_reads        10.03 %   19.98 %   30.64 %   39.34 %   12,810   AR 96.9 %
-weighted_mixed        24.39 %   26.15 %   24.87 %   24.59 %   24,609   AR 22.5 %, AW 87.8 %
-weighted_equal        25.00 %   25.21 %   25.08 %   24.71 %   12,886   AR 96.9 %
-weighted_equal_mixed  24.33 %   25.09 %   24.97 %   25.62 %   24,875   AR 22.1 %, AW 87.6 %
-===================== ========= ========= ========= ========= ======== ==================
+====================== ======== ======== ======== ======== ====== ====================
+Test and seed          Tenant 0 Tenant 1 Tenant 2 Tenant 3 Beats  Address wait
+====================== ======== ======== ======== ======== ====== ====================
+weighted_reads:1       10.03 %  19.98 %  30.64 %  39.34 %  12,810 AR 96.9 %
+weighted_reads:2       10.69 %  20.62 %  31.41 %  37.28 %  11,716 AR 97.2 %
+weighted_reads:3       10.24 %  20.22 %  30.01 %  39.52 %  12,104 AR 97.1 %
+weighted_reads:4       10.39 %  20.59 %  30.40 %  38.62 %  12,368 AR 97.0 %
+weighted_mixed:1       24.41 %  26.05 %  25.23 %  24.31 %  37,374 AR 21.4 %, AW 88.0 %
+weighted_lines:1       23.86 %  25.72 %  25.63 %  24.79 %  6,035  AR 79.7 %
+weighted_short:1       16.32 %  27.24 %  29.28 %  27.16 %  12,055 AR 89.8 %
+weighted_equal:1       25.00 %  25.21 %  25.08 %  24.71 %  12,886 AR 96.9 %
+weighted_equal_mixed:1 24.26 %  25.07 %  25.10 %  25.57 %  37,797 AR 22.7 %, AW 87.8 %
+====================== ======== ======== ======== ======== ====== ====================
 
-weighted_mixed fails and is listed in ``dv/tests/known_issues.txt``. Its writes now reach the
-port in bursts of about 3.9 beats, but in a probe run each tenant's hot write path was valid in
-only about half of the cycles, so the turn tenant often has no write ready when AWREADY comes
-and the others take the handshake. The write sequencer works on one request at a time, and in
-most of the cycles in which a tenant's path was empty it was working on another tenant's
-request.
+weighted_mixed, weighted_lines and weighted_short fail and are listed in
+``dv/tests/known_issues.txt``. In weighted_mixed the writes reach the port in bursts of about 3.9
+beats, but in a probe run each tenant's hot write path was valid in only about half of the
+cycles, so the turn tenant often has no write ready when AWREADY comes and the others take the
+handshake. The write sequencer works on one request at a time, and in most of the cycles in which
+a tenant's path was empty it was working on another tenant's request. In weighted_lines the
+tenants get about equal shares although ARVALID waits in four cycles of five.
 
-An earlier form of the load chose pages, IDs and directions at random. At equal weights its mixed load gave shares from
-21.86 to 28.16 %, because requests on one page and a mix that differs by tenant stall the tenants
-unevenly.
+weighted_reads passes on its four seeds, but tenant 3 stays below its 40 % on every one. We also
+ran seeds 5 to 10 once with ``dv/scripts/run_tests.py``, outside any make target, and tenant 3 got
+38.35 to 39.78 % on those, again always short of 40 % and inside the band.
+
+An earlier form of the 16-line load chose pages, IDs and directions at random. At equal weights
+its mixed load gave shares from 21.86 to 28.16 %, because requests on one page and a mix that
+differs by tenant stall the tenants unevenly.
 
 Cover points
 ------------
@@ -1136,8 +1160,9 @@ Target                          Result
                                 runs in ``make test``.
 ``make measure-share``          24.91, 24.99, 25.05 and 25.05 % of 19,951 beats in 100,000 cycles
                                 (target 25 % +/- 3): PASS.
-``make measure-weights``        weighted_reads 10.03, 19.98, 30.64 and 39.34 %: PASS. weighted_mixed
-                                24.39, 26.15, 24.87 and 24.59 %: FAIL, listed.
+``make measure-weights``        Seeds 1 to 4 of weighted_reads, weighted_equal and
+                                weighted_equal_mixed: PASS. weighted_mixed, weighted_lines and
+                                weighted_short: FAIL, listed. Figures in `Tenant weights`_.
 ``make measure-job-rate``       404 cycles per 4 KB page (597 from AW to B, 193 without the job). The
                                 job's background traffic spans 552 cycles for 17 R and 65 W beats,
                                 and the 64 W beats of the new chunk take 64 cycles.
