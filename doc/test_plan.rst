@@ -1067,17 +1067,17 @@ and one request per tenant in flight, and the check failed as it should, with R 
 per cycle and no address wait.
 
 In the mixed load the write address channel limits the port. A 16-line host write reaches the
-port as about four bursts of four beats (5,392 write bursts for 1,312 host writes in the run
-below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 21 % and the R and W
-channels each carry about 0.47 beats per cycle. The tenants therefore do not saturate both
+port as about four bursts of four beats (5,398 write bursts for 1,346 host writes in the run
+below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 24 % and the R and W
+channels each carry about 0.48 beats per cycle. The tenants therefore do not saturate both
 channels, as the specification's example of the shares assumes. Each tenant's reads follow its
 writes, because it has only ten requests in flight, so we expect the weighted shares of all beats
 here as well. In the scattered loads the read address channel limits the port, and ARVALID waits
 in 80 % (one-line reads) and 90 % (4-line reads) of the cycles.
 
-Results on this tree, from one run of ``make measure-weights`` in the simulator. Runs of ``make
-test-top`` with the same names, weighted_equal aside, gave the same figures, and weighted_lines
-in Verilator (``make test-top-verilator``) gave 23.89, 25.62, 25.17 and 25.32 %.
+Results on this tree, from one run of ``make measure-weights`` in the simulator. A run of ``make
+test-top`` with the same names gave the same figures. The tests were not run in Verilator on this
+tree.
 
 ====================== ======== ======== ======== ======== ====== ====================
 Test and seed          Tenant 0 Tenant 1 Tenant 2 Tenant 3 Beats  Address wait
@@ -1086,20 +1086,12 @@ weighted_reads:1       10.03 %  19.98 %  30.64 %  39.34 %  12,810 AR 96.9 %
 weighted_reads:2       10.69 %  20.62 %  31.41 %  37.28 %  11,716 AR 97.2 %
 weighted_reads:3       10.24 %  20.22 %  30.01 %  39.52 %  12,104 AR 97.1 %
 weighted_reads:4       10.39 %  20.59 %  30.40 %  38.62 %  12,368 AR 97.0 %
-weighted_mixed:1       24.41 %  26.05 %  25.23 %  24.31 %  37,374 AR 21.4 %, AW 88.0 %
-weighted_lines:1       23.86 %  25.72 %  25.63 %  24.79 %  6,035  AR 79.7 %
-weighted_short:1       16.32 %  27.24 %  29.28 %  27.16 %  12,055 AR 89.8 %
+weighted_mixed:1        9.91 %  20.13 %  30.28 %  39.68 %  38,338 AR 23.5 %, AW 88.0 %
+weighted_lines:1       10.31 %  20.13 %  29.50 %  40.07 %  6,045  AR 79.9 %
+weighted_short:1       10.09 %  19.54 %  30.04 %  40.33 %  12,047 AR 89.8 %
 weighted_equal:1       25.00 %  25.21 %  25.08 %  24.71 %  12,886 AR 96.9 %
-weighted_equal_mixed:1 24.26 %  25.07 %  25.10 %  25.57 %  37,797 AR 22.7 %, AW 87.8 %
+weighted_equal_mixed:1 24.89 %  25.01 %  25.02 %  25.09 %  38,312 AR 22.9 %, AW 88.0 %
 ====================== ======== ======== ======== ======== ====== ====================
-
-weighted_mixed, weighted_lines and weighted_short fail and are listed in
-``dv/tests/known_issues.txt``. In weighted_mixed the writes reach the port in bursts of about 3.9
-beats, but in a probe run each tenant's hot write path was valid in only about half of the
-cycles, so the turn tenant often has no write ready when AWREADY comes and the others take the
-handshake. The write sequencer works on one request at a time, and in most of the cycles in which
-a tenant's path was empty it was working on another tenant's request. In weighted_lines the
-tenants get about equal shares although ARVALID waits in four cycles of five.
 
 weighted_reads passes on its four seeds, but tenant 3 stays below its 40 % on every one. We also
 ran seeds 5 to 10 once with ``dv/scripts/run_tests.py``, outside any make target, and tenant 3 got
