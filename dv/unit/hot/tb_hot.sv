@@ -1573,6 +1573,14 @@ module tb_hot;
     end
   endtask
 
+  function automatic void stream_defaults();
+    stream_lines = 16;
+    stream_write_lines = 4;
+    stream_write_pct = 0;
+    stream_depth = 4;
+    wdata_pct = -1;
+  endfunction
+
   function automatic void stop_streams();
     for (int t = 0; t < 4; t++) stream_on[t] = 0;
   endfunction
@@ -1780,11 +1788,7 @@ module tb_hot;
     weighted = 0;
     ar_pct = -1;
     aw_pct = -1;
-    wdata_pct = -1;
-    stream_lines = 16;
-    stream_write_lines = 4;
-    stream_write_pct = 0;
-    stream_depth = 4;
+    stream_defaults();
     wait_idle();
     mem_lat_min = 4;
     mem_lat_max = 40;
@@ -1886,10 +1890,7 @@ module tb_hot;
     @(negedge clk);
     wr_refuse[0] = 0;
     block_upd_tenant = -1;
-    stream_write_pct = 0;
-    stream_write_lines = 4;
-    stream_depth = 4;
-    wdata_pct = -1;
+    stream_defaults();
     ready_pct = 70;
     wait_idle();
   endtask
