@@ -69,7 +69,7 @@ Units
        buffer, the table initialization
      - All features
    * - ``imc_hot``
-     - A 16-slot request table, a read address generator per tenant, a 256-beat buffer, the line
+     - A 32-slot request table, a read address generator per tenant, a 256-beat buffer, the line
        encoder and decoder, the write sequencer and the commit stage
      - All features
    * - ``imc_migrate``
@@ -381,7 +381,9 @@ empty goes straight to the head register, the slot is shifted out and decoded in
 into the read buffer.
 
 Writes go through the write sequencer, one request at a time, which holds its lines in a pool of
-eight entries while partial lines wait for their old contents. Encoded lines enter an eight-entry
+eight entries while partial lines wait for their old contents. A tenant whose writes already wait
+for its turn at the memory port, or whose commit head waits for a field update, is skipped, so the
+sequencer keeps the other tenants' write paths filled. Encoded lines enter an eight-entry
 commit queue against credits, so the three-stage encoder does not need to stall. Lines are encoded
 oldest first. The commit stage gathers slot writes of one request that land in the same or the next
 beat into bursts of up to four beats, each in a write burst entry of its tenant, and every tenant
@@ -604,8 +606,8 @@ wide register-file macros with a bit write mask.
      - Beat buffer, 256 x 512
      - 16 x ``fakeregfile_128x64``
    * - ``imc_hot``
-     - Write burst entries, 12 of 4 x 576 (data and strobes)
-     - 9 x ``fakeregfile_64x64`` (48 of their 64 rows)
+     - Write burst entries, 16 of 4 x 576 (data and strobes)
+     - 9 x ``fakeregfile_64x64``
    * - ``imc_migrate``
      - Job buffers, 2 of 128 x 512
      - 16 x ``fakeregfile_128x64``

@@ -11,6 +11,8 @@ RTL was written (findings 24 to 30), and so were the background turn at the memo
 allocator fence (findings 31 to 38), the allocator's closing write of the saved image
 (findings 39 to 46) and the per-tenant hot paths at the memory port (findings 47 to 54). The rule
 that lets a busy tenant keep its turn was reviewed after its RTL was written (findings 55 to 60).
+The hot unit's request slots and write sequencer, changed so that the weights give their shares
+with writes and short reads, were reviewed before their RTL was written (findings 61 to 70).
 Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
@@ -484,3 +486,79 @@ test does not exist yet says so.
      - L
      - The figures were measured again.
      - ``make test-memport``
+   * - 61
+     - With writes at weights 1 to 4 and AWREADY in 12 % of cycles, the weight-4 tenant is backed
+       up with two closed bursts. Once one is granted, its request reloads two cycles later at the
+       earliest and its next burst closes about 12 cycles after that, while the other burst is
+       granted within 13 cycles in four cases of five. Its path runs empty and borrowers take the
+       handshake.
+     - M
+     - A tenant's backlog counts its lines from their issue, and the limit of 18 leaves the lines
+       of a third burst on their way. A request that stepped aside because its tenant backed up
+       resumes ahead of new requests, and the emptiest tenant goes first.
+     - ``weights_mixed`` in ``tb_hot`` (unit), ``weighted_mixed`` (top level)
+   * - 62
+     - The backed-up flag rose when a second burst closed, about eight cycles after its last line
+       was issued, and the lines on their way still opened bursts. Two tenants writing lines that
+       alternate with zero lines (one-beat bursts) held all eight shared write burst entries, and
+       the weight-4 tenant kept only its own two.
+     - M
+     - The backlog counts lines from their issue, and a tenant takes at most three shared write
+       burst entries.
+     - ``backlog`` in ``tb_hot`` (unit), assertion ``a_shared_cap``. The zero-line case has no
+       test of its own.
+   * - 63
+     - Eight slots per tenant and none shared hold the weight-4 tenant of one-line reads to
+       8 / (R + 8) reads per cycle (32.5 % at ARREADY 60 %), and a lone reader to eight reads.
+     - M
+     - Four slots per tenant and 16 shared, lent only to a tenant with no read waiting for its
+       address generator and, while it is backed up, no write waiting for the sequencer. The
+       specification states the rate up to which the slots keep the weights.
+     - ``slots`` and ``weights_lines`` in ``tb_hot`` (unit), ``weighted_lines`` (top level). The
+       ARREADY 60 % case was not run.
+   * - 64
+     - B\ :sub:`t` rested on at most one request of each other tenant being loaded ahead of *t*,
+       which the new step-aside rule breaks.
+     - H
+     - B\ :sub:`t` was derived again by counting every line of the other tenants once (constant
+       9,536, so 56,171 + R + W at weights 1).
+     - None (derivation in the interface specification). No test measures B\ :sub:`t`.
+   * - 65
+     - A tenant whose field updates are refused had its requests loaded in turn, each stalling
+       16 cycles, while its lines held the shared commit credits and pool entries, so a weight-4
+       writer moved about 0.07 beats per cycle.
+     - M
+     - Such a tenant is backed up, so its requests are not loaded and it takes no shared pool entry
+       or commit credit. The lines it picked before its head started to wait keep the credits
+       they took, so another writer still runs on its own credit, one line per seven cycles.
+       Listed among the known issues.
+     - ``held_updates`` in ``tb_hot`` (unit), failing and listed
+   * - 66
+     - The weight-4 tenant of ``weighted_reads`` is limited by its four 16-line reads in flight
+       (its 64-line read buffer) and stays below 40 %.
+     - L
+     - None. The tenant's own read buffer limits it, and the shares stay within the band.
+     - ``weighted_reads`` (top level) on seeds 1 to 10: 37.28 to 39.78 %
+   * - 67
+     - A lone one-line reader had eight reads in flight instead of ten.
+     - L
+     - The shared slots let a lone reader hold 20.
+     - ``slots`` in ``tb_hot`` (unit)
+   * - 68
+     - With 16 B or 32 B slots the sequencer's one line per cycle can be slower than the write
+       channel, and its order, not the weights, then sets the shares.
+     - L
+     - The interface specification and the hot codec document state it.
+     - None (documents)
+   * - 69
+     - A request that steps aside for any waiting request would step aside for one of a backed-up
+       tenant and leave the sequencer idle.
+     - L
+     - A request steps aside only while a request that can be loaded waits.
+     - ``backlog`` in ``tb_hot`` (unit), assertion ``a_load_clear``
+   * - 70
+     - A rewrite job that needed a slot of its tenant could deadlock with a parked write and
+       queued reads that fill the tenant's own slots.
+     - L
+     - A rewrite job takes no slot of the hot unit, and the hot codec document says so.
+     - None (documents)

@@ -102,6 +102,19 @@ share. A new read that finds its tenant's generator idle and its stage empty is 
 acceptance cycle and written straight into the request register, so an idle read reaches the
 memory port no later than with one generator.
 
+Every request that imc_xlat looks up holds one of 32 request slots until it is answered. Slots
+4\ *t* to 4\ *t* + 3 are tenant *t*'s own, and the other 16 are shared. A tenant takes its own slots
+first, and a shared one only while no read of it waits for its address generator and, while the
+tenant is backed up (see below), no write of it waits for the write sequencer. Such requests wait
+for the tenant's turn at the memory port, and more slots would not bring that turn sooner, so the
+shared slots go to the tenants whose requests are in flight. Those are the tenants that the port
+serves, the weight-4 tenant above all when reads are short. A lone reader can hold 20 slots. Every
+write waits for the sequencer for a while, because it serves one request at a time, so the writes
+of a tenant that is not backed up do not count. The rule reads a registered flag per tenant, so a
+request accepted in the cycle before is not yet counted. The ready of the request input depends on
+the offered tenant, and imc_xlat offers another tenant's answer when one is refused. A rewrite job
+of imc_migrate takes no slot, because it reads and writes its page through its own paths.
+
 An old line for a partial write waits in its tenant's old-line register and goes into that tenant's
 request stage ahead of the tenant's next host burst. The write sequencer asks for an old line only
 when its tenant's old-line register is free, so its one old-line request register never waits on
@@ -134,6 +147,42 @@ head beat then waits, and its beats already have their room in the buffer. The l
 to the next boundary or the last line) are worked out as the beat arrives and kept with it, so
 loading the head is a select.
 
+The write sequencer reads the lines of one request at a time from the write buffer, one line per
+cycle, into an eight-entry line pool. A tenant is *backed up* while its backlog reaches 18, or
+while the head of its commit queue waits for a field update. The backlog counts the tenant's lines
+from their issue until the commit stage applies them, and the beats of its open gather and of its
+closed bursts that the port has not granted. Counting from the issue raises the flag before the
+lines on their way open more bursts. A tenant whose bursts the port takes at once stays below
+about 15 (ten lines between the pool and the commit stage, an open gather and a burst in its
+request register), so only a tenant that waits for its turn at the port reaches 18. It then has
+two bursts waiting and the lines of a third on their way. The flag is registered. While a tenant
+is backed up:
+
+- none of its requests is loaded;
+- a request of it under sequencing steps aside while a request that can be loaded waits, and
+  later resumes from the line it stopped at;
+- it takes no shared pool entry and no shared commit credit, only its own.
+
+A request that stepped aside because its tenant backed up is loaded ahead of new requests once
+the tenant is clear, so the tenant's path is refilled before a tenant that only borrows the port
+gets a request in. Within each of the two groups the tenant with the smallest backlog goes first,
+because the port has just drained it, and the requests of one tenant take turns. The order of
+the tenants comes from the backlogs of the cycle before. A request also steps aside at once while
+its tenant's old-line register is busy, and after 16 cycles without a pool entry, in both cases
+only while a request that can be loaded waits.
+
+So the sequencer keeps the write paths of the tenants that the port serves topped up, and the
+port's deficit round robin alone sets the shares. That holds while the sequencer's one line per
+cycle is more than the write channel takes from the hot unit, which is the case with 64 B slots,
+where a line is a beat. With 16 B or 32 B slots a beat carries four or two lines, so the sequencer
+can be slower than the write channel. The port is then not the bottleneck for those writes, and
+their shares follow the sequencer's order, not the weights.
+
+We chose the limit by measurement (``make test-hot``, the simulator run of seed 1). At 12 or 14 a
+lone writer backs up and loses 7 to 23 % of its rate, and at 16, 18 and 20 the weight-4 tenant of
+``weights_mixed`` gets 37.9, 38.4 and 38.1 % of the beats. At a limit of 16, taking the requests
+in turn instead of the emptiest tenant first gave it 37.2 % against 37.9 %.
+
 On the write side, ready lines are picked into a register in front of the encoder, oldest first,
 so the lines of a request reach the commit stage in address order and can be gathered. The encoder
 output goes into an eight-entry commit store, and the pick holds one credit for every entry, so
@@ -148,9 +197,16 @@ rules into the write burst entries. A head stays ready until it is applied, so t
 valid when it is used.
 
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
-their strobes. There are twelve entries, two for every tenant and four shared, kept in a register
-file. Every tenant has its own open gather, so the commit stage can take the tenants' lines in
-turn and each tenant's lines still build up its own burst. A line is appended to its tenant's
+their strobes. There are sixteen entries, two for every tenant and eight shared, kept in a
+register file of 64 beats. A tenant takes at most three shared entries, so tenants whose bursts
+wait for their turns at the port leave shared entries to the others. The entries still limit the
+weight-4 tenant of ``weights_mixed``, whose write path is valid in 91 % of cycles (seed 1). In a
+probe run with an instrumented copy of the testbench it found no entry free for it in about a
+third of the cycles. At most two shared entries per tenant cost a lone writer 7 % of its rate and
+gave the weight-4 tenant 37.6 % at a backlog limit of 16, against 37.9 % with three.
+
+Every tenant has its own open gather, so the commit stage can take the tenants' lines in turn and
+each tenant's lines still build up its own burst. A line is appended to its tenant's
 gather when it belongs to the same request and lands in the last beat of the gather or the next
 one. The gather closes when one of these happens:
 
@@ -185,23 +241,27 @@ shared ones are split:
 =============================== ==================================================================
 Resource                        Split between the tenants
 =============================== ==================================================================
-Request slots (16)              Two per tenant, eight shared. The ready of the request input
-                                depends on the offered tenant, and imc_xlat offers another
-                                tenant's answer when one is refused.
-Write pool line entries (8)     One per tenant, the rest shared
-Commit credits (8)              One per tenant, the rest shared
-Write sequencer                 A request steps aside for another tenant's request at once when its
-                                tenant's old-line register is busy, or after 16 cycles without a
-                                pool entry, and later resumes from the line it stopped at
+Request slots (32)              Four per tenant, 16 shared. A shared slot goes only to a tenant
+                                with no read waiting for its address generator and, while it is
+                                backed up, no write waiting for the sequencer.
+Write pool line entries (8)     One per tenant, the rest shared. A backed-up tenant takes only its
+                                own.
+Commit credits (8)              One per tenant, the rest shared. A backed-up tenant takes only its
+                                own.
+Write sequencer                 A backed-up tenant's requests are not loaded. A request steps
+                                aside while a request that can be loaded waits: at once when its
+                                tenant backs up or its old-line register is busy, after 16 cycles
+                                without a pool entry. It later resumes from the line it stopped
+                                at, ahead of new requests if its tenant had backed up.
 Beat buffer (256 beats)         16 beats per tenant, 192 shared
 Burst records (64)              One per tenant, 60 shared
-Write burst entries (12)        Two per tenant, four shared
+Write burst entries (16)        Two per tenant, eight shared, at most three shared per tenant
 =============================== ==================================================================
 
 A tenant with one entry or credit in use takes another only while more are free than the tenants
-with none in use still keep. A lone writer therefore has five credits, which covers most of the
-six-cycle round trip from the pick to the commit, and it streams slightly below one line per
-cycle (see the table below).
+with none in use still keep. A lone writer therefore has five credits against the seven-cycle
+round trip from the pick to the commit, and it streams at about five lines in seven cycles
+(``backlog`` below: 2,138 W beats of full lines in 3,000 cycles).
 
 The figures below come from the unit testbench (``make test-hot``, the simulator run of seed 1)
 with a memory that answers after 10 cycles and grants a valid path in every cycle. The streaming figures
@@ -218,7 +278,7 @@ Last read buffer write to completion               1
 Read of 64 lines, 16 B slots                       69
 Read of 64 lines, 32 B slots                       69
 Read of 64 lines, 64 B slots                       70
-Write of 64 full lines, 64 B slots (56 W beats)    106
+Write of 64 full lines, 64 B slots (56 W beats)    105
 ================================================== ===========
 
 Verification
@@ -227,11 +287,15 @@ Verification
 The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update of tenant 0 for about
 a thousand cycles while tenant 0 has up to ten writes (four in the seed 1 run) that need zero-bit
 updates and exception claims, and tenants 1 to 3 write four full lines at a time, one write each.
-Each of those writes must finish within 200 cycles (seed 1: 80, 100 and 121 cycles worst), and none
-of tenant 0's may finish while its updates are refused. The memory model of the testbench grants the four read and the four write paths in a random
-order, at most one read and one write per cycle, and applies the W beats in grant order, so a
-beat sent out of that order lands on the wrong address and fails the page checks. These cases
-test the per-tenant paths (seed 1 figures):
+Each of those writes must finish within 200 cycles (seed 1: 74, 85 and 88 cycles worst), and none
+of tenant 0's may finish while its updates are refused. The memory model of the testbench grants
+the four read and the four write paths in a random order, at most one read and one write per
+cycle, and applies the W beats in grant order, so a beat sent out of that order lands on the wrong
+address and fails the page checks. In the weight cases each channel goes instead to the valid path
+with the largest smooth weighted round-robin credit at weights 1 to 4, so a tenant whose path is
+empty when a grant comes loses that grant for good. A request that the unit refuses is withdrawn
+and offered again a few cycles later, as imc_xlat offers another tenant's answer. These cases test
+the per-tenant paths and the shared stages in front of them (seed 1 figures):
 
 =================== ================================================================== ===============
 Case                What it does                                                       Seed 1
@@ -240,19 +304,40 @@ Case                What it does                                                
                     slot page each at once, with write addresses taken in 12 % of      tenant, all of
                     cycles and write data in every cycle. Every tenant's 32 lines      four beats
                     must leave in exactly 8 bursts.
-``hol``             Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 160
+``hol``             Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 150
                     Tenants 1 to 3 keep two 16-line reads or 4-line writes each in     cycles, none of
                     flight, and each must finish within 200 cycles.                    tenant 0's
-``reserve``         Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 163
+``reserve``         Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 181
                     read 16 lines at a time within the same bound.                     cycles
-``step_aside``      Tenant 0's partial write waits for old lines on a read path        113 cycles
+``step_aside``      Tenant 0's partial write waits for old lines on a read path        84 cycles
                     granted once in 300 cycles. A full-line write of tenant 1 must
                     finish within 300 cycles.
-``zero_starve``     Tenants 1 to 3 keep the decoder busy with beats while tenant 0     8 cycles
+``zero_starve``     Tenants 1 to 3 keep the decoder busy with beats while tenant 0     10 cycles
                     reads one zero line, which must finish within 60 cycles.
-``weights_hot``     Reads granted in the ratio 1:2:3:4 once in about 33 cycles, 24 to  10.0, 20.5,
-                    40 cycles of latency. Each tenant's share of the beats must be     30.4 and 39.0 %
-                    within two points of 10, 20, 30 and 40 %.
+``weights_hot``     16-line reads, four open per tenant, read addresses taken in 3 %   10.2, 20.4,
+                    of cycles, 24 to 40 cycles of latency. Each tenant's share of the  30.0 and 39.3 %
+                    beats must be within two points of 10, 20, 30 and 40 %.
+``weights_lines``   One-line reads, eight open per tenant, read addresses taken in     10.0, 20.0,
+                    20 % of cycles, the same latency and bound.                        30.0 and 39.9 %
+``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.6, 20.7,
+                    writes, read addresses taken in 3 % and write addresses in 12 %    30.4 and 38.4 %
+                    of cycles. Shares of the beats of both channels, the same bound.   (37.8 % for
+                    Listed as a known issue, because the Verilator run of seed 1       tenant 3 in
+                    misses it.                                                         Verilator)
+``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 20 slots
+                    request stage and one in the generator, so its fifth read must be
+                    refused while a read of tenant 1 is taken. Then, with 300 cycles
+                    of latency and every read of tenant 0 in flight, it must get 20
+                    slots.
+``backlog``         Tenant 1 streams 16-line full-line writes, four open, with every   2,138 alone,
+                    path ready, alone and then beside up to eight writes of tenant 0   2,140 beside;
+                    held at its refused write path. It must keep 90 % of its lone W    worst 134 and
+                    beat rate, and each write must finish within 160 cycles (the 64    128 cycles
+                    lines of four writes at five lines per seven cycles, then about
+                    63 cycles from the last line's issue to its completion).
+``held_updates``    As ``backlog``, but tenant 0's writes are mostly zero lines and    428 beside, 479
+                    every field update of tenant 0 is refused. Listed as a known       cycles (fails)
+                    issue.
 =================== ================================================================== ===============
 
 The testbench also checks the encoder
@@ -272,6 +357,13 @@ Known limits
 
 - ``step_aside`` also passes with one shared read path, so it does not show the sequencer
   waiting on another tenant's turn at the memory port. That case needs the port's weights.
+
+- The lines that a tenant picks before the head of its commit queue starts to wait for a field
+  update keep the commit credits and pool entries they took, shared ones included, until
+  imc_xlat answers. Backing the tenant up stops it taking more but gives none back, so another
+  tenant's writes can be held to its own credit, one line per seven cycles (``held_updates``).
+  A larger commit store with a cap per tenant, or handing a waiting tenant's unpicked lines back
+  to the write buffer, would avoid that.
 
 - A line that needs an exception claim holds the head of its tenant's commit queue until
   imc_xlat answers, and the claim is sent only when its request has no other entry update

@@ -820,8 +820,12 @@ proportion to their weights (WEIGHT, where 0 counts as 1) while the tenants keep
 at the port. Tenants that are limited by their own requests in flight rather than by the port get
 shares in proportion to what they keep in flight, not to their weights. For example, with weights
 1, 2, 3 and 4, reads only, four 16-line reads in flight per tenant and the DRAM's read data
-channel as the bottleneck, each tenant gets about 25 % of the beats. The bounds below hold in
-either case.
+channel as the bottleneck, each tenant gets about 25 % of the beats. Two stages of the hot unit
+bound what the tenants can offer the port. Its request slots keep one-line reads at their weights
+only up to about 24 / (R + 8) beats per cycle (``memport.rst``, Tenant arbitration). Its write
+sequencer moves one line per cycle, and with 16 B or 32 B slots a beat carries four or two lines,
+so writes to such pages can be limited by the sequencer rather than by the port. Their shares then
+follow the sequencer's order, not the weights. The bounds below hold in every case.
 
 **Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot of
 its class or a shared slot is free, a background request also fits the background share and finds no
@@ -865,19 +869,20 @@ read slot busy waits until one of *t*'s own fills returns, at most R.
 **Writes under another tenant's updates.** The field updates (zero bits and exception claims), the
 exception overflows and the miss registers of one tenant never hold up another tenant's writes in
 the translation cache or the hot unit. Each tenant has its own answer queue towards the hot unit,
-its own share of the hot unit's request slots, write pool and commit credits, and its own commit
+its own slots, its own share of the hot unit's write pool and commit credits, and its own commit
 queue, and updates of a tenant that imc_xlat cannot take yet are set aside for other tenants'.
 
 Take a write of tenant *t* of up to 16 full lines (every strobe set) to a HOT page, where every
 line fits the page's slot size (so no exception claim is needed), accepted while *t* has no other
-request in the block, and let every other tenant either have its field updates held up by its own
-miss registers or have at most one request in the block. Its B follows the handshake that
-completes it (its AW or its last W beat, whichever is later) within
+request in the block, and let every other tenant either have at most one request in the block or
+have the head of its commit queue wait for a field update that its own miss registers hold up.
+Its B follows the handshake that completes it (its AW or its last W beat, whichever is later)
+within
 
-  B\ :sub:`t` = 5,376 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
+  B\ :sub:`t` = 9,536 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before. With all weights at 1 and no zero line this is 52,011 + R + W cycles. The
+was a zero line before. With all weights at 1 and no zero line this is 56,171 + R + W cycles. The
 fills cover the lookup and each field update whose entry was evicted in between.
 
 The hot unit sends the slot data of 16 lines in at most four bursts on the write path of *t*,
@@ -889,18 +894,28 @@ write burst entries for every tenant, and the beats of every granted burst are a
 another tenant's burst that waits for its own turn never holds up the bursts of *t*.
 
 The constant covers the stages that all tenants share one line per cycle (the write sequencer and
-the encoder) and the pipelines. The write sequencer works on one request at a time and takes the
-waiting requests in round robin order, so at most one request of each other tenant is loaded
-ahead of the write of *t*, and each of them has at most 64 lines. A request steps aside for the
-others at once when its tenant's old-line register is busy, and after 16 cycles without a pool
-entry. A request whose pool entries come back slowly can therefore hold the sequencer for up to
-16 stall cycles before each of its lines without ever stepping aside. That gives at most
-3 x 64 + 16 = 208 lines through the sequencer ahead of and including the last line of *t*, each
-behind up to 16 stall cycles, so 3,328 cycles on top of the 2,048 that cover the lines at one per
-cycle and the pipelines. The old-line register of a tenant is busy only while that tenant's
-old-line read waits for its tenant's turn at the memory port, so no other tenant's turn enters
-the wait of *t* at the sequencer. A write that overflows its page and parks is not covered here,
-because it completes with its rewrite job, whose bound follows.
+the encoder) and the pipelines. The write sequencer works on one request at a time. A tenant whose
+commit head waits for a field update is backed up, so its requests are not loaded, and a request
+of it under sequencing steps aside as soon as the write of *t* can be loaded. Such a tenant issues
+no line while its head waits. Every other tenant has at most one request of up to 64 lines in the
+block, and each of its lines passes the sequencer once, whether the request runs through or steps
+aside and resumes later, ahead of new requests or among them. So at most 3 x 64 + 16 = 208 lines
+pass the sequencer ahead of and including the last line of *t*. Until that line is issued, every
+cycle of the sequencer issues one of them, stalls for a pool entry, loads a request or steps one
+aside, unless *t* itself cannot be loaded. A line follows at most 16 stall cycles, a load and a
+step aside. A load that issues nothing (its tenant's pool filled in the cycle before) costs up to
+18 cycles and follows a load that issued a line. That gives at most 37 cycles per line, so 7,696
+cycles on top of the 1,840 that cover the pipelines.
+
+The write of *t* never backs up on its backlog, because its 16 lines stay below the limit of 18
+(``hot_codec.rst``, Use in the hot unit). So *t* is kept from the sequencer only while its own
+commit head waits for a field update, which the term (1 + U)(F\ :sub:`t` + R) covers, or while its
+pool entries wait for the grants of its own bursts, which the port term covers. A request that stepped aside because its tenant backed up is loaded
+ahead of new ones once the tenant is clear, so after such a wait *t* is loaded as soon as the
+request under sequencing ends or steps aside. The old-line register of a tenant is busy only while
+that tenant's old-line read waits for its tenant's turn at the memory port, so no other tenant's
+turn enters the wait of *t* at the sequencer. A write that overflows its page and parks is not
+covered here, because it completes with its rewrite job, whose bound follows.
 
 **Background grants.** A tenant's background requests are held back neither by its own
 foreground traffic nor for long by other background traffic. Within a tenant the background turn

@@ -115,7 +115,7 @@ Tenant arbitration
 One deficit round robin over the four tenants gates every request of every class on both
 channels. Each tenant has a signed deficit counter in beats. The turn moves round the tenants
 that are busy. A tenant is busy while it has a request pending on one of its paths or a burst
-in flight at the port (a read until its last R beat, a write until its last W beat). When the
+in flight at the port (a read until its last R beat, a write until its B). When the
 turn arrives at tenant t, we add its quantum (``max(weight, 1) * 64`` beats) to its deficit,
 capped at one quantum, so a tenant never banks more than one turn's worth. A granted request
 subtracts its ``len + 1`` beats from its tenant, whichever channel it uses. The turn moves on when
@@ -132,7 +132,12 @@ We count the bursts in flight because a unit refills a tenant's path only as its
 back. A tenant with 16-line reads has at most four of them past the ingress (its 64-line read
 buffer), so its path is empty for a while after its fourth grant even though its host keeps
 asking. Holding the turn through that gap keeps the tenant's credit while the requests it will
-send next are still on their way.
+send next are still on their way. A write counts until its B because the ingress frees its write
+buffer lines only when the write completes. Counted only to its last W beat, a tenant with four
+16-line writes had nothing in flight while its next writes were on their way, and at weights 1
+to 4 with half the requests writes (``weighted_mixed``) the turn moved on that way at the end of
+nearly every turn. The tenants then got 19.08, 24.76, 24.39 and 31.78 % of the beats, and get
+9.91, 20.13, 30.28 and 39.68 % with the B (``make measure-weights``).
 
 Per channel, the issue stage picks one request among the candidates of its requesters:
 
@@ -161,11 +166,16 @@ on, so the turn tenant cannot stall the others for long.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
-That needs each tenant to keep its paths valid while the port is busy, which takes multi-line
-bursts. Single-line reads cannot do it, because each one holds one of the hot unit's 16 request
-slots for about R + 8 cycles, so all of them together offer about 16 / (R + 8) beats per cycle
-(0.22 at R = 64). With such traffic the port is not the bottleneck and every tenant gets what it
-asks for.
+That needs each tenant to keep its paths valid while the port is busy. With one-line reads the
+hot unit's 32 request slots bound what the tenants can offer. Each read holds a slot for about
+R + 8 cycles, and each tenant needs two more for the reads waiting in its read path, so the slots
+keep the weights up to about 24 / (R + 8) beats per cycle (0.5 at R = 40). The hot unit lends its
+16 shared slots only to tenants whose requests are in flight, so the weight-4 tenant gets the
+slots it needs below that rate. At weights 1 to 4 with forty one-line reads per tenant and
+ARREADY in 20 % of cycles (``weighted_lines``) the tenants get 10.31, 20.13, 29.50 and 40.07 %
+of the beats, and with 4-line reads at ARREADY 10 % (``weighted_short``) 10.09, 19.54, 30.04
+and 40.33 % (``make measure-weights``). Above that rate the slots rather than the port limit the
+reads, and the weights no longer set the shares.
 
 The weights give their shares only while the tenants keep requests waiting at the port. Tenants
 that are limited by their own requests in flight get shares in proportion to what they keep in
