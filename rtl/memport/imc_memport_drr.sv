@@ -289,6 +289,9 @@ module imc_memport_drr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flight_r[tenant] >= FLIGHT_W'(i_rd_done && i_rd_done_tenant == TENANT_W'(tenant)) +
           FLIGHT_W'(i_wr_done && i_wr_done_tenant == TENANT_W'(tenant)));
+    a_flight_within_slots :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flight_r[tenant] <= FLIGHT_W'(NUM_RD_SLOTS + NUM_WR_SLOTS));
   end
 
 endmodule
