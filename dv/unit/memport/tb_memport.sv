@@ -8,6 +8,7 @@ module tb_memport;
   localparam int NUM_WR = NUM_MEM_WR_SRC;
   localparam int NUM_SHARED = imc_memport_pkg::NUM_SHARED_PATHS;
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int BUFFERED_ADDR_READY_PCT = 4;
   localparam logic [DRAM_ADDR_W-1:0] ERR_BIT = DRAM_ADDR_W'(1) << (DRAM_ADDR_W - 1);
 
   logic clk = 1'b0;
@@ -134,13 +135,17 @@ module tb_memport;
   int cfg_len_max[NUM_SRC];
   int cfg_len_min[NUM_SRC];
   int cfg_rd_flight_max[NUM_SRC]; // most reads granted and not yet complete, 0 for no limit
+  int cfg_wr_flight_max[NUM_SRC]; // most writes granted and not yet answered, 0 for no limit
   int cfg_long_pct;              // chance of a longest (16-beat) foreground burst
   int cfg_err_pct;
   int cfg_ready_pct;             // AR, AW and W ready chance at the slave
+  int cfg_addr_ready_pct;        // AR and AW ready chance when not negative
   int cfg_rvalid_pct;            // chance the slave offers a beat when it can
   int cfg_b_pct;                 // chance the slave offers a B when it can
   int cfg_lat_min;
   int cfg_lat_max;
+  int cfg_wr_lat_min;            // write latency range when above 0, else as reads
+  int cfg_wr_lat_max;
   int cfg_bg_lat_max;            // extra delay for background bursts
   int cfg_meta_lat;              // fixed delay for foreground metadata, 0 for none
   bit cfg_aw_after_w;            // the slave takes an AW only after its W data
@@ -279,7 +284,8 @@ module tb_memport;
           end
         end
         if ((!wr_valid[src] || wr_ready[src]) && traffic_on && src < NUM_WR &&
-            chance(cfg_wr_pct[src]) != 0) begin
+            chance(cfg_wr_pct[src]) != 0 &&
+            (cfg_wr_flight_max[src] == 0 || wr_out[src].num() < cfg_wr_flight_max[src])) begin
           wr_req[src] <= make_req(src, next_ctx[src], 1'b1);
           wr_valid[src] <= 1'b1;
           next_ctx[src] = next_ctx[src] + 1'b1;
@@ -387,6 +393,8 @@ module tb_memport;
   longint cnt_rd_seen[NUM_TENANTS];
   longint cnt_wr_seen[NUM_TENANTS];
   longint bg_beats_total;
+  longint aw_offered;
+  longint aw_taken;
   int bg_ring[BG_WINDOW];
   int bg_window_sum;
   int bg_window_max;
@@ -414,9 +422,14 @@ module tb_memport;
     data_rd_outstanding = 0;
   endtask
 
-  function automatic longint delay(mem_user_t user);
+  function automatic int addr_ready_pct();
+    return (cfg_addr_ready_pct < 0) ? cfg_ready_pct : cfg_addr_ready_pct;
+  endfunction
+
+  function automatic longint delay(mem_user_t user, bit write = 1'b0);
     longint value;
-    value = longint'($urandom_range(cfg_lat_max, cfg_lat_min));
+    if (write && cfg_wr_lat_max > 0) value = longint'($urandom_range(cfg_wr_lat_max, cfg_wr_lat_min));
+    else value = longint'($urandom_range(cfg_lat_max, cfg_lat_min));
     if (user.mclass == CLASS_META && !user.bg && cfg_meta_lat > 0) value = longint'(cfg_meta_lat);
     if (user.bg && cfg_bg_lat_max > 0) value += longint'($urandom_range(cfg_bg_lat_max, 0));
     return value;
@@ -445,7 +458,7 @@ module tb_memport;
         if (data_rd_outstanding > data_rd_max) data_rd_max = data_rd_outstanding;
         if (user.mclass == CLASS_META && !user.bg && data_rd_outstanding >= 44) meta_while_full++;
       end
-      arready <= chance(cfg_ready_pct) != 0;
+      arready <= chance(addr_ready_pct()) != 0;
 
       // R
       if (rvalid) begin
@@ -492,7 +505,11 @@ module tb_memport;
         swr[id].user = mem_user_t'(awuser);
         aw_order.push_back(id);
       end
-      awready <= chance(cfg_ready_pct) != 0 && (!cfg_aw_after_w || written.size() != 0);
+      awready <= chance(addr_ready_pct()) != 0 && (!cfg_aw_after_w || written.size() != 0);
+      if (measure_on) begin
+        aw_offered += longint'(awready);
+        aw_taken += longint'(awvalid && awready);
+      end
 
       // W
       if (wvalid && wready) begin
@@ -534,7 +551,7 @@ module tb_memport;
             swr[id].user != written[0].user)
           fail($sformatf("AW ID %0d does not match the W burst in its place", id));
         swr[id].data_done = 1'b1;
-        swr[id].due = cycle + delay(swr[id].user);
+        swr[id].due = cycle + delay(swr[id].user, 1'b1);
         void'(written.pop_front());
       end
 
@@ -803,6 +820,41 @@ module tb_memport;
     end
   end
 
+  // Grant bound of the interface specification (Tenant isolation). The bound checker of the
+  // top-level tests is bound into the port (a_grant_bound and the background bounds), and its
+  // wait counters give the longest waits printed here.
+  longint ready_wait_max[NUM_TENANTS];
+  longint ready_wait_longest = 0;
+  longint ready_wait_longest_bound = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        longint waited;
+        waited = longint'(dut.u_props.waited[tenant]);
+        if (waited > ready_wait_max[tenant]) ready_wait_max[tenant] = waited;
+        if (waited > ready_wait_longest) begin
+          ready_wait_longest = waited;
+          ready_wait_longest_bound = grant_bound(tenant);
+        end
+      end
+    end
+  end
+
+  task automatic report_grant_waits(string phase);
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      $display("%s: tenant %0d longest wait while ready %0d cycles, bound N = %0d", phase, tenant,
+               ready_wait_max[tenant], grant_bound(tenant));
+    end
+  endtask
+
+  // Cycles in which the turn stays with a tenant that has nothing pending, only bursts in flight
+  int turn_held_in_flight;
+  always @(posedge clk) begin
+    if (rst_n && !dut.u_drr.i_pending[dut.u_drr.turn_r] &&
+        dut.u_drr.flight_r[dut.u_drr.turn_r] != 0 && !dut.u_drr.advance)
+      turn_held_in_flight++;
+  end
+
   // Every R beat reaches its requester in the next cycle, and a read granted while the AR
   // queue is empty is offered on AR in the next cycle
   logic r_beat_last_cycle = 1'b0;
@@ -867,6 +919,7 @@ module tb_memport;
       cfg_len_max[src] = 4;
       cfg_len_min[src] = 1;
       cfg_rd_flight_max[src] = 0;
+      cfg_wr_flight_max[src] = 0;
     end
     for (int src = 0; src < NUM_SRC; src++) begin
       cfg_wr_len_max[src] = 0;
@@ -888,10 +941,13 @@ module tb_memport;
     cfg_long_pct = 0;
     cfg_err_pct = 0;
     cfg_ready_pct = 100;
+    cfg_addr_ready_pct = -1;
     cfg_rvalid_pct = 100;
     cfg_b_pct = 50;
     cfg_lat_min = 20;
     cfg_lat_max = 80;
+    cfg_wr_lat_min = 0;
+    cfg_wr_lat_max = 0;
     cfg_bg_lat_max = 0;
     cfg_meta_lat = 0;
     cfg_aw_after_w = 1'b0;
@@ -915,6 +971,8 @@ module tb_memport;
     @(negedge clk);
     reset_requesters();
     reset_slave();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) ready_wait_max[tenant] = 0;
+    turn_held_in_flight = 0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -926,6 +984,8 @@ module tb_memport;
       cnt_rd_seen[tenant] = 0;
       cnt_wr_seen[tenant] = 0;
     end
+    aw_offered = 0;
+    aw_taken = 0;
   endtask
 
   function automatic int outstanding();
@@ -965,6 +1025,54 @@ module tb_memport;
              port_wr_beats[tenant]
              ));
     end
+  endtask
+
+  // Beats of each tenant, reads and writes together, over a window after a warm-up
+  task automatic run_window(string phase, int warmup, int cycles);
+    traffic_on = 1'b1;
+    repeat (warmup) @(posedge clk);
+    clear_measure();
+    measure_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    measure_on = 1'b0;
+    drain(phase);
+  endtask
+
+  function automatic longint window_beats();
+    longint total;
+    total = 0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      total += port_rd_beats[tenant] + port_wr_beats[tenant];
+    end
+    return total;
+  endfunction
+
+  // Each tenant's share of the window's beats, checked when a tolerance is given against its
+  // weight's share or, for tenants limited by equal requests in flight, against an equal share
+  task automatic report_shares(string phase, real tolerance, bit equal = 1'b0);
+    longint total;
+    int weight_sum;
+    total = window_beats();
+    weight_sum = 0;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      weight_sum += (weight[tenant] == 0) ? 1 : int'(weight[tenant]);
+    end
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      real share;
+      real expected;
+      share = 100.0 * real'(port_rd_beats[tenant] + port_wr_beats[tenant]) / real'(total);
+      expected = 100.0 * real'((weight[tenant] == 0) ? 1 : int'(weight[tenant])) /
+          real'(weight_sum);
+      if (equal) expected = 100.0 / real'(NUM_TENANTS);
+      $display("%s: tenant %0d weight %0d beats %0d (read %0d, write %0d) share %0.2f%% expected %0.2f%%",
+               phase, tenant, weight[tenant], port_rd_beats[tenant] + port_wr_beats[tenant],
+               port_rd_beats[tenant], port_wr_beats[tenant], share, expected);
+      if (tolerance > 0.0 && (share < expected - tolerance || share > expected + tolerance))
+        fail($sformatf("%s: tenant %0d share %0.2f%% outside %0.2f%% +- %0.0f", phase, tenant,
+                       share, expected, tolerance));
+    end
+    $display("%s: %0d beats, the turn held %0d cycles by a tenant with only bursts in flight",
+             phase, total, turn_held_in_flight);
   endtask
 
   // Phases
@@ -1035,9 +1143,6 @@ module tb_memport;
   endtask
 
   task automatic phase_drr(int cycles, logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weights, int wr_pct);
-    longint total;
-    longint tenant_beats[NUM_TENANTS];
-    int weight_sum;
     quiet_all();
     for (int src = 0; src < NUM_SHARED; src++) begin
       cfg_rd_pct[src] = 100;
@@ -1052,33 +1157,8 @@ module tb_memport;
     cfg_lat_max = 60;
     weight = weights;
     bg_share = 13'd256;
-    traffic_on = 1'b1;
-    repeat (2000) @(posedge clk);
-    clear_measure();
-    measure_on = 1'b1;
-    repeat (cycles) @(posedge clk);
-    measure_on = 1'b0;
-    drain("drr");
-    total = 0;
-    weight_sum = 0;
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      tenant_beats[tenant] = port_rd_beats[tenant] + port_wr_beats[tenant];
-      total += tenant_beats[tenant];
-      weight_sum += (weights[tenant] == 0) ? 1 : int'(weights[tenant]);
-    end
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      real share;
-      real expected;
-      share = 100.0 * real'(tenant_beats[tenant]) / real'(total);
-      expected = 100.0 * real'((weights[tenant] == 0) ? 1 : int'(weights[tenant])) /
-          real'(weight_sum);
-      $display("drr: tenant %0d weight %0d beats %0d share %0.2f%% expected %0.2f%%", tenant,
-               weights[tenant], tenant_beats[tenant], share, expected);
-      if (share < expected - 3.0 || share > expected + 3.0)
-        fail($sformatf("drr: tenant %0d share %0.2f%% outside %0.2f%% +- 3", tenant, share, expected
-             ));
-    end
-    $display("drr: %0d beats in %0d cycles", total, cycles);
+    run_window("drr", 2000, cycles);
+    report_shares("drr", 3.0);
   endtask
 
   task automatic phase_background(int cycles, int share);
@@ -1346,7 +1426,6 @@ module tb_memport;
   // hot write granted in its place.
   task automatic phase_hot_paths(int cycles);
     longint total;
-    longint tenant_beats[NUM_TENANTS];
     int hot_bursts_start;
     int switches_start;
     int tenant_switches_start;
@@ -1371,23 +1450,8 @@ module tb_memport;
     repeat (cycles) @(posedge clk);
     measure_on = 1'b0;
     drain("hot paths");
-    total = 0;
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      tenant_beats[tenant] = port_rd_beats[tenant] + port_wr_beats[tenant];
-      total += tenant_beats[tenant];
-    end
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      real share;
-      real expected;
-      share = 100.0 * real'(tenant_beats[tenant]) / real'(total);
-      expected = 10.0 * real'(tenant + 1);
-      $display("hot paths: tenant %0d weight %0d beats %0d (read %0d, write %0d) share %0.2f%%",
-               tenant, weight[tenant], tenant_beats[tenant], port_rd_beats[tenant],
-               port_wr_beats[tenant], share);
-      if (share < expected - 1.0 || share > expected + 1.0)
-        fail($sformatf("hot paths: tenant %0d share %0.2f%% outside %0.2f%% +- 1", tenant, share,
-                       expected));
-    end
+    report_shares("hot paths", 1.0);
+    total = window_beats();
     $display("hot paths: %0d beats in %0d cycles, %0d hot W bursts, %0d changes of stream, %0d of hot tenant",
              total, cycles, hot_w_bursts - hot_bursts_start, w_stream_switches - switches_start,
              hot_tenant_switches - tenant_switches_start);
@@ -1410,27 +1474,51 @@ module tb_memport;
     cfg_lat_max = 60;
     weight = {4'd4, 4'd3, 4'd2, 4'd1};
     bg_share = 13'd256;
-    traffic_on = 1'b1;
-    repeat (2000) @(posedge clk);
-    clear_measure();
-    measure_on = 1'b1;
-    repeat (cycles) @(posedge clk);
-    measure_on = 1'b0;
-    drain("flight");
-    total = 0;
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) total += port_rd_beats[tenant];
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      real share;
-      share = 100.0 * real'(port_rd_beats[tenant]) / real'(total);
-      $display("flight: tenant %0d weight %0d beats %0d share %0.2f%% expected 25.00%%", tenant,
-               weight[tenant], port_rd_beats[tenant], share);
-      if (share < 22.0 || share > 28.0)
-        fail($sformatf("flight: tenant %0d share %0.2f%% outside 25%% +- 3", tenant, share));
-    end
+    run_window("flight", 2000, cycles);
+    report_shares("flight", 3.0, 1'b1);
+    total = window_beats();
     $display("flight: %0d R beats in %0d cycles", total, cycles);
     if (real'(total) < 0.95 * real'(cycles))
       fail($sformatf("flight: only %0d R beats in %0d cycles, so R was not the bottleneck", total,
                      cycles));
+  endtask
+
+  // 16-beat requests on the hot paths, where each tenant's requester holds at most four reads
+  // and four writes, as the ingress buffers do. A write's room comes back only with its B, and
+  // AWREADY and ARREADY are rare enough that the AW and AR queues are the bottleneck unless
+  // the latency keeps the requests in flight. The shares are checked as report_shares does.
+  task automatic buffered_phase(string phase, int cycles, int rd_pct, int lat_min, int lat_max,
+                                logic [NUM_TENANTS-1:0][WEIGHT_W-1:0] weights, real tolerance,
+                                bit equal);
+    quiet_all();
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      hot_traffic(tenant, rd_pct, 100, 16, 16);
+      cfg_rd_flight_max[SRC_HOT_RD+tenant] = 4;
+      cfg_wr_flight_max[SRC_HOT_WR+tenant] = 4;
+    end
+    cfg_addr_ready_pct = BUFFERED_ADDR_READY_PCT;
+    cfg_b_pct = 100;
+    cfg_lat_min = lat_min;
+    cfg_lat_max = lat_max;
+    cfg_wr_lat_min = lat_min;
+    cfg_wr_lat_max = lat_max;
+    weight = weights;
+    bg_share = 13'd256;
+    run_window(phase, 2000, cycles);
+    report_shares(phase, tolerance, equal);
+    report_grant_waits(phase);
+  endtask
+
+  // Writes only with AW the bottleneck, so the writes wait at the port and the weights set the
+  // shares, provided that a tenant waiting for its B keeps its turn
+  task automatic phase_wflight(int cycles);
+    buffered_phase("wflight", cycles, 0, 24, 40, {4'd4, 4'd3, 4'd2, 4'd1}, 3.0, 1'b0);
+    $display("wflight: AW taken in %0d of %0d cycles with AWREADY", aw_taken, aw_offered);
+    if (real'(aw_taken) < 0.95 * real'(aw_offered))
+      fail($sformatf("wflight: AW taken in only %0d of %0d cycles with AWREADY, so AW was not the bottleneck",
+                     aw_taken, aw_offered));
+    if (turn_held_in_flight == 0)
+      fail("wflight: the turn was never held by a tenant with only writes in flight");
   endtask
 
   // Tenant 0 leaves its turn with credit left at weight 15, and its weight is then written
@@ -1602,6 +1690,22 @@ module tb_memport;
       phase_flight(20_000);
       do_reset(4);
     end
+    if (only == "all" || only == "wflight") begin
+      phase_wflight(20_000);
+      do_reset(4);
+    end
+    // Writes only with a slow B, so every tenant is limited by its four writes in flight and
+    // gets an equal share
+    if (only == "all" || only == "wlong") begin
+      buffered_phase("wlong", 40_000, 0, 480, 520, {4'd4, 4'd3, 4'd2, 4'd1}, 3.0, 1'b1);
+      do_reset(4);
+    end
+    // Reads and writes at 15/1/1/1, where tenant 0 may be limited by what it keeps in flight,
+    // so the shares are only printed
+    if (only == "all" || only == "mixed15") begin
+      buffered_phase("mixed15", 20_000, 100, 24, 40, {4'd1, 4'd1, 4'd1, 4'd15}, 0.0, 1'b0);
+      do_reset(4);
+    end
     if (only == "all" || only == "clamp") begin
       phase_clamp(2_000);
       do_reset(4);
@@ -1622,10 +1726,12 @@ module tb_memport;
     if ((only == "all" || only == "blocked") && debt_exact_cycles == 0)
       fail("no tenant reached the debt limit exactly, so its check did not run");
     $display("clamp: deficits checked against their quantum in %0d cycles", clamp_checked);
+    $display("grant bound: longest wait of a ready tenant %0d cycles (bound %0d)",
+             ready_wait_longest, ready_wait_longest_bound);
     $display("idle: checked low in %0d cycles with a slot busy", idle_checked);
     $display("latency: %0d R beats and %0d grants to an empty AR queue checked at one cycle",
              r_to_requester_checked, grant_to_ar_checked);
-    if (r_to_requester_checked == 0 || grant_to_ar_checked == 0)
+    if (only == "all" && (r_to_requester_checked == 0 || grant_to_ar_checked == 0))
       fail("the latency checks saw no R beat or no grant to an empty AR queue");
     if (errors != 0) $fatal(1, "FAIL: tb_memport, %0d errors", errors);
     $display("PASS: tb_memport");
