@@ -13,6 +13,7 @@ allocator fence (findings 31 to 38), the allocator's closing write of the saved 
 that lets a busy tenant keep its turn was reviewed after its RTL was written (findings 55 to 60).
 The hot unit's request slots and write sequencer, changed so that the weights give their shares
 with writes and short reads, were reviewed before their RTL was written (findings 61 to 70).
+The memory port's rule that keeps a write in flight until its B added findings 71 to 74.
 Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
@@ -562,3 +563,50 @@ test does not exist yet says so.
      - L
      - A rewrite job takes no slot of the hot unit, and the hot codec document says so.
      - None (documents)
+   * - 71
+     - This review of the change that keeps a write in flight until its B ran after the change's
+       RTL was written. The grant proof had been run while a write left the flight count at its
+       last W beat. The count is now released by the B, which the DRAM can hold back for ever,
+       and a harness that tied the B to the W channel or bounded its delay would prove nothing
+       about a stalled B.
+     - M
+     - None in the RTL. The harness drives the end of every burst from a free input with no
+       assumption, so a B can come in any cycle or never, and the lemma on cycles without a grant
+       holds whatever keeps the turn tenant busy. The proof and its cover run were run again, and
+       the formal document says so. No separate lemma for a tenant waiting for its B was added.
+     - ``grant`` and ``grant-cover`` (``python3 formal/run.py --only grant grant-cover``): proved
+       by k-induction at depth 6, every cover reached, F4 and F6 caught
+   * - 72
+     - The block is reset while four writes of tenant 0 wait for their B and the DRAM controller
+       is not. The late B takes the tenant's flight count from 0 to all ones, so the tenant stays
+       busy until the next reset. The count must also now reach all 96 read and write slots.
+     - L
+     - None in the logic. The DRAM controller must be reset with the block (interface
+       specification, Reset), so no B crosses a reset, and the memory port document says so where
+       the rule is described. The count is 7 bits wide, and ``a_flight_within_slots`` checks that
+       it never exceeds 96.
+     - ``a_flight_within_slots`` and ``a_flight_counted`` in every phase of ``tb_memport``
+       (``make test-memport``). No test resets the block without its DRAM controller, which the
+       specification rules out.
+   * - 73
+     - At weights 1/1/1/1 tenant 0 holds the turn with four writes whose B is held for 5,000
+       cycles and nothing pending, while tenant 1 sends a 16-line read every 100 cycles. Tenant 1
+       borrows every read and reaches -512 after 32 reads before the turn moves, and later gets
+       about 512 beats fewer than the others when the port is the bottleneck.
+     - L
+     - None. The debt is bounded by D + 4L = 575 beats, and reads in flight already allowed it.
+       The interface specification (Shares) and the memory port document state it, with this
+       example.
+     - None (documents). No phase holds a B back that long.
+   * - 74
+     - The weighted shares with writes rested on one run at a DRAM latency of 24 to 40 cycles. A
+       tenant whose gap from its last grant to its next request outlasts the borrowers' room
+       loses the turn as before, and at 15/1/1/1 the weight-15 tenant, with at most 128 beats in
+       flight against a quantum of 960, is limited by its own requests in flight.
+     - L
+     - The testbench gained writes-only, long write latency and 15/1/1/1 mixed phases. The memory
+       port document gives the reason for counting a write to its B, states in the grant bound
+       that a tenant waiting for its B keeps the turn only until a ready tenant cannot borrow, and
+       gives the shares of the new phases.
+     - ``wflight``, ``wlong`` and ``mixed15`` in ``tb_memport`` (``make test-memport``).
+       ``wflight`` fails on a copy of the RTL that counts a write only to its last W beat.

@@ -356,6 +356,10 @@ round robin (``imc_memport_drr``) with the background turn and the served set, w
 claim (whether one is held, and by which of the eighteen paths) are free inputs every cycle. That
 covers every behaviour of the slot pools, the queues and the limiter, so the proof holds at every
 background share and every sequence of claims, which enter the property only through readiness.
+The ends of bursts in flight (``i_rd_done`` and ``i_wr_done`` with their tenants) are free inputs
+too, with no assumption at all, so a read's last beat or a write's B can come in any cycle or
+never, even for a tenant with nothing in flight. The proof therefore holds with a write counted in
+flight until its B, whatever the DRAM's write latency, and also if a count is released twice.
 The requests of all eighteen paths are free, of any class and length, and those of the three
 shared paths also of any tenant and background flag. A per-tenant path carries foreground
 requests of its own tenant only, and a request that is not granted stays unchanged in the next
@@ -467,13 +471,12 @@ Assumptions:
   background flag and length. The claim names one of the eighteen paths.
 * A request on a per-tenant path carries that path's tenant and no background flag.
 
-With the eleven read and seven write paths and the two-level choice, ``python3 formal/run.py
---only grant grant-cover`` proved ``small_any`` by k-induction in 199 s (step 5), reached every
-cover of ``small_cover`` in 99 s, and F4 and F6 gave their counterexamples in the base case after
-79 s (step 4) and 121 s (step 5), with two runs at a time on a loaded machine (317 s of wall clock
-in all). The rest of ``make formal`` and the other tasks of the
-table above were not run again after the turn was added. F6 saturates the streak one short of
-K - 1, so the turn never comes, and breaks the lemma on foreground cycles in cycle 5. A copy with
+With a write counted in flight until its B, ``python3 formal/run.py --jobs 2 --only grant
+grant-cover`` proved ``small_any`` by k-induction at depth 6 in 58 s (closed at step 5), reached
+every cover of ``small_cover`` in 39 s, and F4 and F6 gave their counterexamples in the base case
+after 26 s (step 4) and 36 s (step 5), with two runs at a time on a loaded machine. The rest of
+``make formal`` and the other tasks of the table above were not run again after the background
+turn was added. F6 saturates the streak one short of K - 1, so the turn never comes, and breaks the lemma on foreground cycles in cycle 5. A copy with
 ``bg_first`` tied low instead breaks the same lemma only in cycle 6, beyond the base case's depth
 of 6, and its failed induction ended without a counterexample trace, so that form is not used.
 At a depth of 8 the proof ran out of its 600 s.
@@ -514,7 +517,9 @@ every instance of its unit. ``dv/tb/files.f`` reads it, so every build of ``make
 ``make test-top-verilator`` and ``make coverage`` runs all three in every top-level test, with
 assertions on (Verilator gets ``--assert``, and the simulator checks assertions unless told not
 to). The checkers work at the shipped sizes and use implications and local state, which both
-simulators take. Unit testbenches do not read ``props.f``.
+simulators take. Unit testbenches do not read ``props.f``, but ``tb_memport`` reads
+``imc_memport_props.sv`` alone, so the memory port checker also runs in every phase of
+``make test-memport``.
 
 =============================== =========== ===============================================
 File                            Bound into  Assertions

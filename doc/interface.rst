@@ -820,7 +820,16 @@ proportion to their weights (WEIGHT, where 0 counts as 1) while the tenants keep
 at the port. Tenants that are limited by their own requests in flight rather than by the port get
 shares in proportion to what they keep in flight, not to their weights. For example, with weights
 1, 2, 3 and 4, reads only, four 16-line reads in flight per tenant and the DRAM's read data
-channel as the bottleneck, each tenant gets about 25 % of the beats. Two stages of the hot unit
+channel as the bottleneck, each tenant gets about 25 % of the beats. The same holds for writes,
+because a write stays in flight until its B and the ingress frees its buffer lines only then. With
+four 16-line writes per tenant and a write latency of about 500 cycles, each tenant again gets
+about 25 %. While the round robin's turn stays with a tenant that has nothing but requests in
+flight (``memport.rst``, Tenant arbitration), another tenant can be served by borrowing and can
+leave that hold with up to D + 4L = 575 beats of debt, which it repays out of its next turns.
+For example, at weights 1, 1, 1, 1, tenant 1 sends one 16-line read every 100 cycles while tenant
+0 holds the turn with four writes whose B is delayed for 5,000 cycles. Tenant 1 is served at once
+but reaches the debt limit after 32 reads, and once the port is the bottleneck again it gets
+about 512 beats fewer than the others. Two stages of the hot unit
 bound what the tenants can offer the port. Its request slots keep one-line reads at their weights
 only up to about 24 / (R + 8) beats per cycle (``memport.rst``, Tenant arbitration). Its write
 sequencer moves one line per cycle, and with 16 B or 32 B slots a beat carries four or two lines,

@@ -137,7 +137,12 @@ buffer lines only when the write completes. Counted only to its last W beat, a t
 16-line writes had nothing in flight while its next writes were on their way, and at weights 1
 to 4 with half the requests writes (``weighted_mixed``) the turn moved on that way at the end of
 nearly every turn. The tenants then got 19.08, 24.76, 24.39 and 31.78 % of the beats, and get
-9.91, 20.13, 30.28 and 39.68 % with the B (``make measure-weights``).
+9.91, 20.13, 30.28 and 39.68 % with the B (``make measure-weights``). The wflight phase of
+``tb_memport`` shows the same with writes alone (Verification). The write slot table keeps each
+write's tenant, and the B releases that tenant's count. Because the DRAM controller must be reset
+with the block (interface specification, Reset), no B of a write issued before a reset can arrive
+after it and release a count that the reset has already cleared. A count holds at most the 96
+read and write slots, which ``a_flight_within_slots`` checks.
 
 Per channel, the issue stage picks one request among the candidates of its requesters:
 
@@ -163,6 +168,15 @@ in flight. For example, when the turn tenant only has data reads waiting for a s
 another tenant's metadata read still goes out at once through its reserved slot. If the turn
 tenant has nothing ready and some tenant with a ready request cannot even borrow, the turn moves
 on, so the turn tenant cannot stall the others for long.
+
+A tenant that borrows while another tenant holds the turn without using the port can leave that
+hold with up to D + 4L = 575 beats of debt (D is ``DEBT_MAX``, L the longest burst of 16 beats),
+which it repays out of its next turns. For example, at weights 1, 1, 1, 1 tenant 0 holds the turn
+with 64 beats of credit, nothing pending and four writes whose B the DRAM holds back for 5,000
+cycles, while tenant 1 sends one 16-line read every 100 cycles. Tenant 1 is served at once, but
+it borrows every read and reaches the debt limit after 32 reads (about 3,200 cycles), and only
+then does the turn move on. If the port later becomes the bottleneck, tenant 1 gets about 512
+beats fewer than the others while it repays the debt. Reads in flight already allowed this.
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
@@ -322,6 +336,11 @@ Second, every cycle before that grant is one of two kinds:
   credit, is no longer busy, or has nothing ready while *t* is ready and cannot borrow. So each turn has
   at most two cycles without a grant, the one that moves the turn and the refill cycle that
   follows. The interval holds the turn in progress and at most four turns per round of *t*.
+
+The last reason for moving the turn does not depend on why the turn tenant is busy. A turn
+tenant whose only work is writes waiting for their B, which the DRAM can hold back for any time,
+keeps the turn only until a ready tenant cannot borrow, so N\ :sub:`t` holds at any write
+latency.
 
 Adding the two kinds and the grant itself gives
 
@@ -644,6 +663,17 @@ hot_paths     Only the hot paths of the four tenants saturate, with 16-beat read
 flight        Weights 1/2/3/4, reads only, every tenant's hot read path with at most four 16-beat
               reads in flight and the R channel as the bottleneck. Each tenant's share must be
               within 3 points of 25 %, and R must carry at least 0.95 beats per cycle.
+wflight       Weights 1/2/3/4, writes only, 16 beats each on the four hot write paths. Each
+              tenant's requester holds at most four writes and gets a write's room back only with
+              its B, as the ingress does. AWREADY is high in 4 % of cycles, so AW is the
+              bottleneck, and the write latency is 24 to 40 cycles. Each share must be within
+              3 points of 10/20/30/40 %, and AW must be taken in at least 95 % of the cycles
+              with AWREADY high.
+wlong         As wflight with a write latency of 480 to 520 cycles, so every tenant is limited by
+              its four writes in flight. Each share must be within 3 points of 25 %.
+mixed15       Weights 15/1/1/1, 16-beat reads and writes on the hot paths, at most four of each
+              in flight per tenant, ARREADY and AWREADY high in 4 % of cycles, latency 24 to 40.
+              The shares are printed, not checked.
 clamp         Weights 15/1/1/1. Tenant 0 is stopped in its turn with more than 128 beats of
               credit, and once it has lost the turn its weight is written to 1. Its deficit must
               be at most 64 two cycles after the write.
@@ -655,7 +685,12 @@ while the AR queue is empty must be offered on AR in the next cycle, and no back
 may be granted while a foreground request of its tenant is a candidate on the same channel, except
 while ``bg_first`` of the tenant is set (the random phase must meet that case at least once, and
 on the RTL before the rank change it failed 55 times). No deficit may exceed the quantum of the
-weight of the cycle before. Every background request must be granted
+weight of the cycle before. The bound checker of the top-level tests (``imc_memport_props``,
+``formal.rst``, Grant bound check) is bound into the port, so in every phase no tenant may have a
+request ready for N\ :sub:`t` cycles in a row without a grant (``a_grant_bound``), at the weights
+of the cycle. This is the check of the wlong and mixed15 phases that no tenant is starved. The
+clamp phase writes a weight under traffic, for which the specification states no bound, and the
+checker passes there too. Every background request must be granted
 within G\ :sub:`t` of the interface specification, computed from the phase's weights with R and
 W taken as the slave's longest latency plus 200 cycles, and no tenant may have more than K
 foreground grant cycles while one of its background requests stays ready.
@@ -677,9 +712,17 @@ low, the turn phase failed on five foreground grant cycles of tenant 0 while its
 ready. The clamp phase was run against a copy that caps the deficit only at the refill. Tenant 0
 kept 942 beats of credit after its weight was written to 1, and the phase failed.
 
+The wflight phase was run against a copy of the RTL that counts a write in flight only until its
+last W beat. On seeds 1 to 3 in the simulator the tenants got 14.79/25.15/29.58/30.48 %,
+14.16/24.18/29.58/32.08 % and 12.99/23.49/31.63/31.88 %, and the phase failed every time. The
+other phases, wlong and mixed15 included, passed on that copy. With the grant proof's
+deliberate test bug F4 (the turn stays with a blocked tenant) applied to a copy and five phases
+run alone (seed 1), ``a_grant_bound`` failed in the blocked phase, flight and wlong failed on
+their shares, and wflight and mixed15 passed.
+
 Results of ``make test-memport`` (seed 1, simulator), with the per-tenant hot paths, the turn
-kept while a tenant is busy and the deficit cap in every cycle. In the drr phase tenants 0 to 2
-use the three shared paths and tenant 3 its hot paths.
+kept while a tenant is busy, a write counted in flight until its B and the deficit cap in every
+cycle. In the drr phase tenants 0 to 2 use the three shared paths and tenant 3 its hot paths.
 
 =============================== ========== ========== ========== ==========
 Case                            Tenant 0   Tenant 1   Tenant 2   Tenant 3
@@ -689,12 +732,17 @@ Weights 2/0/5/1, reads+writes   22.33 %    11.18 %    55.37 %    11.11 %
 Weights 3/3/3/3, reads+writes   25.13 %    24.99 %    24.93 %    24.95 %
 Weights 1/2/3/4, hot paths      9.96 %     19.94 %    30.15 %    39.95 %
 Weights 1/2/3/4, in flight      24.70 %    25.22 %    25.06 %    25.02 %
+Weights 1/2/3/4, wflight        10.15 %    20.17 %    30.44 %    39.24 %
+Weights 1/2/3/4, wlong          24.27 %    25.33 %    25.33 %    25.07 %
+Weights 15/1/1/1, mixed15       67.60 %    10.74 %    10.79 %    10.87 %
 =============================== ========== ========== ========== ==========
 
-Each case ran 20,000 cycles after 2,000 cycles of warm-up. The port carried 20,000 beats in the
-two read-only cases, 39,998 at weights 2/0/5/1 and 40,000 (both channels full) in the others.
-The last row is the in-flight-limited case of `Tenant arbitration`_, where the shares follow
-the four bursts that each tenant keeps in flight and not the weights. In the hot_paths case
+Each case ran 20,000 cycles after 2,000 cycles of warm-up, except wlong, which ran 40,000. The
+port carried 20,000 beats in the two read-only cases, 39,998 at weights 2/0/5/1, 40,000 (both
+channels full) in the other reads and writes cases, 12,614 in wflight, 18,192 in wlong and 27,120
+in mixed15. The in-flight row is the in-flight-limited case of `Tenant arbitration`_, where the
+shares follow the four bursts that each tenant keeps in flight and not the weights, and wlong is
+the same case with writes. In the hot_paths case
 1,157 hot write bursts crossed W, the stream changed 1,120 times and the hot tenant 257 times. In
 the background phase the busiest 4,096-cycle window carried exactly the share (128 of 128, and 16
 of 16), and background traffic used 1,118 beats in 40,000 cycles at a share of 128. In the
@@ -702,10 +750,20 @@ reserve phase 433 metadata reads were issued while all 44 shared slots were busy
 read waited more than 53 cycles. In the blocked phase tenants 1 to 3 carried 3,415, 6,494 and
 10,039 beats in 20,000 cycles, and the blocked tenant 52. In the bg_rate phase 2,000 background
 reads and 2,000 background writes were admitted in 2,000 cycles. In the clamp phase tenant 0 left
-its turn with 923 beats of credit, and its deficit read 64 after the weight write. Across all
-phases the turn moved past a tenant with nothing ready 2,317 times, 15,663 read grants were
-borrowed, and the deficits were checked against their quanta in 440,719 cycles. The latency
-checks covered 379,163 R beats and 67,512 grants to an empty AR queue.
+its turn with 938 beats of credit, and its deficit read 64 after the weight write. Across all
+phases the turn moved past a tenant with nothing ready 2,534 times, 16,049 read grants were
+borrowed, and the deficits were checked against their quanta in 527,581 cycles. The latency
+checks covered 394,148 R beats and 67,518 grants to an empty AR queue. The longest wait of a
+tenant with a request ready was 60 cycles, at a bound of 3,720.
+
+In wflight AW was taken in all 788 cycles with AWREADY high. In mixed15 tenant 0 keeps at most
+four reads and four writes (128 beats) in flight against its quantum of 960 beats, so it is
+limited by its own requests in flight and gets 67.60 % instead of the 83.33 % of its weight,
+which the interface specification (Shares) allows. Over seeds 1 to 3 in both simulators wflight
+stayed within 0.8 points of its weights' shares, wlong within 1.2 points of 25 %, and tenant 0
+of mixed15 got 67.60 to 70.12 %. In these three phases no tenant waited more than 7 cycles with
+a request ready, because a request whose AR or AW queue is full is not ready, and the queues are
+full most of the time.
 
 The background waits, from a request's valid to its grant:
 
@@ -720,7 +778,7 @@ all_bg, 1/1/1/1 (all tenants)   22         9,168.5 to   17,663      134,771 (G)
 =============================== ========== ============ =========== ========================
 
 In the stream phase 6 of the 12 background grants were 16-beat migration reads, about one per 4,352
-cycles of drain at the share of 16. Across all phases 710 background requests were granted in their
+cycles of drain at the share of 16. Across all phases 702 background requests were granted in their
 tenant's turn, and no tenant had more than 4 foreground grant cycles while one of its background
 requests stayed ready. The longest waits are those of the smallest share, where each 16-beat burst
 waits for the window to drain.
@@ -761,6 +819,9 @@ Not covered yet
 * The testbench does not start from a random initial state.
 * The testbench counts how often the turn moves past a blocked tenant and how many grants were
   borrowed, and prints both. Only the blocked and flight phases check the outcome of those moves.
+* No phase holds a B back for thousands of cycles while another tenant borrows, so the debt of
+  up to D + 4L that a tenant can carry out of such a hold (`Tenant arbitration`_) is derived,
+  not measured.
 * No phase checks the order of the borrowers on each channel directly. ``a_two_level_equal``
   checks the rank built from each channel's pointer in every phase, but no phase has two
   tenants borrowing on one channel while a third borrows on the other in every cycle.

@@ -155,7 +155,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
 | Top-level test `weighted_mixed` fails: with half the requests writes, WEIGHT has no effect on the shares | At weights 1, 2, 3 and 4 the tenants get 24.39, 26.15, 24.87 and 24.59 % of the beats against 10, 20, 30 and 40 % +/- 3, because the hot unit's one write sequencer serves one request at a time, so each tenant's write path is valid only about half of the cycles and the turn tenant often has no write ready when AWREADY comes. Reads alone give the weighted shares (`weighted_reads`). Two attempts, a write gather per tenant and the turn kept while a tenant's bursts are in flight, left the figure (`make measure-weights`) |
-| Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4 (memport.rst, Tenant arbitration; phase `flight` of `tb_memport`; design-review finding 55) |
+| Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4, and 24.27, 25.33, 25.33 and 25.07 % with four 16-line writes each at a write latency of about 500 cycles; at weights 15, 1, 1, 1 with four reads and four writes in flight per tenant, tenant 0 gets 67.60 % against the 83.33 % of its weight (memport.rst, Tenant arbitration and Verification; phases `flight`, `wlong` and `mixed15` of `tb_memport`, `make test-memport`; design-review findings 55 and 74) |
 | The hot unit's unit test `reserve` misses its own bound | On this tree the simulator's seed 4 saw 205 cycles against 200, and the other seven runs of `make test-hot` stayed at 190 or below. The bound counts the R data of the reads in flight when the read starts, but the testbench's memory returns a beat of any due burst at random, so it has no finite worst case; a memory model that returns bursts in grant order is needed before the bound can be derived |
 | The hot unit's request slots are taken in arrival order across tenants | Not binding for the measured shares; a load that fills them with one tenant's requests could hold others back ahead of the per-tenant paths (found by reasoning, no test) |
 | A write gather of a request that overflows is not closed at once | That request's last response can come up to 256 cycles late (doc/hot_codec.rst, Known limits) |
