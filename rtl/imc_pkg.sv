@@ -311,8 +311,10 @@ package imc_pkg;
     logic [TENANT_W-1:0] tenant;
   } mem_user_t;
 
-  // Allocator
+  // Allocator. A close request allocates nothing: it closes the control block if the image
+  // flag is set and is answered like an allocation, without a chunk.
   typedef struct packed {
+    logic close;
     logic [JOB_W-1:0] job;
     logic [TENANT_W-1:0] tenant;
     chunk_class_e cclass;

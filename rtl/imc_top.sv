@@ -149,6 +149,7 @@ module imc_top
   logic                                  xlat_meta_err;
   logic                                  alloc_meta_err;
   logic                                  alloc_fenced;
+  logic                                  alloc_image_flag;
   logic                                  mig_err;
   logic [DRAM_ADDR_W:0]                  free_bytes;
   logic [NUM_TENANTS-1:0][USAGE_W-1:0]   usage;
@@ -529,6 +530,7 @@ module imc_top
     .o_alloc          (alloc_req),
     .i_alloc_rsp_valid(alloc_rsp_valid),
     .i_alloc_rsp      (alloc_rsp),
+    .i_image_flag     (alloc_image_flag),
     .o_free_valid     (free_valid),
     .i_free_ready     (free_ready),
     .o_free           (free_req),
@@ -617,6 +619,7 @@ module imc_top
     .o_idle             (alloc_idle),
     .o_meta_err         (alloc_meta_err),
     .o_fenced           (alloc_fenced),
+    .o_image_flag       (alloc_image_flag),
     .o_free_bytes       (free_bytes),
     .o_usage            (usage),
     .o_chunk_bytes      (chunk_bytes),

@@ -64,6 +64,7 @@ module imc_alloc
     output logic                                o_idle,
     output logic                                o_meta_err,
     output logic                                o_fenced,
+    output logic                                o_image_flag,         // the control block may be valid
     output logic [  DRAM_ADDR_W:0]              o_free_bytes,
     output logic [NUM_TENANTS-1:0][USAGE_W-1:0] o_usage,              // whole frames charged
     output logic [NUM_TENANTS-1:0][USAGE_W-1:0] o_chunk_bytes,
@@ -209,6 +210,7 @@ module imc_alloc
       .o_idle             (ctrl_idle),
       .o_meta_err         (o_meta_err),
       .o_fenced           (o_fenced),
+      .o_image_flag       (o_image_flag),
       .o_free_bytes       (o_free_bytes),
       .o_free_frame_bytes (free_frame_bytes)
   );

@@ -7,7 +7,8 @@
 // answers only once no write into the chunk or record is in flight. An error B fences the unit
 // until init: allocations are refused, frees push unmerged without reading, and a flush leaves the
 // control block without its magic word. While the control block may hold a valid image, the first
-// allocation, free or init writes its magic word to 0 and waits for that B before it starts.
+// allocation, free or init writes its magic word to 0 and waits for that B before it starts. A job's
+// close request makes only that write, and is answered at once when there is nothing to close.
 module imc_alloc_ctrl
   import imc_pkg::*;
 #(
@@ -99,6 +100,7 @@ module imc_alloc_ctrl
     output logic                 o_idle,
     output logic                 o_meta_err,
     output logic                 o_fenced,
+    output logic                 o_image_flag,
     output logic [DRAM_ADDR_W:0] o_free_bytes,
     output logic [DRAM_ADDR_W:0] o_free_frame_bytes
 );
@@ -116,7 +118,8 @@ module imc_alloc_ctrl
     OP_FREE,
     OP_FLUSH,
     OP_RESTORE,
-    OP_INIT
+    OP_INIT,
+    OP_CLOSE
   } op_e;
 
   typedef enum logic [5:0] {
@@ -272,6 +275,7 @@ module imc_alloc_ctrl
   assign o_idle = running_r && (state_r == S_IDLE) && !command_pending && i_table_empty &&
       !(o_usage_update || o_usage_clear || o_list_clear);
   assign o_fenced = fenced_r;
+  assign o_image_flag = image_valid_r;
   assign read_failed = i_cmd_err || i_cmd_refused;
 
   // Source of an allocation
@@ -448,6 +452,20 @@ module imc_alloc_ctrl
             ptr_r      <= i_free.ptr;
             push_ptr_r <= i_free.ptr;
             state_r    <= image_valid_r ? S_CLOSE : S_FREE;
+          end else if (i_alloc_valid && i_alloc.close) begin
+            op_r     <= OP_CLOSE;
+            job_r    <= i_alloc.job;
+            tenant_r <= i_alloc.tenant;
+            if (image_valid_r && !fenced_r) begin
+              state_r <= S_CLOSE;
+            end else begin
+              // Closed already, or a fence kept the image, which no write may close now
+              o_alloc_rsp_valid <= 1'b1;
+              o_alloc_rsp.job   <= i_alloc.job;
+              o_alloc_rsp.ok    <= !image_valid_r;
+              o_alloc_rsp.err   <= image_valid_r;
+              o_alloc_rsp.ptr   <= '0;
+            end
           end else if (i_alloc_valid) begin
             op_r     <= OP_ALLOC;
             job_r    <= i_alloc.job;
@@ -975,6 +993,14 @@ module imc_alloc_ctrl
                 o_init_done   <= 1'b1;
                 state_r       <= S_IDLE;
               end
+              OP_CLOSE: begin
+                o_alloc_rsp_valid <= 1'b1;
+                o_alloc_rsp.job   <= job_r;
+                o_alloc_rsp.ok    <= !fenced_r;
+                o_alloc_rsp.err   <= fenced_r;
+                o_alloc_rsp.ptr   <= '0;
+                state_r           <= S_IDLE;
+              end
               OP_FREE: state_r <= S_FREE;
               default: state_r <= S_PLAN;
             endcase
@@ -1031,6 +1057,12 @@ module imc_alloc_ctrl
   a_closed_before_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     image_valid_r && !fenced_r |-> !(o_list_push || o_list_pop || o_list_unlink || o_usage_update));
+  a_close_changes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    op_r == OP_CLOSE |-> !(o_list_push || o_list_pop || o_list_unlink || o_usage_update));
+  a_close_err_fenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_rsp_valid && op_r == OP_CLOSE && o_alloc_rsp.err |-> image_valid_r && fenced_r);
   a_close_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == S_CLOSE && image_valid_r && !fenced_r |-> i_table_empty);

@@ -3,7 +3,8 @@
 // answers its parked reads, merges its parked writes, picks the hot layout, and reserves,
 // allocates, writes and commits it. A demotion loads a HOT page, compresses its four blocks and
 // commits them as a COLD page if they are smaller and nothing waits on the page. Old chunks are
-// freed only after the commit, and a failure gives back everything the job took.
+// freed only after the commit, and a failure gives back everything the job took. A job that frees
+// old chunks without having allocated any first asks the allocator to close the control block.
 module imc_migrate_job
   import imc_pkg::*;
   import imc_migrate_pkg::*;
@@ -68,6 +69,7 @@ module imc_migrate_job
     /* verilator lint_off UNUSEDSIGNAL */
     input  alloc_rsp_t i_alloc_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       i_image_flag,
     output logic       o_free_valid,
     input  logic       i_free_ready,
     output free_req_t  o_free,
@@ -169,6 +171,8 @@ module imc_migrate_job
     J_ALLOC,
     J_ALLOC_WAIT,
     J_WRITE,
+    J_CLOSE,
+    J_CLOSE_WAIT,
     J_COMMIT,
     J_COMMIT_WAIT,
     J_FREE_OLD,
@@ -309,15 +313,27 @@ module imc_migrate_job
 
   // A stored entry that cannot be loaded fails the job like an error response
   logic entry_malformed;
+  logic entry_chunks;
 
   always_comb begin
     entry_malformed = 1'b0;
+    entry_chunks    = (i_entry.entry.ptype == PAGE_HOT);
     if (i_entry.entry.ptype == PAGE_COLD) begin
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         entry_malformed |= !cold_len_valid(i_entry.entry.layout.cold.block[b].len);
+        entry_chunks    |= (i_entry.entry.layout.cold.block[b].len != '0);
       end
     end
   end
+
+  // A commit that frees old chunks without an allocation of the job's own must find the control
+  // block closed, or an eviction could write the entry back into a restorable image. The flag
+  // cannot rise while a job runs, because FLUSH and RESTORE wait for the jobs.
+  logic close_release;
+  logic close_unallocated;
+
+  assign close_release     = entry_chunks && i_image_flag;
+  assign close_unallocated = (old_mask_r != '0) && i_image_flag;
 
   // Sequence
   always_comb begin
@@ -358,7 +374,7 @@ module imc_migrate_job
             if (i_entry.entry.ptype == PAGE_ZERO || i_entry.entry.owner != tenant_r) begin
               state_nxt = J_RESV_END;
             end else begin
-              state_nxt = J_COMMIT;
+              state_nxt = close_release ? J_CLOSE : J_COMMIT;
             end
           end else begin
             state_nxt = J_LOAD;
@@ -413,7 +429,7 @@ module imc_migrate_job
             fail_nxt  = demote_r ? FAIL_ABANDON : FAIL_SPACE;
             state_nxt = J_FREE_NEW;
           end else if (need_new == '0) begin
-            state_nxt = J_COMMIT;
+            state_nxt = close_unallocated ? J_CLOSE : J_COMMIT;
           end else begin
             state_nxt = J_ALLOC;
           end
@@ -449,6 +465,21 @@ module imc_migrate_job
             state_nxt = J_FREE_NEW;
           end else begin
             state_nxt = J_COMMIT;
+          end
+        end
+      end
+      J_CLOSE: begin
+        if (i_alloc_ready) begin
+          state_nxt = J_CLOSE_WAIT;
+        end
+      end
+      J_CLOSE_WAIT: begin
+        if (i_alloc_rsp_valid) begin
+          if (i_alloc_rsp.ok) begin
+            state_nxt = J_COMMIT;
+          end else begin
+            fail_nxt  = FAIL_MEMORY;
+            state_nxt = J_FREE_NEW;
           end
         end
       end
@@ -674,7 +705,8 @@ module imc_migrate_job
   assign o_resv.alloc_bytes = new_bytes;
   assign o_resv_end_valid  = (state_r == J_RESV_END) && have_resv_r;
 
-  assign o_alloc_valid     = (state_r == J_ALLOC);
+  assign o_alloc_valid     = (state_r == J_ALLOC) || (state_r == J_CLOSE);
+  assign o_alloc.close     = (state_r == J_CLOSE);
   assign o_alloc.job       = JOB_W'(JOB);
   assign o_alloc.tenant    = tenant_r;
   assign o_alloc.cclass    = demote_r ? block_class(cold_len[alloc_next]) : layout.cclass;
@@ -1212,7 +1244,10 @@ module imc_migrate_job
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_entry_valid |-> state_r == J_ENTRY);
   a_alloc_rsp_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_rsp_valid |-> state_r == J_ALLOC_WAIT);
+    i_alloc_rsp_valid |-> state_r == J_ALLOC_WAIT || state_r == J_CLOSE_WAIT);
+  a_close_unallocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid && o_alloc.close |-> have_new_r == '0 && !committed_r);
   a_resv_rsp_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resv_rsp_valid |-> state_r == J_RESV_WAIT);
