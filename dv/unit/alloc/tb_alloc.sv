@@ -1888,6 +1888,206 @@ module tb_alloc;
     do_init();
   endtask
 
+  // A close request on the allocation channel, and the cycle in which it was taken
+  task automatic raw_close(input int job, input int tenant, output alloc_rsp_t rsp,
+                           output longint taken, output int reads_taken, output int writes_taken);
+    @(negedge clk);
+    alloc_valid      = 1'b1;
+    alloc_req        = '0;
+    alloc_req.close  = 1'b1;
+    alloc_req.job    = JOB_W'(job);
+    alloc_req.tenant = TENANT_W'(tenant);
+    alloc_req.cclass = chunk_class_e'($urandom_range(6));
+    @(posedge clk);
+    while (!alloc_ready) @(posedge clk);
+    taken        = cycle;
+    reads_taken  = u_dram.reads_seen;
+    writes_taken = u_dram.writes_seen;
+    #0.1;
+    alloc_valid     = 1'b0;
+    alloc_req.close = 1'b0;
+    while (rsp_queue.size() == 0) @(negedge clk);
+    rsp = rsp_queue.pop_front();
+  endtask
+
+  // One close request: its answer and job, how long it took, and the DRAM accesses made from
+  // the cycle it was taken, when every write of an earlier operation has been issued
+  task automatic check_close(input int job, input int tenant, input bit expected_ok,
+                             input int min_cycles, input int max_cycles, input int writes,
+                             input string where);
+    alloc_rsp_t rsp;
+    longint taken;
+    int reads_before;
+    int writes_before;
+    raw_close(job, tenant, rsp, taken, reads_before, writes_before);
+    if (rsp.job != JOB_W'(job)) fail($sformatf("%s: answer for job %0d", where, rsp.job));
+    if (rsp.ok != expected_ok || rsp.err != !expected_ok) begin
+      fail($sformatf("%s: answered ok=%0d err=%0d, expected ok=%0d", where, rsp.ok, rsp.err,
+                     expected_ok));
+    end
+    if (cycle - taken < min_cycles || cycle - taken > max_cycles) begin
+      fail($sformatf("%s: answered %0d cycles after it was taken, expected %0d to %0d", where,
+                     cycle - taken, min_cycles, max_cycles));
+    end
+    wait_idle();
+    if (u_dram.reads_seen != reads_before) fail($sformatf("%s: DRAM read", where));
+    if (u_dram.writes_seen != writes_before + writes) begin
+      fail($sformatf("%s: %0d writes, expected %0d", where, u_dram.writes_seen - writes_before,
+                     writes));
+    end
+  endtask
+
+  // Close requests allocate nothing and change no list, count or charge. With the image flag
+  // set the request makes the closing write and is answered after its B: ok on OKAY, err on an
+  // error B, which fences. With the flag clear it is answered ok at once, and fenced with the
+  // flag set it is answered err at once, both without a DRAM access.
+  task automatic test_close_request();
+    bit ok;
+    bit failed;
+    logic [CHUNK_PTR_W-1:0] ptr;
+    alloc_rsp_t first;
+    alloc_rsp_t second;
+    longint first_taken;
+    longint second_taken;
+    int writes_before;
+    string where;
+
+    // Flag set after a flush: the close waits for its held B, and no figure moves
+    do_init();
+    random_ops(40, 40);
+    do_flush();
+    u_dram.extra_delay_next = 300;
+    check_close(1, 2, 1'b1, 300, 1000, 1, "close after a flush");
+    if (magic_now() != 0) fail("close after a flush: the control block is still valid");
+    if (!first_write_seen || first_write_addr != {CTRL_BASE, 12'd0} || first_write_tenant != 2) begin
+      fail($sformatf("close after a flush: first write to %h for tenant %0d", first_write_addr,
+                     first_write_tenant));
+    end
+    check_counters("close after a flush");
+    check_ownership("close after a flush");
+
+    // Flag clear: at once, also with writes of a free still outstanding
+    check_close(0, 1, 1'b1, 1, 4, 0, "close of a closed block");
+    do_free(owned.size() - 1);
+    check_close(1, 3, 1'b1, 1, 4, 0, "close behind a free");
+    random_ops(40, 40);
+    check_counters("operations after close requests");
+    do_flush();
+    check_image("after close requests");
+
+    // A second request while the closing write is in flight waits for it and finds the block
+    // closed, so one write serves both
+    u_dram.extra_delay_next = 300;
+    writes_before = u_dram.writes_seen;
+    @(negedge clk);
+    alloc_valid      = 1'b1;
+    alloc_req        = '0;
+    alloc_req.close  = 1'b1;
+    alloc_req.tenant = 1;
+    @(posedge clk);
+    while (!alloc_ready) @(posedge clk);
+    first_taken = cycle;
+    #0.1;
+    alloc_req.job    = 1;
+    alloc_req.tenant = 3;
+    @(posedge clk);
+    while (!alloc_ready) @(posedge clk);
+    second_taken = cycle;
+    #0.1;
+    alloc_valid     = 1'b0;
+    alloc_req.close = 1'b0;
+    while (rsp_queue.size() < 2) @(negedge clk);
+    first  = rsp_queue.pop_front();
+    second = rsp_queue.pop_front();
+    if (first.job != 0 || !first.ok || second.job != 1 || !second.ok || second.err) begin
+      fail($sformatf("two close requests: answers %p and %p", first, second));
+    end
+    if (second_taken - first_taken < 300) fail("two close requests: the second was taken early");
+    wait_idle();
+    if (u_dram.writes_seen != writes_before + 1) begin
+      fail($sformatf("two close requests: %0d writes", u_dram.writes_seen - writes_before));
+    end
+    check_counters("two close requests");
+
+    // A closed image is refused after reset
+    do_flush();
+    check_close(0, 0, 1'b1, 40, 1000, 1, "close before a reset");
+    do_reset(3);
+    do_restore(failed);
+    if (!failed) fail("restore accepted after a close request");
+    model_init();
+    do_init();
+
+    // Flag set after a restore, and after reset
+    random_ops(30, 40);
+    do_flush();
+    model_save();
+    do_reset(3);
+    do_restore(failed);
+    if (failed) fail("close request test: unchanged image refused");
+    model_load();
+    check_close(1, 0, 1'b1, 40, 1000, 1, "close after a restore");
+    check_counters("close after a restore");
+    do_reset(3);
+    model_init();
+    repeat (2) @(negedge clk);
+    check_close(0, 3, 1'b1, 40, 1000, 1, "close after reset");
+    do_init();
+
+    // An error B fences and is answered err. A lost close leaves the flush image to restore,
+    // and a second request, fenced with the flag still set, is refused without a write.
+    for (int lose = 0; lose < 2; lose++) begin
+      where = $sformatf("close with a %s error B", lose ? "lost" : "landed");
+      do_init();
+      random_ops(30, 40);
+      do_flush();
+      model_save();
+      u_dram.lose_failed_write = lose;
+      u_dram.fail_next_b = 1'b1;
+      check_close(lose, 2, 1'b0, 40, 1000, 1, where);
+      u_dram.lose_failed_write = 1'b0;
+      model_fenced = 1'b1;
+      check_counters(where);
+      check_close(1 - lose, 1, 1'b0, 1, 4, 0, {where, ", then fenced"});
+      check_counters({where, ", then fenced"});
+      do_reset(3);
+      do_restore(failed);
+      if (lose) begin
+        if (failed) fail($sformatf("%s: the flush image was refused", where));
+        model_load();
+        check_counters({where, ", restored"});
+        check_ownership({where, ", restored"});
+      end else if (!failed) begin
+        fail($sformatf("%s: restore accepted", where));
+      end
+    end
+
+    // Fenced with the flag set by a flush whose magic write failed: refused, no write
+    do_init();
+    random_ops(30, 40);
+    wait_idle();
+    u_dram.failed_write = 1'b0;
+    u_dram.access_count = 0;
+    u_dram.fail_access_at = 6;
+    do_flush();
+    u_dram.fail_access_at = 0;
+    model_fenced = 1'b1;
+    check_close(0, 1, 1'b0, 1, 4, 0, "close after a failed magic write");
+    if (magic_now() != MAGIC) fail("close after a failed magic write: the image was written");
+
+    // Fenced with the flag clear: the block is closed, so ok at once
+    do_init();
+    random_ops(30, 40);
+    wait_idle();
+    u_dram.fail_next_b = 1'b1;
+    do_alloc(2, 3, ok, ptr);
+    wait_idle();
+    model_fenced = 1'b1;
+    check_close(1, 2, 1'b1, 1, 4, 0, "close while fenced with the block closed");
+    check_counters("close while fenced with the block closed");
+    do_init();
+  endtask
+
   // Largest class of a non-empty list of the tenant, or -1
   function automatic int largest_free(input int tenant);
     int largest;
@@ -2306,6 +2506,8 @@ module tb_alloc;
     test_ctrl_base_moved();
     $display("tb_alloc: cycle %0d, test_close_reset", cycle);
     test_close_reset();
+    $display("tb_alloc: cycle %0d, test_close_request", cycle);
+    test_close_request();
     do_alloc(0, 0, ok, ptr);
     check_counters("end");
 
