@@ -67,6 +67,13 @@ module tb_migrate;
   entry_upd_t                       upd;
   logic                             upd_rsp_valid;
   entry_upd_rsp_t                   upd_rsp;
+  // The allocator's image flag, set while the control block may hold a valid image. A close
+  // request clears it with an ok answer, held back while close_hold is set. With close_err the
+  // allocator is fenced with the flag set: a close is answered err and nothing clears the flag.
+  bit                               image_flag = 0;
+  bit                               close_hold = 0;
+  bit                               close_err = 0;
+  int                               close_requests = 0;
   logic                             alloc_valid;
   logic                             alloc_ready;
   alloc_req_t                       alloc;
@@ -205,6 +212,7 @@ module tb_migrate;
       .o_alloc          (alloc),
       .i_alloc_rsp_valid(alloc_rsp_valid),
       .i_alloc_rsp      (alloc_rsp),
+      .i_image_flag     (image_flag),
       .o_free_valid     (free_valid),
       .i_free_ready     (free_ready),
       .o_free           (free_req),
@@ -789,6 +797,17 @@ module tb_migrate;
         if (upd.op != UPD_WRITE_ENTRY) fail("job update is not a whole-entry write");
         if (!holds[job].granted || holds[job].hpn != upd.hpn) fail("commit outside the hold");
         if (writes_in_flight(job) != 0) fail("commit before every write has its B");
+        begin
+          longint old_chunks[$];
+          longint new_chunks[$];
+          old_chunks.delete();
+          new_chunks.delete();
+          entry_chunks(entry_of(upd.hpn), old_chunks);
+          entry_chunks(upd.entry, new_chunks);
+          if (image_flag && (old_chunks.size() != 0 || new_chunks.size() != 0)) begin
+            fail($sformatf("commit of page %h that moves chunks while the control block may hold a valid image", upd.hpn));
+          end
+        end
         answer     = '0;
         answer.tag = upd.tag;
         answer.err = commit_err_armed;
@@ -833,6 +852,7 @@ module tb_migrate;
   bit alloc_err = 0;
   typedef struct {
     alloc_rsp_t answer;
+    bit close;
     longint due;
   } alloc_answer_t;
   typedef struct {
@@ -867,22 +887,33 @@ module tb_migrate;
     end else begin
       alloc_rsp_valid <= 1'b0;
       resv_rsp_valid  <= 1'b0;
-      if (alloc_valid && alloc_ready) begin
+      if (alloc_valid && alloc_ready && alloc.close) begin
+        alloc_rsp_t answer;
+        answer     = '0;
+        answer.job = alloc.job;
+        if (!holds[alloc.job].granted) fail("close request outside the job's hold");
+        if (close_err && image_flag) answer.err = 1'b1;
+        else answer.ok = 1'b1;
+        close_requests++;
+        alloc_q.push_back('{answer, 1'b1, cycle + 2 + $urandom % 5});
+      end else if (alloc_valid && alloc_ready) begin
         alloc_rsp_t answer;
         answer     = '0;
         answer.job = alloc.job;
         if (!reserved_valid[alloc.job]) fail("allocation without a reservation");
+        if (!close_err) image_flag = 0;
         if (alloc_err) begin
           answer.err = 1'b1;
         end else if (!alloc_fail) begin
           answer.ok  = 1'b1;
           answer.ptr = CHUNK_PTR_W'(take_chunk(int'(alloc.cclass), int'(alloc.tenant)));
         end
-        alloc_q.push_back('{answer, cycle + 2 + $urandom % 5});
+        alloc_q.push_back('{answer, 1'b0, cycle + 2 + $urandom % 5});
       end
       if (free_valid && free_ready) begin
         longint ptr;
         ptr = longint'(free_req.ptr);
+        if (!close_err) image_flag = 0;
         if (!live.exists(ptr)) begin
           fail($sformatf("free of chunk %0h that is not allocated", ptr));
         end else begin
@@ -915,11 +946,12 @@ module tb_migrate;
         if (!reserved_valid[resv_end_job]) fail("end of a reservation that was not granted");
         reserved_valid[resv_end_job] = 0;
       end
-      if (alloc_q.size() > 0 && alloc_q[0].due <= cycle) begin
+      if (alloc_q.size() > 0 && alloc_q[0].due <= cycle && !(alloc_q[0].close && close_hold)) begin
         alloc_answer_t head;
         head = alloc_q.pop_front();
         alloc_rsp_valid <= 1'b1;
         alloc_rsp       <= head.answer;
+        if (head.close && head.answer.ok) image_flag = 0;
       end
       if (resv_q.size() > 0 && resv_q[0].due <= cycle) begin
         resv_answer_t head;
@@ -2879,6 +2911,206 @@ module tb_migrate;
     release_range_on = 0;
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // Closing the control block before a commit
+  task automatic wait_close_request(input int requests, input string what);
+    for (int wait_cycles = 0; close_requests == requests; wait_cycles++) begin
+      if (wait_cycles == 5000) begin
+        fail({what, ": no close request"});
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // With the image flag set, a release closes the control block before it commits a page that
+  // holds chunks, and nothing is committed or freed while the answer is held. A COLD page of empty
+  // blocks frees nothing and is released without a close, and once the block is closed the
+  // later pages send none. An err answer fails the job before its commit: the page keeps its
+  // entry and chunks, the release stops on it, and the flag stays set.
+  task automatic test_close_release(input int phase);
+    logic [HPN_W-1:0] base;
+    entry_t kept[3];
+    int requests;
+    int errs;
+    int jobs;
+    int pages_before;
+    string what;
+    what = $sformatf("close of a release %0d", phase);
+    base = 24'h3a00 + HPN_W'(16 * phase);
+    set_partition(2, base, base + 24'h10);
+    store_cold_page(base, 2, zero_page());
+    store_page(base + 1, 2, mixed_page(1));
+    store_cold_page(base + 2, 2, mixed_page(2));
+    for (int k = 0; k < 3; k++) kept[k] = entries[base+HPN_W'(k)];
+    errs = mig_errs;
+    jobs = job_errors[2];
+    pages_before = released[2];
+    requests = close_requests;
+    image_flag = 1;
+    close_hold = 1;
+    close_err = (phase == 1);
+    start_release(2, base, base + 3);
+    wait_close_request(requests, what);
+    if (entry_of(base) !== '0) fail({what, ": a page of empty blocks not released before the close"});
+    repeat (200) @(posedge clk);
+    if (entries[base+1] !== kept[1]) fail({what, ": committed before the close was answered"});
+    if (!live.exists(longint'(kept[1].layout.hot.chunk_ptr))) begin
+      fail({what, ": a chunk freed before the close was answered"});
+    end
+    close_hold = 0;
+    wait_release();
+    close_err = 0;
+    if (close_requests != requests + 1) begin
+      fail($sformatf("%s: %0d close requests, expected 1", what, close_requests - requests));
+    end
+    if (phase == 0) begin
+      if (release_err || !release_done) fail({what, ": not done cleanly"});
+      if (image_flag) fail({what, ": the close left the image flag set"});
+      if (released[2] != pages_before + 3) fail({what, ": released pages miscounted"});
+      for (int k = 0; k < 3; k++) begin
+        if (entry_of(base + HPN_W'(k)) !== '0) fail($sformatf("%s: page %0d not ZERO", what, k));
+        set_model(base + HPN_W'(k), zero_page());
+        check_page(base + HPN_W'(k), 2, what);
+      end
+    end else begin
+      if (!release_done || !release_err) fail({what, ": the release did not stop with an error"});
+      if (release_next != base + 1) fail({what, ": RELEASE_NEXT does not name the failed page"});
+      if (mig_errs != errs + 1 || job_errors[2] != jobs + 1) fail({what, ": error not reported"});
+      if (released[2] != pages_before + 1) fail({what, ": released pages miscounted"});
+      if (entries[base+1] !== kept[1] || entries[base+2] !== kept[2]) begin
+        fail({what, ": an entry changed"});
+      end
+      check_page(base + 1, 2, what);
+      check_cold_page(base + 2, 2, what);
+    end
+    image_flag = 0;
+    check_chunks(what);
+    scan_tenant_en   = '0;
+    release_range_on = 0;
+  endtask
+
+  // The demotion of a HOT page whose lines are all zero allocates nothing, and with the image
+  // flag set it commits its COLD entry only after an ok answer to its close request
+  task automatic test_close_zero_demotion(input int phase);
+    logic [HPN_W-1:0] hpn;
+    entry_t old_entry;
+    int requests;
+    int count_before;
+    int before_demotions;
+    int errs;
+    int jobs;
+    string what;
+    what = $sformatf("close of an all-zero demotion %0d", phase);
+    hpn = 24'h1c00 + HPN_W'(phase);
+    store_page(hpn, 1, mixed_page(phase));
+    entries[hpn].zero_map = '1;
+    set_model(hpn, zero_page());
+    old_entry = entries[hpn];
+    count_before = demotions[1] + demo_abandoned[1] + job_errors[1];
+    before_demotions = demotions[1];
+    errs = mig_errs;
+    jobs = job_errors[1];
+    requests = close_requests;
+    image_flag = 1;
+    close_hold = 1;
+    close_err = (phase == 1);
+    push_demote(hpn, 1);
+    wait_close_request(requests, what);
+    repeat (200) @(posedge clk);
+    if (entries[hpn] !== old_entry) fail({what, ": committed before the close was answered"});
+    close_hold = 0;
+    wait_demotion_end(1, count_before);
+    close_err = 0;
+    if (phase == 0) begin
+      if (demotions[1] != before_demotions + 1) fail({what, ": demotion not counted"});
+      check_cold_page(hpn, 1, what);
+    end else begin
+      if (mig_errs != errs + 1 || job_errors[1] != jobs + 1) fail({what, ": error not reported"});
+      if (demotions[1] != before_demotions) fail({what, ": counted as a demotion"});
+      if (entries[hpn] !== old_entry) fail({what, ": entry changed"});
+    end
+    image_flag = 0;
+    check_chunks(what);
+  endtask
+
+  // A promotion whose parked writes zero the page's only nonzero lines makes it ZERO without
+  // an allocation. With the image flag set it commits only after an ok answer to its close
+  // request, and an err answer completes the write with SLVERR and leaves the page COLD. A COLD
+  // page of empty blocks frees nothing, so its promotion to ZERO sends no close (phase 2).
+  task automatic test_close_promote_zero(input int phase);
+    page_t page;
+    line_t lines[$];
+    logic [STRB_W-1:0] masks[$];
+    logic [HPN_W-1:0] hpn;
+    entry_t old_entry;
+    int tag;
+    int requests;
+    int errs;
+    int jobs;
+    int before_memory;
+    int before_promotions;
+    string what;
+    what = $sformatf("close of a promotion to ZERO %0d", phase);
+    hpn = 24'h1c10 + HPN_W'(phase);
+    page = zero_page();
+    if (phase != 2) begin
+      page[9] = random_line();
+      page[10] = b8d1_line();
+    end
+    store_cold_page(hpn, 3, page);
+    old_entry = entries[hpn];
+    errs = mig_errs;
+    jobs = job_errors[3];
+    before_memory = err_memory[3];
+    before_promotions = promotions[3];
+    requests = close_requests;
+    image_flag = 1;
+    close_hold = 1;
+    close_err = (phase == 1);
+    lines = '{'0, '0};
+    masks = '{'1, '1};
+    tag = park_write(hpn, 3, 9, lines, masks);
+    if (phase != 1) expect_write(hpn, 9, lines, masks);
+    if (phase != 2) begin
+      wait_close_request(requests, what);
+      repeat (200) @(posedge clk);
+      if (entries[hpn] !== old_entry) fail({what, ": committed before the close was answered"});
+      if (done_resp.exists(tag)) fail({what, ": the write completed before the close was answered"});
+      close_hold = 0;
+    end
+    wait_done('{tag});
+    wait_idle();
+    close_hold = 0;
+    close_err = 0;
+    if (phase == 1) begin
+      check_resp(tag, RESP_SLVERR, what);
+      if (entries[hpn] !== old_entry) fail({what, ": entry changed"});
+      if (mig_errs != errs + 1 || job_errors[3] != jobs + 1) fail({what, ": error not reported"});
+      if (err_memory[3] != before_memory + 1) fail({what, ": memory error not counted"});
+      check_cold_page(hpn, 3, what);
+    end else begin
+      check_resp(tag, RESP_OKAY, what);
+      if (entries[hpn] !== '0) fail({what, ": entry is not the all-zero entry"});
+      if (promotions[3] != before_promotions + 1) fail({what, ": promotion not counted"});
+      check_page(hpn, 3, what);
+    end
+    if (phase == 2) begin
+      if (close_requests != requests) fail({what, ": a close request for a page without chunks"});
+      if (!image_flag) fail({what, ": the image flag was cleared"});
+    end
+    image_flag = 0;
+    check_chunks(what);
+  endtask
+
+  task automatic test_close();
+    for (int phase = 0; phase < 2; phase++) begin
+      test_close_release(phase);
+      test_close_zero_demotion(phase);
+    end
+    for (int phase = 0; phase < 3; phase++) test_close_promote_zero(phase);
+  endtask
+
   task automatic test_cold();
     for (int kind = 0; kind < 4; kind++) test_promote(24'h1100 + HPN_W'(kind), kind, kind);
     test_promote_raw(24'h1104, 1);
@@ -2929,6 +3161,7 @@ module tb_migrate;
     ready_pct = 70;
     test_cold();
     test_release();
+    test_close();
     test_reset(0);
     test_reset(1);
     test_release_reset();
