@@ -175,8 +175,9 @@ Image flag
 A restore must never load lists that the allocator has changed since they were
 saved. After a flush, a pop hands out chunks whose headers the jobs then
 overwrite with page data, and a free rewrites headers and frame records, while
-the saved heads still name those chunks. So before the first change after a
-flush, we close the control block in DRAM.
+the saved heads still name those chunks. A job's committed entry can also
+reach DRAM through an eviction before its frees. So before the first change
+after a flush, we close the control block in DRAM.
 
 One flop, the image flag, is set while the control block may hold a valid
 magic word. It is set by reset, because we cannot know what DRAM holds, by a
@@ -184,7 +185,8 @@ flush when it issues its magic write, whatever the response, and by a restore
 that succeeds. It is cleared only by an OKAY response to the closing write.
 
 When the flag is set, the allocator is not fenced and it takes an allocation,
-a free or an init, it first writes a magic word of 0 to the control block
+a free, an init or a close request (see `Close requests`_), it first writes a
+magic word of 0 to the control block
 (beat 0, strobes on bytes 0 to 3) and waits until that write has its B. The
 write carries the tenant of the operation (0 for an init), so it waits on the
 same grant bound as the rest of that tenant's operation. Only then does the
@@ -236,6 +238,37 @@ allocation starts as usual. If the block is reset at any point after that B, a
 restore reads magic 0 and ends with ``o_restore_err``. If it is reset before
 the B, nothing else has changed in DRAM, and the restore loads the flush
 image, whether the closing write landed or not.
+
+Close requests
+~~~~~~~~~~~~~~
+
+Some jobs commit an entry that gives up the page's old chunks without
+allocating anything first: a page release, the demotion of an all-zero page
+and a rewrite that makes the page ZERO. Their commit would reach DRAM on the
+next eviction while the saved image still lists those chunks as held, so
+before it the job has the block closed. The flag is an output
+(``o_image_flag``), and such a job reads it when it reaches its commit. While
+the flag is set it sends a close request, which is an allocation request with
+``close`` set, on the same channel and under the same arbitration, answered
+on the response port with its job number. A job that allocated has closed
+the block with its first allocation, and a job whose old entry holds no chunk
+changes no list, so neither sends one.
+
+A close request allocates nothing and changes no list, count, charge, free
+bytes or reservation. Its answer carries pointer 0 and is given as follows:
+
+* Flag set, not fenced: the closing write as above, then ``ok`` on OKAY, or
+  ``err`` on an error B, which fences the allocator as any write error does.
+* Flag clear: ``ok`` at once, since the block is closed already.
+* Flag set and fenced: ``err`` at once and no write, because a fenced
+  allocator makes no closing write and the image may still be valid.
+
+A job that finds the flag clear sends nothing, so it never waits behind the
+other buffer's operations when there is nothing to close. The flag cannot
+rise while a job runs, because flush and restore wait for the jobs first. A
+request sent while the flag was set can still find it cleared by another
+operation's closing write by the time it is taken, and is then answered at
+once.
 
 Quota reservations
 ~~~~~~~~~~~~~~~~~~
@@ -545,8 +578,8 @@ Structure
      - Top level, wiring and the watermark compares
    * - ``imc_alloc_ctrl``
      - Operation FSM: plan, pop, split, merge and unlink, push, record update,
-       hand-out check, flush, restore, image flag and closing write,
-       frontier, free bytes and free frames
+       hand-out check, flush, restore, image flag, closing write, close
+       requests, frontier, free bytes and free frames
    * - ``imc_alloc_mem``
      - Single-beat read and write sequencer with the table of outstanding
        writes and its compares
@@ -578,12 +611,14 @@ Ports
      - Description
    * - ``i_alloc_valid``, ``o_alloc_ready``, ``i_alloc``
      - in, out, in
-     - Allocation request (job, tenant, class)
+     - Allocation request (job, tenant, class), or a close request with
+       ``close`` set
    * - ``o_alloc_rsp_valid``, ``o_alloc_rsp``
      - out
      - Response with job, ``ok``, ``err`` and chunk pointer; no ready.
        ``err`` is 1 with ``ok = 0`` when the allocation failed on a read
-       error or was refused by the fence
+       error or was refused by the fence, or when a close request met the
+       fence with the image flag set
    * - ``i_free_valid``, ``o_free_ready``, ``i_free``
      - in, out, in
      - Free of a chunk (tenant, class, pointer)
@@ -632,6 +667,9 @@ Ports
      - out
      - Level, from the first write error until reset or an init whose closing
        write, if it makes one, is answered OKAY
+   * - ``o_image_flag``
+     - out
+     - Level, the image flag: the control block may hold a valid image
    * - ``o_free_bytes``
      - out
      - Free bytes, as saved in the control block
@@ -818,6 +856,20 @@ The testbench checks:
      - Reset every third cycle from 0 to 57 into an allocation whose close is
        delayed. The restore succeeds with the flush image exactly when the
        close had not landed
+   * - ``test_close_request``
+     - Close requests after a flush, a restore and reset each make one
+       closing write, with their own tenant, and are answered ``ok`` only
+       after its B (held 300 cycles once). A second request offered while that
+       write is in flight is taken after it and answered ``ok`` with no write
+       of its own. With
+       the flag clear, also right behind a free, the answer comes within four
+       cycles with no DRAM access. An error B is answered ``err`` and fences,
+       landed and lost (a lost one leaves the flush image to restore), and a
+       request fenced with the flag set, also after a failed magic write, is
+       answered ``err`` within four cycles without a write. Fenced with the
+       flag clear it is answered ``ok`` without a write. No request changes a
+       figure or the image after a flush, and a restore after one answered
+       ``ok`` is refused
 
 Not covered yet: a reservation racing an allocation for the last bytes of a
 quota. The restart path is exercised through reservation ends only, and a
@@ -842,10 +894,3 @@ Limitations
   read and up to two link writes), so a 64 B chunk that completes its frame
   costs up to 18 for its six merges and 22 in all, or 23 with a closing write,
   all one at a time.
-* A job that commits its entry before its first allocator operation (a page
-  release, the demotion of an all-zero page and a promotion that makes the
-  page ZERO) can leave the control block restorable after its commit. If the
-  entry is written back and the block is reset before the job's first free
-  closes the control block, RESTORE succeeds, the page reads as the new entry
-  says, and its old chunks stay charged to the tenant and on no list until
-  INIT. No chunk has two owners.

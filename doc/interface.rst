@@ -576,11 +576,12 @@ STATUS.MIG_ERR and its interrupt, and counts the aborted job once in JOB_ERRORS 
 tenant. Each SLVERR it returns also counts in ERR_MEMORY.
 
 An allocation refused with an error (``err`` = 1, because an allocator read failed or the
-allocator is fenced) is an error response on the job's traffic. The job aborts as above and counts
-JOB_ERRORS and ERR_MEMORY, never PROMO_SKIPPED or ERR_SPACE, so a promotion refused this way is a
-failed job and not a skipped promotion. A demotion refused this way also aborts as above instead
-of giving up, so it counts JOB_ERRORS and not DEMO_ABANDONED. An allocation refused with ``err`` =
-0 is still a lack of space or quota.
+allocator is fenced) is an error response on the job's traffic, and so is a close request answered
+with an error (the allocator is fenced with the image flag set, Start-up and restore). The job
+aborts as above and counts JOB_ERRORS and ERR_MEMORY, never PROMO_SKIPPED or ERR_SPACE, so a
+promotion refused this way is a failed job and not a skipped promotion. A demotion refused this
+way also aborts as above instead of giving up, so it counts JOB_ERRORS and not DEMO_ABANDONED. An
+allocation refused with ``err`` = 0 is still a lack of space or quota.
 
 DRAM layout
 -----------
@@ -690,7 +691,8 @@ Reset discards every on-chip state, including dirty mapping entries and cached l
 During reset no port asserts a READY, and the block issues nothing on the memory port. After
 reset every tenant is disabled until software runs INIT or RESTORE and sets TENANT_EN. Reset
 also clears the allocator fence (STATUS.ALLOC_FENCED), and RESTORE is then accepted. It succeeds
-only if the allocator has changed nothing since the last completed flush (Start-up and restore).
+only if the control block has not been closed since the last completed flush (Start-up and
+restore).
 The DRAM controller must be reset with the block, as AXI requires of both ends of a link. Data
 survives a reset only after a completed flush with the ports idle.
 
@@ -709,10 +711,10 @@ alone, and only once every other beat of the block has been answered OKAY. A flu
 allocator is fenced, or one in which an allocator write fails, therefore leaves no valid magic
 word in a partly written block, so a RESTORE of it fails with RESTORE_ERR (when the first write
 of the block fails, the previous block is left untouched instead). The image of a completed flush
-stays restorable only until the allocator's next allocation, free or INIT, which first writes the
-magic word to 0 (Start-up and restore). A flush whose magic write is answered with an error may
-still have written it, so the allocator treats its image as restorable: the fence refuses
-RESTORE until reset, and the next INIT closes the control block.
+stays restorable until the allocator closes it, by writing the magic word to 0 before the first
+change that would make it wrong (Start-up and restore). A flush whose magic write is answered with
+an error may still have written it, so the allocator treats its image as restorable: the fence
+refuses RESTORE until reset, and the next INIT closes the control block.
 
 Start-up and restore
 ~~~~~~~~~~~~~~~~~~~~
@@ -726,36 +728,45 @@ leaves READY clear. The control block is the one at CTRL_BASE when the last INIT
 started (or at reset), so moving CTRL_BASE after a FLUSH makes a later RESTORE read a different
 block.
 
-The saved lists are only right while nothing has been allocated or freed since the flush, because
-a chunk handed out since then holds page data over its header and a free rewrites headers and
-frame records. So the allocator closes the control block before its first change after a flush,
-a successful RESTORE or reset. Before that allocation, free or INIT it writes the magic word to 0
-and waits for the write's response, and only then does it change anything or answer the
-allocation. If that response is an error, the allocator is fenced and the operation changes
-nothing in DRAM: an allocation is refused and a free stays on chip. While the allocator is fenced
-it makes no closing write, and the next INIT makes it. Software sees these outcomes after a
-completed flush and a reset:
+The saved lists are only right while nothing has moved a chunk since the flush. A chunk handed
+out since then holds page data over its header, a free rewrites headers and frame records, and a
+mapping entry committed by a job that frees the page's old chunks can reach DRAM through an
+eviction at any time. So the allocator closes the control block before the first such change
+after a flush, a successful RESTORE or reset. It writes the magic word to 0 and waits for the
+write's response, and only then does the change go ahead. If that response is an error, the
+allocator is fenced and nothing changes in DRAM: an allocation is refused, a free stays on chip
+and a job's commit is not made (the job fails as in Errors on migration jobs).
 
-* With no allocation or free since the flush, RESTORE brings back every page and every tenant's
-  usage, and new chunks never land on live data. A successful RESTORE leaves the block restorable
-  again, so reset and RESTORE can be repeated.
-* After any allocation or free that the allocator took since the flush, a failed allocation
-  included, RESTORE sets RESTORE_ERR and leaves READY clear. Every page job that reached the
-  allocator and every page release that freed a chunk counts. The pages of that image cannot be
-  brought back, and software must run INIT, which drops every page's data.
-* A reset while the closing write is in flight gives either outcome. Both are right, because
-  nothing else has changed yet.
+The image flag of the allocator is set from a flush, a successful RESTORE or reset until a closing
+write is answered OKAY. While it is set and the allocator is not fenced, each of these makes the
+closing write:
+
+* the first allocation, free or INIT;
+* the close request of a migration job that is about to commit an entry which frees the page's
+  old chunks and has allocated no chunk itself: a page release of a HOT page or of a COLD page
+  with stored blocks, the demotion of an all-zero page, and a rewrite that makes a HOT or COLD
+  page ZERO.
+
+A job that allocated has closed the block with its first allocation, so no committed entry moves
+a chunk while the control block may hold a valid image. A job that neither allocates nor frees (a
+release of a COLD page whose blocks are all empty, or a rewrite that leaves such a page or a ZERO
+page ZERO) sends no close request and leaves the image restorable, because the saved lists stay
+right for its new entry. While the allocator is fenced it makes no closing write, an allocation
+refused under the fence included, and the next INIT makes it. Software sees these outcomes after
+a completed flush and a reset:
+
+* With no closing write since the flush, RESTORE brings back every page and every tenant's usage,
+  and new chunks never land on live data. A successful RESTORE leaves the block restorable again,
+  so reset and RESTORE can be repeated.
+* After a closing write answered OKAY, RESTORE sets RESTORE_ERR and leaves READY clear, even if
+  the change it was made for never happened (a commit answered with an error, say). The pages of
+  that image cannot be brought back, and software must run INIT, which drops every page's data.
+* A closing write that is in flight at the reset, or that was answered with an error, gives either
+  outcome. Both are right, because nothing else has changed yet.
 
 Host writes to pages that keep their chunks do not reach the allocator and leave the block
 restorable. Lines written after the flush are undefined after RESTORE, and every page not written
 since the flush reads as it was at the flush.
-
-Three kinds of job commit their entry before their first allocator operation: a page release, the
-demotion of an all-zero page and a promotion that makes the page ZERO. If such a commit is written
-back (by an eviction) and the block is reset before the job's first free has closed the control
-block, RESTORE succeeds. The page then reads as its new entry says, and the chunks it held before
-stay charged to its tenant and on no list until INIT. No chunk gets two owners, and every other
-page reads as it was at the flush.
 
 INIT and RESTORE first pause the jobs and wait, as FLUSH does, until no job, free, scanner
 lookup or allocator write is in flight, and only then rebuild anything (the busy bits and what
@@ -938,7 +949,10 @@ at most three operations of the other buffer's job (the one under way, one alloc
 free) and takes at most 22 accesses on the allocator's own paths. The longest is a free of 64 B
 that merges up to 4 KB: one record read, three accesses at each of the six levels it merges, two
 for the push onto the list and one record write. So each allocator operation costs at most
-4 x 22 = 88 P. The first allocator operation after a flush, a RESTORE or reset also makes the
+4 x 22 = 88 P. A job that frees old chunks without allocating makes one close request before its
+commit (Start-up and restore), and it counts as one allocator operation. For a rewrite or demotion
+it stands in for the allocations that the table counts, so of the bounds below only the page
+release grows by it. The first allocator operation after a flush, a RESTORE or reset also makes the
 closing write of the control block, with the tenant of that operation. A flush, RESTORE or INIT
 runs only with the jobs quiesced, so among the operations that one job waits for and makes, at
 most one carries this write, and a job's bound grows by at most 1 P. The on-chip steps of a job that uses a buffer (merge, encoding, packing and the
@@ -956,7 +970,7 @@ Promotion of a COLD page   461 P + 2,048   Lookup, 4 blocks read, 1 allocation, 
                                            4 bursts written, commit, 4 frees
 Demotion                   461 P + 2,048   Lookup, 4 bursts read, 4 allocations,   308,189,307
                                            4 blocks written, commit, 1 free
-Page release, one page     357 P           Lookup, commit, 4 frees                 238,661,283
+Page release, one page     445 P           Lookup, close, commit, 4 frees          297,490,955
 ========================== =============== ====================================== =============
 
 For example, an overflow relayout counts 2P for its lookup, 8P for its four bursts read, 88P for
@@ -1039,7 +1053,9 @@ A page never written since INIT has the ZERO entry and so is left as it is. An e
 field names another tenant is also left as it is and not counted (this cannot happen while
 partitions are kept apart). The ZERO entry is the all-zero entry of the mapping table, and the
 chunks are freed only after the commit has been answered by the translation cache, as for every
-job. The job reserves no quota and allocates nothing, so it is never refused for quota or space.
+job. Before the commit of a page that holds chunks, the job has the allocator close the control
+block while its image flag is set (Start-up and restore). The job reserves no quota and allocates
+nothing, so it is never refused for quota or space.
 RELEASED_PAGES of the tenant counts each page in the "counted" column once, when its job
 releases the hold. USAGE falls by the rules of the allocator (``allocator.rst``, Charging): by
 4 KB for every frame that the frees leave without any chunk of the tenant. For example, a HOT page
@@ -1097,16 +1113,22 @@ Parked requests
   as for any page with a job.
 
 Errors
-  An error response on the entry read or the commit, or a COLD entry with a block length outside
-  0 to 512 and 1,024, aborts the page's job as described in Errors on migration jobs: the entry
-  and the chunks stay as they were, STATUS.MIG_ERR and its interrupt are set, and JOB_ERRORS of
-  the tenant counts once. The release then stops. RELEASE_BUSY clears, RELEASE_ERR, RELEASE_DONE
-  and IRQ RELEASE_DONE are set, and RELEASE_NEXT names the page that failed, so the pages below it
-  were released and it and the pages above it were not. An error response on the allocator's own
-  writes for a free happens after the commit. The page is then released and counted, and the
-  allocator reports the error as a metadata error (STATUS.META_ERR) and fences itself
-  (STATUS.ALLOC_FENCED), as for the free of any job. The release goes on, and the frees of its
-  later pages are kept unmerged on the tenant's lists.
+  An error response on the entry read or the commit, an error answer to the close request, or a
+  COLD entry with a block length outside 0 to 512 and 1,024, aborts the page's job as described
+  in Errors on migration jobs: the entry and the chunks stay as they were, STATUS.MIG_ERR and its
+  interrupt are set, and JOB_ERRORS of the tenant counts once. The failed page is not counted in
+  RELEASED_PAGES. The release then stops. RELEASE_BUSY clears, RELEASE_ERR, RELEASE_DONE and IRQ
+  RELEASE_DONE are set, and RELEASE_NEXT names the page that failed, so the pages below it were
+  released and it and the pages above it were not. The close request is answered with an error
+  only while the allocator is fenced with the image flag set, as after a FLUSH whose magic write
+  was answered with an error. Until INIT or reset every RELEASE then stops this way at the first
+  page of its range that holds chunks, each with its own JOB_ERRORS count and interrupt.
+
+  An error response on the allocator's own writes for a free happens after the commit. The page
+  is then released and counted, and the allocator reports the error as a metadata error
+  (STATUS.META_ERR) and fences itself (STATUS.ALLOC_FENCED), as for the free of any job. The
+  release goes on, and the frees of its later pages are kept unmerged on the tenant's lists. The
+  image flag is clear by then, so the fence does not stop those pages.
 
 Flush
   FLUSH pauses a release like any job. The running page's job finishes, no further page job
@@ -1118,12 +1140,10 @@ Flush
 Reset
   A reset ends a release at once and clears RELEASE_BUSY, RELEASE_DONE, RELEASE_ERR, RELEASE_NEXT
   and the counters like every register. As for any job, DRAM keeps a consistent image only up to
-  the last completed flush. The first free of a release after that flush closes the control block
-  like any free, so after the reset RESTORE is refused with RESTORE_ERR, and software runs INIT. A
-  reset that falls between the first page's commit and its first free can leave the block
-  restorable while the page's ZERO entry has already been written back (Start-up and restore).
-  That page then reads as zeros after RESTORE, and its chunks stay charged to the tenant and on no
-  list until INIT. After the reset
+  the last completed flush. The first page of a release after that flush that holds chunks closes
+  the control block before its commit. A reset before that closing write has been answered leaves
+  the flushed image to RESTORE, with every page as it was at the flush. After it, RESTORE is
+  refused with RESTORE_ERR, and software runs INIT. After the reset
   every tenant is disabled until INIT or RESTORE, so a RELEASE written before then is refused.
 
 Translation ceiling

@@ -126,6 +126,8 @@ Choose      Encode the 64 rows once and pick the layout.
 Reserve     Send N, the bytes of the new chunk (0 for a page that becomes ZERO).
 Allocate    The new chunk, skipped for ZERO.
 Write       Pack the encoded slots into staging rows, then write them out and wait for every B.
+Close       Only for a page that becomes ZERO while its old entry holds chunks, and only while
+            the allocator's image flag is set: send a close request and wait for its answer.
 Commit      Write the whole new entry (``UPD_WRITE_ENTRY``, tag = buffer index).
 Free        The old chunk of a HOT page, or every stored block of a COLD page.
 End         End the reservation, release the hold, complete every parked write with OKAY.
@@ -141,6 +143,8 @@ Size        Give up unless the block chunks together are smaller than the hot ch
 Reserve     Send N = 0, which is always granted, because a demotion needs no quota.
 Allocate    One chunk per block that is not all zero, of the smallest class that holds it.
 Write       Write every stored image from the staging rows and wait for every B.
+Close       Only for an all-zero page, which allocates nothing, and only while the allocator's
+            image flag is set: send a close request and wait for its answer.
 Commit      Write the COLD entry.
 Free        The hot chunk.
 End         End the reservation and release the hold.
@@ -150,13 +154,28 @@ End         End the reservation and release the hold.
 Step        Release
 =========== ====================================================================================
 Check       End at once, with nothing changed, for a ZERO page or one owned by another tenant.
+Close       Only for an entry that holds chunks, and only while the allocator's image flag is
+            set: send a close request and wait for its answer.
 Commit      Write the ZERO entry.
 Free        The hot chunk, or every stored block of a COLD page.
 End         Release the hold. There are no parks to complete.
 =========== ====================================================================================
 
 A release reserves nothing, allocates nothing and uses no buffer row. An error on the lookup or
-the commit, or a malformed COLD entry, fails it like any job.
+the commit, an error answer to its close request, or a malformed COLD entry, fails it like any
+job.
+
+The close step keeps a commit that gives up old chunks from reaching DRAM, through an eviction,
+while the control block may still hold a valid image (interface specification, Start-up and
+restore). A job that allocated has closed the block with its first allocation, and a job whose
+old entry holds no chunk frees nothing, so neither takes the step. The job decides from the
+allocator's image flag (``i_image_flag``) in the cycle it leaves the step before. While the flag
+is set it sends a close request, an allocation request with ``close`` set, which shares the
+allocation channel's arbitration between the two buffers and is answered by job number like an
+allocation. The request stays valid until it is taken, since the flag can only fall while a job
+runs. On ``ok`` the job commits. On ``err`` it fails as on any error response. A demotion
+reaches the step only after its last sample of the stop window, so a request that waits on the
+page stops it before it has closed the block for nothing.
 
 A demotion notes ``i_hold_waiting`` from its grant on, through its stop window (interface
 specification, Demotion). The ingress raises the flag in the cycle after the handshake of a
@@ -279,9 +298,9 @@ Failures
 --------
 
 A job fails on an error response (lookup answer with ``err``, an R beat or B that is not OKAY, an
-allocation or commit answer with ``err``), on a decode fault in a stored slot, on a malformed cold
-block (a lane error or a length outside the stored range), on a refused reservation and on an
-allocation with ``ok`` = 0 and ``err`` = 0, which means no space. It always waits for its
+allocation, close or commit answer with ``err``), on a decode fault in a stored slot, on a
+malformed cold block (a lane error or a length outside the stored range), on a refused
+reservation and on an allocation with ``ok`` = 0 and ``err`` = 0, which means no space. It always waits for its
 outstanding reads and B responses first. It then frees the new chunks it took, ends the
 reservation if it had one, leaves the entry as it was, releases the hold and completes every
 parked write, and every parked read not yet answered, with SLVERR.
@@ -289,8 +308,9 @@ parked write, and every parked read not yet answered, with SLVERR.
 ================================== ============== ============================== =========
 Cause                              ``o_mig_err``  Counters                       Entry
 ================================== ============== ============================== =========
-Error response, decode fault,      one pulse      JOB_ERRORS once, ERR_MEMORY    unchanged
-malformed block                                   per SLVERR
+Error response (a close answer     one pulse      JOB_ERRORS once, ERR_MEMORY    unchanged
+with ``err`` included), decode                    per SLVERR
+fault, malformed block
 Reservation refused, no space      none           ERR_SPACE per SLVERR, and      unchanged
                                                   PROMO_SKIPPED for a COLD page
 Demotion gives up                  none           DEMO_ABANDONED                 unchanged
@@ -771,14 +791,27 @@ release under parks   A release page waits at a full queue while 40 parks are of
                       cycle: at most one park is taken while the release waits, and all complete
 release behind        Four demotions queued while paused and a fifth waiting at the port: a
 demotions             release is still taken into the queue, and all of them complete
+close release 0-1     Image flag set, a range of a COLD page of empty blocks, a HOT page and a
+                      COLD page: the first is released without a close, the HOT page sends one
+                      close request and nothing is committed or freed while its answer is held,
+                      and the COLD page after it finds the flag clear and sends none. An ``err``
+                      answer (1) fails the HOT page's job with its entry and chunks kept,
+                      JOB_ERRORS and the interrupt once, and stops the release on it
+close zero demotion   An all-zero HOT page commits COLD only after its held close answer, and an
+0-1                   ``err`` answer fails the demotion with JOB_ERRORS and the entry kept
+close promotion to    Zero writes over the only nonzero lines of a COLD page: no commit while the
+ZERO 0-2              close answer is held, then the ZERO entry (0); an ``err`` answer completes
+                      the write with SLVERR and keeps the page COLD (1); a COLD page of empty
+                      blocks sends no close and leaves the flag set (2)
 reset                 Reset during a page load and a write-out, then a park in the first cycle
 ===================== ===========================================================================
 
 The testbench also checks that every request holds its valid and payload until taken, that no
 handshake signal is asserted during reset, that no request is longer than 16 beats or lacks the
-migration class and background flag, that the commit finds no write of its job in flight, that a
-free finds no access to its chunk in flight, that two demotions never hold pages at once, and
-that the buffers never hold two different pages of a release range at once.
+migration class and background flag, that the commit finds no write of its job in flight and,
+if it moves a chunk, the allocator model's image flag clear, that a free finds no access to its
+chunk in flight, that two demotions never hold pages at once, and that the buffers never hold
+two different pages of a release range at once.
 
 ``make test-migrate`` runs seeds 1 to 4 in the simulator, one more from a random initial state of
 the unit, and seeds 1 to 4 in Verilator from random initial values. All of them passed when this

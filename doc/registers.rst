@@ -215,13 +215,15 @@ RESTORE
   the control block. When the allocator reports done, IRQ RESTORE_DONE is set, and READY is set
   if the restore succeeded or RESTORE_ERR if it failed. While ALLOC_FENCED is set the allocator
   refuses the restore without reading DRAM, so it completes with RESTORE_ERR and leaves the fence
-  set. Before its first allocation, free or INIT after a FLUSH, a successful RESTORE or reset,
-  the allocator writes the magic word of the control block to 0, and while ALLOC_FENCED is set
-  only an INIT makes that write. So after a FLUSH_DONE with ALLOC_FENCED clear, RESTORE succeeds
-  only if no allocation, free or INIT has been taken since. A FLUSH that ends with ALLOC_FENCED
-  set may still have written the magic word, and after a reset with no INIT in between its image
-  is restored. In every other case RESTORE completes with RESTORE_ERR, after which software runs
-  INIT. The control block is the one at CTRL_BASE when the last INIT, FLUSH or RESTORE started,
+  set. Before the first change after a FLUSH, a successful RESTORE or reset (an allocation, a free,
+  an INIT, or a job's commit that frees chunks without an allocation of its own), the allocator
+  writes the magic word of the control block to 0, and while ALLOC_FENCED is set only an INIT makes
+  that write. So after a FLUSH_DONE with ALLOC_FENCED clear, RESTORE succeeds if no such write has
+  been made since and fails once one has been answered OKAY. A reset while one is in flight, or
+  after one answered with an error, allows either (interface specification, Start-up and
+  restore). A FLUSH that ends with ALLOC_FENCED set may still have written the magic word, and
+  after a reset with no INIT in between its image is restored. In every other case RESTORE
+  completes with RESTORE_ERR, after which software runs INIT. The control block is the one at CTRL_BASE when the last INIT, FLUSH or RESTORE started,
   or at reset, so moving CTRL_BASE after a FLUSH makes a later RESTORE read a different block.
   The pause is released as for INIT.
 

@@ -802,8 +802,8 @@ monitor flags a beat when a strobed byte lies outside the partitions' entries, o
 the beat lies inside them, so a write of empty strobes to a wrong address counts too.
 
 The RESTORE tests follow the rule that RESTORE refuses a control block that the allocator has
-changed since the last completed flush (any allocation, free or record write after it) with
-RESTORE_ERR and READY clear, and restores one that it has not changed. Tenant 0 first writes 24
+closed since the last completed flush (before its first allocation, free or job commit that
+frees chunks after it) with RESTORE_ERR and READY clear, and restores one that it has not closed. Tenant 0 first writes 24
 whole pages, six each of slot sizes 64, 0, 16 and 32 (random lines, four random lines and zeros,
 one repeated word per line, words stepping by 0x1000), and then four random lines into six of the
 slot 0, 16 and 32 pages, which overflow, so its lists hold the freed chunks.
