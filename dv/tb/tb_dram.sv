@@ -13,6 +13,8 @@ package tb_dram_pkg;
     int beat;
     bit error;
     bit held;
+    bit withheld;
+    longint b_at = -1;
     bit [DATA_W-1:0] data[$];
     bit [STRB_W-1:0] strb[$];
     longint w_cycles[$];
@@ -71,6 +73,17 @@ package tb_dram_pkg;
     bit hold_migr_b;
     longint held_b_at = -1;
     longint unsigned held_b_writes;
+
+    // B of writes that touch an address range never sent while the hold is on. Reset drops them,
+    // as it drops every burst in flight, so a held write never lands.
+    longint unsigned hold_b_low;
+    longint unsigned hold_b_high;
+    tb_dram_burst withheld_b[$];
+    int unsigned withheld_writes;
+
+    // Every answered write, with the cycle of its B, while the log is on
+    bit log_b;
+    tb_dram_burst b_log[$];
 
     // Written bytes outside the allowed ranges, while the watch is on
     bit watch_writes;
@@ -316,6 +329,7 @@ package tb_dram_pkg;
       reads.delete();
       writes_waiting_data.delete();
       writes_waiting_b.delete();
+      withheld_b.delete();
       early_data.delete();
       early_strb.delete();
       early_last.delete();
@@ -501,6 +515,12 @@ package tb_dram_pkg;
           burst.ready_at = HELD;
           burst.held = 1'b1;
         end
+        if (longint'(burst.addr) < hold_b_high &&
+            longint'(burst.addr) + 64 * burst.data.size() > hold_b_low) begin
+          burst.withheld = 1'b1;
+          withheld_b.push_back(burst);
+          withheld_writes++;
+        end
         writes_waiting_b.push_back(burst);
       end
       return 1'b1;
@@ -541,9 +561,29 @@ package tb_dram_pkg;
       end
     endfunction
 
+    function void hold_b(longint unsigned low, longint unsigned high);
+      hold_b_low  = low;
+      hold_b_high = high;
+    endfunction
+
+    // Cycle of the last logged B whose write strobed every byte of the range, or -1
+    function longint answered_at(longint unsigned addr, int bytes);
+      for (int i = b_log.size() - 1; i >= 0; i--) begin
+        tb_dram_burst burst = b_log[i];
+        int covered = 0;
+        foreach (burst.data[k]) begin
+          longint unsigned beat = ((longint'(burst.addr) >> 6) + k) << 6;
+          for (int b = 0; b < STRB_W; b++)
+          if (burst.strb[k][b] && beat + b >= addr && beat + b < addr + bytes) covered++;
+        end
+        if (covered == bytes) return burst.b_at;
+      end
+      return -1;
+    endfunction
+
     // A burst may answer when its time has come and no older one has its ID
     function bit eligible(tb_dram_burst pending[$], int index);
-      if (pending[index].ready_at > tb_cycle) return 1'b0;
+      if (pending[index].ready_at > tb_cycle || pending[index].withheld) return 1'b0;
       for (int i = 0; i < index; i++) if (pending[i].id == pending[index].id) return 1'b0;
       return 1'b1;
     endfunction
@@ -628,6 +668,8 @@ package tb_dram_pkg;
             held_b_at = tb_cycle;
             held_b_writes = bg_bursts[1][CLASS_MIGR];
           end
+          b_current.b_at = tb_cycle;
+          if (log_b) b_log.push_back(b_current);
           if (tb_cycle - b_current.t_accept > max_write_latency[b_current.tenant()])
             max_write_latency[b_current.tenant()] = tb_cycle - b_current.t_accept;
           if (!b_current.error)
