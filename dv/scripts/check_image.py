@@ -499,9 +499,25 @@ def check_allocator(dram, checker, report):
     if free_bytes != listed + ((frames - frontier) << 12):
         report.fail(f"control block: free bytes {free_bytes}, lists and frames beyond the "
                     f"frontier hold {listed + ((frames - frontier) << 12)}")
-    if sum(held) + listed != frontier << 12:
-        report.fail(f"{(frontier << 12) - sum(held) - listed} B of carved frames are neither "
-                    f"used nor on a list")
+    # Every 64 B unit of a carved frame lies in a chunk that an entry holds or a list holds
+    covered = {}
+    for addr, size, _, _ in checker.chunks + free_chunks:
+        if checker.data_base <= addr and addr + size <= carved_end:
+            frame, offset = divmod(addr - checker.data_base, 4096)
+            covered[frame] = covered.get(frame, 0) | ((1 << (size // 64)) - 1) << (offset // 64)
+    full = (1 << 64) - 1
+    for frame in range(frontier):
+        mask = covered.get(frame, 0)
+        unit = 0
+        while mask != full and unit < 64:
+            if (mask >> unit) & 1:
+                unit += 1
+                continue
+            end = unit
+            while end + 1 < 64 and not (mask >> (end + 1)) & 1:
+                end += 1
+            report.fail(f"frame {frame}: 64 B units {unit} to {end} are neither used nor on a list")
+            unit = end + 1
     checker.chunks.extend(free_chunks)
     checker.free_chunks = len(free_chunks)
 

@@ -398,6 +398,17 @@ class AllocatorCases(unittest.TestCase):
         report, _ = run(self.image, True)
         self.assertTrue(any("neither used nor on a list" in text for text in report.messages))
 
+    def test_chunk_on_no_list(self):
+        # Page 0x101's 2 KB chunk is still counted while its entry reads ZERO
+        allocator_state(self.image, self.used, 4, [1])
+        self.image.entry(0x101, 0)
+        for line in range(64):
+            self.image.lines.pop((0x101, line), None)
+        report, _ = run(self.image, True)
+        self.assertIn("frame 0: 64 B units 0 to 31 are neither used nor on a list",
+                      report.messages)
+        self.assertTrue(any("chunk bytes" in text for text in report.messages), report.messages)
+
 
 if __name__ == "__main__":
     unittest.main()
