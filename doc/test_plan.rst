@@ -791,8 +791,9 @@ Start-up, restore, APB reset and error counts
 These tests live in ``dv/tests/tb_tests_faults.sv``. Each takes one rule of the interface
 specification or the register map to an edge that the other tests do not reach: a partition that
 ends at the largest PART_LIMIT, a RESTORE of a control block that the allocator has changed since
-its flush, APB accesses while ``i_rst_n`` is low and in the first cycle after it, the STATUS read
-right behind CTRL.EPOCH, a failed mapping-entry fill, and a COLD page stored as four raw blocks.
+its flush, a RESTORE after a job's commit was written back while its closing write waited, APB
+accesses while ``i_rst_n`` is low and in the first cycle after it, the STATUS read right behind
+CTRL.EPOCH, a failed mapping-entry fill, and a COLD page stored as four raw blocks.
 
 The INIT bound is derived from the specification. INIT may overlap the 4,096-cycle walk of the hot
 bits or wait for it, each table beat of the programmed partitions is given four cycles at the
@@ -806,76 +807,111 @@ changed since the last completed flush (any allocation, free or record write aft
 RESTORE_ERR and READY clear, and restores one that it has not changed. Tenant 0 first writes 24
 whole pages, six each of slot sizes 64, 0, 16 and 32 (random lines, four random lines and zeros,
 one repeated word per line, words stepping by 0x1000), and then four random lines into six of the
-slot 0, 16 and 32 pages, which overflow, so its lists hold the freed chunks.
+slot 0, 16 and 32 pages, which overflow, so its lists hold the freed chunks. The two tests of a
+commit written back before the close hold the B of every write to the control block in the DRAM
+model, which never sends it and drops it at reset, so the close never lands. The model also logs
+the B of every write, and the test waits until the evicted entry's write-back has been answered
+(up to 4,000 cycles after the evicting read, and the test goes on if none comes).
 
-===================== ============================================================== ==========
-Test                  Stimulus and checks                                            Covers
-===================== ============================================================== ==========
-init_part_limit_max   Tenant 0 at [0x1000, 0x1010), tenant 1 at [0xFFFF00,           Start-up
-                      0xFFFFFF), tenants 2 and 3 sixteen pages each, MAP_BASE 0,
-                      CTRL.INIT. INIT_BUSY must clear within the bound above, READY
-                      and IRQ INIT_DONE must be set, and no beat may be written
-                      outside the partitions' entries. Both ends of tenant 1's
-                      partition then read zeros and its last page takes a line.
-restore_after_changes The 24 pages and six overflows, FLUSH, RESUME, one-line first   Restore
-                      writes to ten new pages and overflows of two flushed pages,
-                      reset, RESTORE: RESTORE_ERR must be set and READY clear. INIT
-                      must then work and every page read zeros. Then eight raw
-                      pages, FLUSH, RESUME, a release of two of them, reset,
-                      RESTORE: again RESTORE_ERR and READY clear, and INIT works.
-restore_unchanged     The 24 pages and six overflows, FLUSH, RESUME, reads of the 24  Restore
-                      pages only, reset, RESTORE: READY set, RESTORE_ERR clear,
-                      USAGE and CHUNK_BYTES of every tenant as at the flush, and
-                      the 24 pages read right. New pages and two overflows follow,
-                      and the image checks clean.
-apb_in_reset          With ``i_rst_n`` low, a write of 0x3F to IRQ_ENABLE and a read  Reset
-                      of ID, each held in its access phase for four edges: PREADY
-                      must stay low, and IRQ_ENABLE reads 0 after reset. Then a
-                      write and a read whose access phase is held across the end of
-                      reset must complete within 16 edges, either with their effect
-                      (IRQ_ENABLE 0x3F, PRDATA 0x494D4301) or with PSLVERR and no
-                      effect. INIT and traffic follow.
-epoch_scan_busy       INIT with every tenant enabled, 4,196 cycles of quiet, then     Epochs
-                      CTRL.EPOCH and a STATUS read whose setup phase is the cycle
-                      after the write's access phase: SCAN_BUSY must be set.
-                      EPOCH_COUNT must read 1 once the scan ends.
-fill_error_count      A one-line read of an untouched page of tenant 2 whose entry   Errors
-                      fill gets SLVERR, then a one-line write to another untouched
-                      page likewise. Each must end SLVERR with STATUS.META_ERR set,
-                      exactly one error injected, and ERR_MEMORY of tenant 2 must
-                      read 1 and then 2, and 0 for the other tenants.
-cold_all_raw          RESTORE of two COLD pages of tenant 0, each of four raw 1 KB    Cold
-                      blocks filling one frame. A one-line read of the first page
-                      and a whole-page read of the second must return the stored
-                      lines with no assertion failing. COLD_LINE_RD must read 65,
-                      PROMOTIONS 2 and JOB_ERRORS 0.
-===================== ============================================================== ==========
+======================= ============================================================== ==========
+Test                    Stimulus and checks                                            Covers
+======================= ============================================================== ==========
+init_part_limit_max     Tenant 0 at [0x1000, 0x1010), tenant 1 at [0xFFFF00,           Start-up
+                        0xFFFFFF), tenants 2 and 3 sixteen pages each, MAP_BASE 0,
+                        CTRL.INIT. INIT_BUSY must clear within the bound above, READY
+                        and IRQ INIT_DONE must be set, and no beat may be written
+                        outside the partitions' entries. Both ends of tenant 1's
+                        partition then read zeros and its last page takes a line.
+restore_after_changes   The 24 pages and six overflows, FLUSH, RESUME, one-line first   Restore
+                        writes to ten new pages and overflows of two flushed pages,
+                        reset, RESTORE: RESTORE_ERR must be set and READY clear. INIT
+                        must then work and every page read zeros. Then eight raw
+                        pages, FLUSH, RESUME, a release of two of them, reset,
+                        RESTORE: again RESTORE_ERR and READY clear, and INIT works.
+restore_unchanged       The 24 pages and six overflows, FLUSH, RESUME, reads of the 24  Restore
+                        pages only, reset, RESTORE: READY set, RESTORE_ERR clear,
+                        USAGE and CHUNK_BYTES of every tenant as at the flush, and
+                        the 24 pages read right. New pages and two overflows follow,
+                        and the image checks clean.
+release_close_reset     Partitions of 256 pages from HPN 0x1000 and tenant 0's         Restore
+                        WAY_MASK 1. Tenant 0 writes pages 0 to 7 whole, page 5 with    after a
+                        one repeated word per line (a 1 KB chunk) and the others       commit
+                        raw. STATUS.IDLE, FLUSH, then the DRAM model holds the B of    written
+                        every write to the control block. RESUME and a RELEASE of      back
+                        page 5. Once the close is held, a one-line read of page 133
+                        (the same set) evicts page 5's entry. Reset after its
+                        write-back has been answered, the same partitions, RESTORE.
+                        Either RESTORE_ERR is set and READY clear, and INIT follows,
+                        or READY is set with USAGE, CHUNK_BYTES and every page as at
+                        the flush. The final FLUSH image must have every chunk held
+                        by an entry or on a list.
+zero_demote_close_reset The same set-up, with page 5 written raw and then with zeros   Restore
+                        in every line, so it stays HOT with every zero bit set. A      after a
+                        clearing epoch, FLUSH, the control block's B held, RESUME,     demotion
+                        and an epoch with one token demotes page 5. The same           written
+                        eviction, reset, RESTORE and checks follow.                    back
+apb_in_reset            With ``i_rst_n`` low, a write of 0x3F to IRQ_ENABLE and a read  Reset
+                        of ID, each held in its access phase for four edges: PREADY
+                        must stay low, and IRQ_ENABLE reads 0 after reset. Then a
+                        write and a read whose access phase is held across the end of
+                        reset must complete within 16 edges, either with their effect
+                        (IRQ_ENABLE 0x3F, PRDATA 0x494D4301) or with PSLVERR and no
+                        effect. INIT and traffic follow.
+epoch_scan_busy         INIT with every tenant enabled, 4,196 cycles of quiet, then     Epochs
+                        CTRL.EPOCH and a STATUS read whose setup phase is the cycle
+                        after the write's access phase: SCAN_BUSY must be set.
+                        EPOCH_COUNT must read 1 once the scan ends.
+fill_error_count        A one-line read of an untouched page of tenant 2 whose entry   Errors
+                        fill gets SLVERR, then a one-line write to another untouched
+                        page likewise. Each must end SLVERR with STATUS.META_ERR set,
+                        exactly one error injected, and ERR_MEMORY of tenant 2 must
+                        read 1 and then 2, and 0 for the other tenants.
+cold_all_raw            RESTORE of two COLD pages of tenant 0, each of four raw 1 KB    Cold
+                        blocks filling one frame. A one-line read of the first page
+                        and a whole-page read of the second must return the stored
+                        lines with no assertion failing. COLD_LINE_RD must read 65,
+                        PROMOTIONS 2 and JOB_ERRORS 0.
+======================= ============================================================== ==========
 
-All seven ran on seed 1 in the simulator (``make test-top DV_REGRESSION="NAME:1"``), and they run
-in both simulators in ``make test``. Before the mends of these rules, six of them failed: INIT
-never finished and wrote outside the partitions from DRAM 0x0 upwards, both RESTOREs succeeded,
-the APB accesses completed in reset, the STATUS read behind CTRL.EPOCH gave 0x108,
-ERR_MEMORY stayed 0, and ``a_beats_expected`` failed. Their figures on this tree, seed 1:
+All nine ran on seed 1 in the simulator (``make test-top DV_REGRESSION="NAME:1"``), and they run
+in both simulators in ``make test``. Before the mends of these rules, six of the first seven
+failed: INIT never finished and wrote outside the partitions from DRAM 0x0 upwards, both RESTOREs
+succeeded, the APB accesses completed in reset, the STATUS read behind CTRL.EPOCH gave 0x108,
+ERR_MEMORY stayed 0, and ``a_beats_expected`` failed. release_close_reset and
+zero_demote_close_reset fail on this tree and are listed in ``dv/tests/known_issues.txt``. Their
+figures on this tree, seed 1:
 
-===================== ======= ==============================================================
-Test                  Result  Figures
-===================== ======= ==============================================================
-init_part_limit_max   PASS    INIT_BUSY clear after 213 cycles (bound 5,216), no beat outside
-                              the partitions' entries and the control block's first beat,
-                              which INIT's closing write takes.
-restore_after_changes PASS    Both RESTOREs refused with RESTORE_ERR and READY clear, INIT
-                              then worked (51,880 cycles in all).
-restore_unchanged     PASS    RESTORE ended at cycle 30,122 with STATUS 0x108, figures as at
-                              the flush (49,845 cycles in all).
-apb_in_reset          PASS    PREADY low in reset. The write and the read held across the
-                              end of reset completed with PSLVERR and no effect.
-epoch_scan_busy       PASS    The STATUS read two edges after the EPOCH write gave 0x308
-                              (SCAN_BUSY set), the next 0x208.
-fill_error_count      PASS    Both requests ended SLVERR with META_ERR set, and ERR_MEMORY of
-                              tenant 2 read 1 and then 2 (1,419 cycles in all).
-cold_all_raw          PASS    No assertion failed. The one-line read took 3,910 cycles behind
-                              RESTORE's hot-bit walk, the page read 458 (7,776 cycles).
-===================== ======= ==============================================================
+======================= ======= ==============================================================
+Test                    Result  Figures
+======================= ======= ==============================================================
+init_part_limit_max     PASS    INIT_BUSY clear after 213 cycles (bound 5,216), no beat outside
+                                the partitions' entries and the control block's first beat,
+                                which INIT's closing write takes.
+restore_after_changes   PASS    Both RESTOREs refused with RESTORE_ERR and READY clear, INIT
+                                then worked (52,445 cycles in all).
+restore_unchanged       PASS    RESTORE ended at cycle 30,478 with STATUS 0x108, figures as at
+                                the flush (50,197 cycles in all).
+release_close_reset     FAIL    The close was held at cycle 10,199 and page 5's ZERO entry
+                                was answered 106 cycles after the evicting read. RESTORE
+                                succeeded with STATUS 0x108 and page 5 read zeros. The final
+                                image has page 5's 1 KB chunk (frame 5, units 0 to 15) on no
+                                list, and CHUNK_BYTES 29,696 against the 28,672 its pages hold
+                                (14,244 cycles in all).
+zero_demote_close_reset FAIL    DEMOTIONS read 1 while the close was held, and the COLD entry
+                                was answered 99 cycles after the evicting read. RESTORE
+                                succeeded with STATUS 0x108, and the page's read promoted it to
+                                ZERO. The final image has its 4 KB chunk (frame 0) on no list,
+                                and USAGE and CHUNK_BYTES of 4,096 with no page holding a chunk
+                                (12,644 cycles in all).
+apb_in_reset            PASS    PREADY low in reset. The write and the read held across the
+                                end of reset completed with PSLVERR and no effect.
+epoch_scan_busy         PASS    The STATUS read two edges after the EPOCH write gave 0x308
+                                (SCAN_BUSY set), the next 0x208.
+fill_error_count        PASS    Both requests ended SLVERR with META_ERR set, and ERR_MEMORY of
+                                tenant 2 read 1 and then 2 (1,419 cycles in all).
+cold_all_raw            PASS    No assertion failed. The one-line read took 3,910 cycles behind
+                                RESTORE's hot-bit walk, the page read 458 (7,776 cycles).
+======================= ======= ==============================================================
 
 Traces beyond the proofs
 ------------------------

@@ -62,12 +62,15 @@ DV_JOBS_TESTS := \
   job_starve_own:1 \
   alloc_write_error:1
 
-# INIT at the top partition limit, RESTORE after allocator changes, APB around reset, SCAN_BUSY at
-# an epoch's start, failed entry fills and all-raw COLD pages
+# INIT at the top partition limit, RESTORE after allocator changes and after a commit written back
+# before the close, APB around reset, SCAN_BUSY at an epoch's start, failed entry fills and all-raw
+# COLD pages
 DV_FAULTS_TESTS := \
   init_part_limit_max:1 \
   restore_after_changes:1 \
   restore_unchanged:1 \
+  release_close_reset:1 \
+  zero_demote_close_reset:1 \
   apb_in_reset:1 \
   epoch_scan_busy:1 \
   fill_error_count:1 \

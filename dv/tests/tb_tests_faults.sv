@@ -472,6 +472,210 @@ package tb_tests_faults_pkg;
     env.wait_idle();
   endtask
 
+  // A job's commit written back while its closing write of the control block waits for its B
+
+  localparam longint unsigned CLOSE_FIRST_PAGE = 64'h1000;
+  localparam int CLOSE_PARTITION_PAGES = 256;
+  localparam int CLOSE_WRITTEN_PAGES = 8;
+  localparam int CLOSE_PAGE = 5;
+  // Page 133 is page 5 plus the 128 sets of the translation cache, so with one way it evicts it
+  localparam int CLOSE_EVICTOR = 133;
+  localparam int CLOSE_WAIT_CYCLES = 20000;
+  localparam int WRITEBACK_WAIT_CYCLES = 4000;
+
+  typedef struct {
+    longint unsigned usage[NUM_TENANTS];
+    longint unsigned chunk_bytes[NUM_TENANTS];
+    line_map_t lines;
+  } flushed_image_t;
+
+  function automatic int entry_type(tb_env env, longint unsigned hpn);
+    bit [255:0] entry = entry_in_dram(env, hpn);
+    return int'(entry[1:0]);
+  endfunction
+
+  // Tenant 0 allocates into way 0 alone
+  task automatic close_partitions(tb_env env);
+    env.program_tenants(CLOSE_PARTITION_PAGES, CLOSE_FIRST_PAGE);
+    env.write_reg(env.tenant_reg(0, TREG_WAY_MASK), 32'd1);
+  endtask
+
+  // FLUSH with the ports idle, then the model's pages and the figures as the image holds them
+  task automatic close_flush(tb_env env, string what, output flushed_image_t image);
+    line_map_t lines;
+    wait_quiet(env, what);
+    env.flush_block();
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      read_figure(env, env.tenant_reg(t, TREG_USAGE_LO), image.usage[t]);
+      read_figure(env, env.tenant_reg(t, TREG_CHUNK_BYTES_LO), image.chunk_bytes[t]);
+    end
+    keep_pages(env, 0, CLOSE_FIRST_PAGE, CLOSE_FIRST_PAGE + CLOSE_PARTITION_PAGES, lines);
+    image.lines = lines;
+    env.dram.hold_b(longint'(env.ctrl_base) << 12, (longint'(env.ctrl_base) << 12) + 5 * 64);
+    env.dram.log_b = 1'b1;
+  endtask
+
+  // The job's first allocator operation must close the control block, whose B is then held
+  task automatic wait_close(tb_env env, string what, int unsigned held_before, output bit ok);
+    longint start = tb_cycle;
+    tb_dram_burst close;
+    ok = 1'b0;
+    while (env.dram.withheld_writes == held_before && tb_cycle - start < CLOSE_WAIT_CYCLES)
+      env.cycles(1);
+    if (env.dram.withheld_writes == held_before) begin
+      tb_error($sformatf("%s: no write to the control block within %0d cycles of the job's start",
+                         what, CLOSE_WAIT_CYCLES));
+      return;
+    end
+    close = env.dram.withheld_b[0];
+    $display("%s: write to the control block at %09h (strobes %016h, first word %08h) held from cycle %0d",
+             what, close.addr, close.strb[0], close.data[0][31:0], tb_cycle);
+    if ((close.addr >> 6) != (longint'(env.ctrl_base) << 6) || close.strb[0][3:0] != 4'hf ||
+        close.data[0][31:0] != 0)
+      tb_error($sformatf("%s: the first write to the control block after the flush is not the magic word written to 0",
+                         what));
+    ok = 1'b1;
+  endtask
+
+  // A one-line read of page 133 evicts the entry of page 5, then the block and the DRAM model are
+  // reset together, so the held close never lands
+  task automatic evict_and_reset(tb_env env, string what);
+    longint unsigned hpn = env.page_of(0, CLOSE_PAGE);
+    longint unsigned entry = (longint'(env.map_base) << 12) + 32 * hpn;
+    axi_txn read = line_read(env, 0, env.page_of(0, CLOSE_EVICTOR), 0);
+    longint answered = -1;
+    longint start;
+    env.issue(read);
+    env.wait_idle();
+    start = read.t_accept;
+    while (answered < 0 && tb_cycle - start < WRITEBACK_WAIT_CYCLES) begin
+      answered = env.dram.answered_at(entry, 32);
+      env.cycles(1);
+    end
+    if (answered >= 0)
+      $display("%s: entry of page %0h written back and answered %0d cycles after the read's handshake, type %0d in DRAM",
+               what, hpn, answered - read.t_accept, entry_type(env, hpn));
+    else
+      $display("%s: entry of page %0h not written back within %0d cycles of the read's handshake",
+               what, hpn, WRITEBACK_WAIT_CYCLES);
+    env.reset_block(10);
+    env.dram.hold_b(0, 0);
+    env.dram.log_b = 1'b0;
+    env.dram.b_log.delete();
+  endtask
+
+  // RESTORE may be refused, or it brings back the image of the flush whole. Either way the image
+  // the test ends with must account for every chunk.
+  task automatic close_restore(tb_env env, string what, flushed_image_t image);
+    longint unsigned value;
+    bit [31:0] status;
+    close_partitions(env);
+    env.write_reg(REG_CTRL, 32'(1) << CTRL_RESTORE);
+    env.wait_status(ST_RESTORE_BUSY, 1'b0, what);
+    env.read_reg(REG_STATUS, status);
+    $display("%s: RESTORE ended at cycle %0d with STATUS %08h", what, tb_cycle, status);
+    if (status[ST_RESTORE_ERR] && !status[ST_READY]) begin
+      env.init_block();
+      env.enable_tenants('1);
+    end else if (status[ST_READY] && !status[ST_RESTORE_ERR]) begin
+      foreach (image.lines[key]) env.model.line_data[key] = image.lines[key];
+      env.expect_layout(0, env.page_of(0, CLOSE_PAGE), "hot", -1, -1, -1);
+      env.model.ready = 1'b1;
+      env.enable_tenants('1);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        read_figure(env, env.tenant_reg(t, TREG_USAGE_LO), value);
+        if (value != image.usage[t])
+          tb_error($sformatf("%s: tenant %0d USAGE %0d after RESTORE, %0d at the flush", what, t,
+                             value, image.usage[t]));
+        read_figure(env, env.tenant_reg(t, TREG_CHUNK_BYTES_LO), value);
+        if (value != image.chunk_bytes[t])
+          tb_error($sformatf("%s: tenant %0d CHUNK_BYTES %0d after RESTORE, %0d at the flush", what,
+                             t, value, image.chunk_bytes[t]));
+      end
+    end else begin
+      tb_error($sformatf("%s: RESTORE ended with STATUS %08h, neither refused nor restored", what,
+                         status));
+      return;
+    end
+    env.read_back(0, env.page_of(0, 0), CLOSE_WRITTEN_PAGES);
+    env.read_back(0, env.page_of(0, CLOSE_EVICTOR), 1);
+    wait_quiet(env, what);
+  endtask
+
+  // A release commits its ZERO entry, and its first free closes the control block
+  task automatic test_release_close_reset(tb_env env);
+    string what = "release_close_reset";
+    flushed_image_t image;
+    bit [255:0] entry;
+    int unsigned held_before;
+    bit ok;
+    close_partitions(env);
+    env.init_block();
+    env.enable_tenants('1);
+
+    // Page 5 repeats one word per line, which takes a 1 KB chunk, and the others are raw
+    for (int i = 0; i < CLOSE_WRITTEN_PAGES; i++) begin
+      axi_txn t = raw_page(env, 0, env.page_of(0, i));
+      if (i == CLOSE_PAGE) foreach (t.wdata[k]) t.wdata[k] = repeat_word(env.rng.next());
+      env.issue(t);
+    end
+    close_flush(env, what, image);
+    entry = entry_in_dram(env, env.page_of(0, CLOSE_PAGE));
+    if (entry[1:0] != 2'd1 || entry[103:101] != 3'd4)
+      tb_error($sformatf("%s: page %0d flushed with type %0d and chunk class %0d, expected a 1 KB HOT chunk",
+                         what, CLOSE_PAGE, entry[1:0], entry[103:101]));
+
+    held_before = env.dram.withheld_writes;
+    env.resume_jobs();
+    start_release(env, 0, env.page_of(0, CLOSE_PAGE), env.page_of(0, CLOSE_PAGE) + 1);
+    wait_close(env, what, held_before, ok);
+    if (!ok) return;
+    evict_and_reset(env, what);
+    close_restore(env, what, image);
+  endtask
+
+  // The demotion of a HOT page whose every line is zero allocates nothing, commits, and then
+  // frees the hot chunk, which closes the control block
+  task automatic test_zero_demote_close_reset(tb_env env);
+    string what = "zero_demote_close_reset";
+    longint unsigned hpn;
+    longint unsigned demotions;
+    flushed_image_t image;
+    int unsigned held_before;
+    axi_txn zeros;
+    bit ok;
+    close_partitions(env);
+    env.init_block();
+    env.enable_tenants('1);
+    hpn = env.page_of(0, CLOSE_PAGE);
+    for (int t = 0; t < NUM_TENANTS; t++) set_tokens(env, t, 0);
+
+    env.issue(raw_page(env, 0, hpn));
+    env.wait_idle();
+    zeros = env.new_txn(0, 1'b1, hpn, 0, 63);
+    foreach (zeros.wdata[k]) zeros.wdata[k] = '0;
+    env.issue(zeros);
+    wait_quiet(env, what);
+
+    // The first epoch after INIT only clears the access bits
+    epoch(env);
+    wait_scan(env, what, ok);
+    if (!ok) return;
+    close_flush(env, what, image);
+
+    held_before = env.dram.withheld_writes;
+    env.resume_jobs();
+    env.wait_status(ST_JOBS_PAUSED, 1'b0, what);
+    set_tokens(env, 0, 1);
+    epoch(env);
+    wait_close(env, what, held_before, ok);
+    if (!ok) return;
+    env.read_counter(0, CNT_DEMOTIONS, demotions);
+    $display("%s: DEMOTIONS reads %0d while the close is held", what, demotions);
+    evict_and_reset(env, what);
+    close_restore(env, what, image);
+  endtask
+
   task automatic run_faults_test(tb_env env, output bit found);
     found = 1'b1;
     case (env.test_name)
@@ -482,6 +686,8 @@ package tb_tests_faults_pkg;
       "epoch_scan_busy": test_epoch_scan_busy(env);
       "fill_error_count": test_fill_error_count(env);
       "cold_all_raw": test_cold_all_raw(env);
+      "release_close_reset": test_release_close_reset(env);
+      "zero_demote_close_reset": test_zero_demote_close_reset(env);
       default: found = 1'b0;
     endcase
   endtask
