@@ -217,6 +217,8 @@ and the first 16 bytes of every chunk. It checks that:
 * free bytes plus held bytes equal the data area whenever the allocator is idle with no request
   open,
 * DRAM accesses are single beats to a header or a record,
+* nothing outside the control block is written while the image flag is set,
+* a close request hands out nothing and is answered ``ok`` with the image flag clear,
 * whenever the allocator rests, its state is one of the rest states below.
 
 The data area is one frame, and requests are for 2 KB and 4 KB chunks, so the shadow map has two
@@ -286,8 +288,9 @@ Assumptions:
 
 * Every DRAM response is OKAY. An error response loses a chunk by design (the allocator
   specification, Errors), so the balance does not hold after one.
-* A job has one allocation open at a time, and frees only chunks that its tenant holds, with
-  their class. Requests are for 2 KB and 4 KB chunks only.
+* A job has one allocation or close request open at a time, and frees only chunks that its
+  tenant holds, with their class. Allocations are for 2 KB and 4 KB chunks only. A close request
+  may be offered at any time, also with the image flag clear, which a job never does.
 * No reservation, flush, restore or init command is issued. Reset leaves the allocator as init
   does, with the image flag set, so the first operation writes the magic word of the control
   block to 0 before it starts. That write (beat 0, bytes 0 to 3, data 0) is the only one the
@@ -323,9 +326,10 @@ Cover
 ~~~~~
 
 ``ownership-cover`` runs the ``reset_cover`` task of ``formal/alloc.sby`` in cover mode, in the
-environment of the ``reset`` task and at its depth. It passes when a chunk is handed out within the
-26 cycles, so the bounded proof is not vacuous. The first hand-out is reached at step 23, after
-the closing write that follows reset.
+environment of the ``reset`` task and at its depth. It passes when a chunk is handed out and a
+close request is answered within the 26 cycles, so the bounded proof is not vacuous. The first
+hand-out is reached at step 23, after the closing write that follows reset, and the first close
+answer at step 10.
 
 A longer cover, the ``cover`` task, runs from reset with the fixed-latency memory and one schedule
 of requests: tenant 0 takes a 2 KB chunk from a new frame and frees it, which merges it with its
@@ -805,23 +809,23 @@ Run               Outcome                        Step   Wall clock
 ================= ============================== ====== ==========
 responses         Pass, k-induction              4      86 s
 locks             Pass, k-induction              7      54 s
-ownership         Pass, bounded at depth 26      25     334 s
+ownership         Pass, bounded at depth 26      25     341 s
 grant             Pass, k-induction              5      99 s
 responses-cover   Pass, every cover reached             106 s
 locks-cover       Pass, every cover reached             59 s
-ownership-cover   Pass, every cover reached             63 s
+ownership-cover   Pass, every cover reached             42 s
 grant-cover       Pass, every cover reached             54 s
 F1                Counterexample                 4      60 s
 F2                Counterexample                 5      47 s
-F3                Counterexample                 23     165 s
+F3                Counterexample                 23     171 s
 F4                Counterexample                 4      39 s
-F5                No counterexample, known issue 25     334 s
+F5                No counterexample, known issue 25     306 s
 ================= ============================== ====== ==========
 
 The target passed with F5 as its one known issue: 13 runs, none failed. The rows of
 ``ownership``, ``ownership-cover``, F3 and F5 are from a later run of those four alone
-(``formal/run.py --only ownership ownership-cover``), after the closing write was added, on a
-machine at a load average of about 15. It passed with F5 as its known issue.
+(``formal/run.py --jobs 2 --only ownership ownership-cover``), after the close request was added,
+on the shared machine. It passed with F5 as its known issue.
 
 Known issues
 ------------

@@ -4,6 +4,7 @@ module imc_formal_alloc (
     input wire clk,
 
     input wire        alloc_valid,
+    input wire        alloc_close,
     input wire        alloc_job,
     input wire [1:0]  alloc_tenant,
     input wire [2:0]  alloc_class,
@@ -65,6 +66,7 @@ module imc_formal_alloc (
   wire         mem_wlast;
   wire         idle;
   wire         meta_err;
+  wire         image_flag;
   wire [35:0]  free_bytes;
   wire [511:0] mem_rdata;
   wire [LISTS*29-1:0] list_head;
@@ -79,6 +81,7 @@ module imc_formal_alloc (
       .i_rst_n          (rst_n),
       .i_alloc_valid    (alloc_valid),
       .o_alloc_ready    (alloc_ready),
+      .i_alloc_close    (alloc_close),
       .i_alloc_job      (alloc_job),
       .i_alloc_tenant   (alloc_tenant),
       .i_alloc_class    (alloc_class),
@@ -114,6 +117,7 @@ module imc_formal_alloc (
       .i_data_limit     (24'd2 + FRAMES),
       .o_idle           (idle),
       .o_meta_err       (meta_err),
+      .o_image_flag     (image_flag),
       .o_free_bytes     (free_bytes),
       .o_list_head      (list_head),
       .o_list_count     (list_count),
@@ -129,6 +133,7 @@ module imc_formal_alloc (
   reg [UNITS-1:0][2:0] held_class;
   reg [UNITS-1:0][1:0] held_tenant;
   reg [1:0] alloc_out;
+  reg [1:0] alloc_out_close;
   reg [1:0][2:0] alloc_out_class;
   reg [1:0][1:0] alloc_out_tenant;
 
@@ -235,7 +240,7 @@ module imc_formal_alloc (
   always @(posedge clk) begin
     if (!init) begin
       if ($past(alloc_valid && !alloc_ready)) begin
-        assume(alloc_valid && alloc_job == $past(alloc_job) &&
+        assume(alloc_valid && alloc_close == $past(alloc_close) && alloc_job == $past(alloc_job) &&
                alloc_tenant == $past(alloc_tenant) && alloc_class == $past(alloc_class));
       end
       if ($past(free_valid && !free_ready)) begin
@@ -261,7 +266,7 @@ module imc_formal_alloc (
     u = 0;
     if (rsp_valid) begin
       alloc_out_v[rsp_job] = 1'b0;
-      if (rsp_ok) begin
+      if (rsp_ok && !alloc_out_close[rsp_job]) begin
         for (u = 0; u < UNITS; u = u + 1) begin
           if (((u << MIN_CLASS) >> rsp_class) == (rsp_rel >> rsp_class)) held_v[u] = 1'b1;
         end
@@ -295,6 +300,7 @@ module imc_formal_alloc (
       alloc_out     <= alloc_out_v;
       if (alloc_fire) begin
         alloc_out[alloc_job]        <= 1'b1;
+        alloc_out_close[alloc_job]  <= alloc_close;
         alloc_out_class[alloc_job]  <= alloc_class;
         alloc_out_tenant[alloc_job] <= alloc_tenant;
       end
@@ -340,7 +346,10 @@ module imc_formal_alloc (
     h = 0;
     if (!init && rsp_valid) begin
       assert(alloc_out[rsp_job]);
-      if (rsp_ok) begin
+      // Every B is OKAY here, so a close request always ends with the block closed
+      if (alloc_out_close[rsp_job]) begin
+        assert(rsp_ok && !image_flag);
+      end else if (rsp_ok) begin
         assert(rsp_ptr >= DATA_PTR && rsp_rel < UNITS * UNIT);
         assert((rsp_rel & ((29'd1 << rsp_class) - 1)) == 0);
         for (h = 0; h < UNITS; h = h + 1) begin
@@ -375,6 +384,8 @@ module imc_formal_alloc (
       if (mem_wr_valid) assert(mem_wr_len == 0 && mem_wr_ctx < TABLE_DEPTH);
       if (mem_wdata_valid) assert(mem_wlast);
       if (write_now) begin
+        // Nothing outside the control block is written while it may hold a valid image
+        if (image_flag) assert(now_beat == CTRL_PTR);
         if (now_beat == REC_PTR) begin
           assert(now_strb[63:FRAMES*16] == 0);
           for (f = 0; f < FRAMES; f = f + 1) begin
@@ -545,6 +556,7 @@ module imc_formal_alloc (
 
   always @* begin
     if (!init) begin
+      assume(!alloc_close);
       if (handed == 0) begin
         if (alloc_out == 0) begin
           assume(alloc_valid && alloc_job == 0 && alloc_tenant == 0 && alloc_class == 5);
@@ -577,9 +589,13 @@ module imc_formal_alloc (
 `endif
 
 `ifdef COVER_RESET
-  // Non-vacuity of the reset task: a chunk is handed out within its depth
+  // Non-vacuity of the reset task: a chunk is handed out, and a close request is answered,
+  // within its depth
   always @* begin
-    if (!init) cover(rsp_valid && rsp_ok);
+    if (!init) begin
+      cover(rsp_valid && rsp_ok && !alloc_out_close[rsp_job]);
+      cover(rsp_valid && rsp_ok && alloc_out_close[rsp_job]);
+    end
   end
 `endif
 

@@ -10,6 +10,7 @@ module imc_formal_alloc_shell
 
     input  logic                   i_alloc_valid,
     output logic                   o_alloc_ready,
+    input  logic                   i_alloc_close,
     input  logic [      JOB_W-1:0] i_alloc_job,
     input  logic [   TENANT_W-1:0] i_alloc_tenant,
     input  logic [    CLASS_W-1:0] i_alloc_class,
@@ -50,6 +51,7 @@ module imc_formal_alloc_shell
 
     output logic                 o_idle,
     output logic                 o_meta_err,
+    output logic                 o_image_flag,
     output logic [DRAM_ADDR_W:0] o_free_bytes,
 
     // Allocator state, read inside the unit
@@ -105,7 +107,12 @@ module imc_formal_alloc_shell
       .i_alloc_valid(i_alloc_valid),
       .o_alloc_ready(o_alloc_ready),
       .i_alloc(
-      '{job: i_alloc_job, tenant: i_alloc_tenant, cclass: chunk_class_e'(i_alloc_class)}
+      '{
+          close: i_alloc_close,
+          job: i_alloc_job,
+          tenant: i_alloc_tenant,
+          cclass: chunk_class_e'(i_alloc_class)
+      }
       ),
       .o_alloc_rsp_valid(o_alloc_rsp_valid),
       .o_alloc_rsp(alloc_rsp),
@@ -149,6 +156,8 @@ module imc_formal_alloc_shell
       .o_flush_done(),
       .o_idle(o_idle),
       .o_meta_err(o_meta_err),
+      .o_fenced(),
+      .o_image_flag(o_image_flag),
       .o_free_bytes(o_free_bytes),
       .o_usage(),
       .o_chunk_bytes(),

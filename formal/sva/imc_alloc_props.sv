@@ -55,6 +55,7 @@ module imc_alloc_props
   logic [NUM_TENANTS-1:0][USAGE_W-1:0] tenant_bytes;
   logic [DRAM_ADDR_W:0] area_bytes;
   logic [NUM_JOBS-1:0] alloc_out;
+  logic [NUM_JOBS-1:0] close_out;
   chunk_class_e [NUM_JOBS-1:0] alloc_class;
   logic [NUM_JOBS-1:0][TENANT_W-1:0] alloc_tenant;
   logic map_valid;
@@ -152,6 +153,7 @@ module imc_alloc_props
       init_busy <= i_rst_n;
       area_bytes <= (DRAM_ADDR_W + 1)'({i_data_limit - {1'b0, i_data_base}, 12'd0});
       alloc_out <= '0;
+      close_out <= '0;
       map_valid <= 1'b1;
       sum_valid <= 1'b1;
       addr_done <= 1'b0;
@@ -171,12 +173,14 @@ module imc_alloc_props
 
       if (i_alloc_valid && o_alloc_ready) begin
         alloc_out[i_alloc.job] <= 1'b1;
+        close_out[i_alloc.job] <= i_alloc.close;
         alloc_class[i_alloc.job] <= i_alloc.cclass;
         alloc_tenant[i_alloc.job] <= i_alloc.tenant;
       end
       if (o_alloc_rsp_valid) begin
         alloc_out[o_alloc_rsp.job] <= 1'b0;
-        if (o_alloc_rsp.ok && map_valid) begin
+        // A close request hands out no chunk
+        if (o_alloc_rsp.ok && map_valid && !close_out[o_alloc_rsp.job]) begin
           chunk_class_e cclass;
           cclass = alloc_class[o_alloc_rsp.job];
           bad_handout <= any_held(
