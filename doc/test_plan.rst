@@ -503,7 +503,9 @@ release_flush_reset        FLUSH 0 to 300 cycles after a release of 12 raw pages
                            flushed image must hold the pages below RELEASE_NEXT ZERO    reset
                            and the others HOT, RELEASE_NEXT must not move for 2,000
                            cycles, and RESUME finishes it. Then FLUSH, a release of
-                           eight pages and a reset once RELEASE_NEXT has moved, with
+                           eight pages and a reset while its first page waits for
+                           the closing write of the control block, whose B the DRAM
+                           model holds back (RELEASE_NEXT must not have moved), with
                            requests valid in the first cycle after it. The release
                            bits, RELEASE_NEXT and RELEASED_PAGES must read 0, a
                            RELEASE before RESTORE must be refused, and after RESTORE
@@ -878,8 +880,10 @@ in both simulators in ``make test``. Before the mends of these rules, six of the
 failed: INIT never finished and wrote outside the partitions from DRAM 0x0 upwards, both RESTOREs
 succeeded, the APB accesses completed in reset, the STATUS read behind CTRL.EPOCH gave 0x108,
 ERR_MEMORY stayed 0, and ``a_beats_expected`` failed. release_close_reset and
-zero_demote_close_reset fail on this tree and are listed in ``dv/tests/known_issues.txt``. Their
-figures on this tree, seed 1:
+zero_demote_close_reset failed before the jobs closed the control block ahead of such a commit:
+RESTORE succeeded with STATUS 0x108 although the page's new entry had been written back, and the
+final image had the page's old chunk on no list while CHUNK_BYTES still counted it. Their figures
+on this tree, seed 1:
 
 ======================= ======= ==============================================================
 Test                    Result  Figures
@@ -891,18 +895,15 @@ restore_after_changes   PASS    Both RESTOREs refused with RESTORE_ERR and READY
                                 then worked (52,445 cycles in all).
 restore_unchanged       PASS    RESTORE ended at cycle 30,478 with STATUS 0x108, figures as at
                                 the flush (50,197 cycles in all).
-release_close_reset     FAIL    The close was held at cycle 10,199 and page 5's ZERO entry
-                                was answered 106 cycles after the evicting read. RESTORE
-                                succeeded with STATUS 0x108 and page 5 read zeros. The final
-                                image has page 5's 1 KB chunk (frame 5, units 0 to 15) on no
-                                list, and CHUNK_BYTES 29,696 against the 28,672 its pages hold
-                                (14,244 cycles in all).
-zero_demote_close_reset FAIL    DEMOTIONS read 1 while the close was held, and the COLD entry
-                                was answered 99 cycles after the evicting read. RESTORE
-                                succeeded with STATUS 0x108, and the page's read promoted it to
-                                ZERO. The final image has its 4 KB chunk (frame 0) on no list,
-                                and USAGE and CHUNK_BYTES of 4,096 with no page holding a chunk
-                                (12,644 cycles in all).
+release_close_reset     PASS    The release's close was held from cycle 10,194, and page 5's
+                                entry was not written back within 4,000 cycles of the evicting
+                                read, because nothing had been committed. RESTORE succeeded
+                                with STATUS 0x108, page 5 read back HOT with its data, and the
+                                final image was clean (18,190 cycles in all).
+zero_demote_close_reset PASS    The demotion's close was held from cycle 6,834 with DEMOTIONS
+                                at 0, and no entry was written back. RESTORE succeeded with
+                                STATUS 0x108 and the final image was clean (14,284 cycles in
+                                all).
 apb_in_reset            PASS    PREADY low in reset. The write and the read held across the
                                 end of reset completed with PSLVERR and no effect.
 epoch_scan_busy         PASS    The STATUS read two edges after the EPOCH write gave 0x308

@@ -471,6 +471,7 @@ package tb_tests_release_pkg;
     longint unsigned value;
     bit [31:0] status;
     longint start;
+    int unsigned held;
     bit ok;
     env.setup(64);
     env.dram.write_latency = 40;
@@ -513,14 +514,25 @@ package tb_tests_release_pkg;
     expect_released(env, 0, 12, "release_flush_reset");
     expect_usage(env, 0, 8 * 4096, 8 * 4096, "release_flush_reset");
 
-    // Flushed with the second pages intact, then reset after the release took one of them
+    // Flushed with the second pages intact, then reset while the release's first page waits for
+    // the closing write of the control block, whose B the DRAM model holds back. The page commits
+    // nothing before that answer, so RESTORE must bring the flushed image back.
     env.flush_block();
+    held = env.dram.withheld_writes;
+    env.dram.hold_b(longint'(env.ctrl_base) << 12, (longint'(env.ctrl_base) << 12) + 5 * 64);
     env.resume_jobs();
     write_release(env, 0, second, second + 8);
     start = tb_cycle;
-    do release_next(env, next); while (next == second && tb_cycle - start < release_wait_cycles);
-    if (next == second) tb_error("release_flush_reset: the second release did not start");
+    while (env.dram.withheld_writes == held && tb_cycle - start < release_wait_cycles) env.cycles(1);
+    if (env.dram.withheld_writes == held)
+      tb_error("release_flush_reset: the second release made no closing write");
+    env.cycles(int'(env.rng.range(0, 200)));
+    release_next(env, next);
+    if (next != second)
+      tb_error($sformatf("release_flush_reset: RELEASE_NEXT moved to %0h before the close was answered",
+                         next));
     env.set_reset(1'b1);
+    env.dram.hold_b(0, 0);
     env.master[1].push(env.new_txn(1, 1'b0, env.page_of(1, 0), 0, 0));
     env.master[2].push(env.new_txn(2, 1'b1, env.page_of(2, 0), 0, 0));
     env.cycles(4);
