@@ -10,7 +10,8 @@ to 23. The redesign of the epoch scanner and the demotion's stop window was revi
 RTL was written (findings 24 to 30), and so were the background turn at the memory port and the
 allocator fence (findings 31 to 38), the allocator's closing write of the saved image
 (findings 39 to 46) and the per-tenant hot paths at the memory port (findings 47 to 54). The rule
-that lets a busy tenant keep its turn was reviewed after its RTL was written (findings 55 to 60).
+that lets a busy tenant keep its turn was reviewed after its RTL was written (findings 55 to 60),
+and the close of the control block before a job's commit before its RTL (findings 61 to 66).
 Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
@@ -364,9 +365,10 @@ test does not exist yet says so.
        back, and a reset comes before the job's first free. RESTORE then succeeds, and the page's
        old chunks stay charged and on no list until INIT.
      - M
-     - None. No chunk gets two owners. The case is stated in the interface specification (Page
-       release, Reset) and listed among the known issues.
-     - None
+     - A job whose commit frees old chunks without an allocation of its own has the control
+       block closed before it commits (findings 61 to 66).
+     - ``release_close_reset`` and ``zero_demote_close_reset`` (top level), the close tests in
+       ``tb_migrate`` (unit)
    * - 43
      - The closing write carried tenant 0, so a tenant's job waited on tenant 0's grant bound,
        which that job's bound does not count.
@@ -484,3 +486,59 @@ test does not exist yet says so.
      - L
      - The figures were measured again.
      - ``make test-memport``
+   * - 61
+     - The outcomes of RESTORE were stated by the allocations and frees since the flush. A
+       release whose closing write is answered OKAY and whose commit then fails leaves RESTORE
+       refused with neither, a closing write answered SLVERR can leave either outcome, and an
+       allocation refused under the fence of a failed magic write makes no closing write, so
+       RESTORE can still succeed.
+     - L
+     - The interface specification (Start-up and restore) states the outcomes by the closing
+       write and lists what makes one, and the register map's RESTORE follows.
+     - ``test_close_request`` in ``tb_alloc`` (unit): a restore after a close answered OKAY is
+       refused, one after a lost error B restores, and one after a landed error B is refused
+   * - 62
+     - A top-level run of the reported case whose DRAM model applies the held closing write
+       passes on the old design, because RESTORE then fails, which the test accepts.
+     - M
+     - The DRAM model of the top-level test holds back a control-block write with its B and
+       drops it at reset, so after the mend RESTORE succeeds. Unit cases cover a promotion to
+       ZERO, a second close request during the closing write, a close while fenced with the flag
+       clear, and that a close changes no figure.
+     - ``release_close_reset`` and ``zero_demote_close_reset`` (top level) failed before the mend
+       and pass after it, ``test_close_request`` in ``tb_alloc`` and the close tests in
+       ``tb_migrate`` (unit)
+   * - 63
+     - Reset, Flush, Page release (Reset), the allocator's image flag section and the job-step
+       tables still described the old rule, one of them the fault as behaviour, and a close
+       for a demotion that can still give up would close the image for nothing.
+     - L
+     - The documents were brought into line. The close step of a demotion follows its last
+       sample of the stop window, and a close answered with an error is listed among the job
+       failures.
+     - None (documents)
+   * - 64
+     - A close request waits as an allocator operation behind the other buffer's free, which can
+       take 23 accesses, although the block is already closed.
+     - L
+     - A job reads the allocator's image flag and sends no close request while it is clear. The
+       flag cannot rise while a job runs, and a request that finds it cleared when it is taken
+       is answered at once.
+     - ``test_close_request`` in ``tb_alloc`` (answer within four cycles with the flag clear) and
+       ``close release`` in ``tb_migrate`` (no request once the flag is clear), both unit
+   * - 65
+     - A promotion to ZERO of a COLD page of empty blocks, or a rewrite that leaves a ZERO page
+       ZERO, moves no chunk but would still close the image.
+     - L
+     - Only a job whose old entry holds chunks and that has allocated nothing sends a close
+       request.
+     - ``close promotion to ZERO`` (phase 2) and ``close release`` in ``tb_migrate`` (unit)
+   * - 66
+     - While the allocator is fenced with the image flag set, every release job of a page with
+       chunks fails, and the release section did not say whether a failed page is counted or
+       where the release stops.
+     - L
+     - No new behaviour. A failed page is not counted in RELEASED_PAGES and stops the release
+       with RELEASE_ERR, as for any failed page job, and the specification (Page release,
+       Errors) states that every RELEASE stops so until INIT or reset.
+     - ``close release`` (phase 1) in ``tb_migrate`` (unit)
