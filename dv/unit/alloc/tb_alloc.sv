@@ -1732,6 +1732,22 @@ module tb_alloc;
     end
   endtask
 
+  // Reset and restore after a closing write answered with an error: the flush image comes back
+  // when the write was lost, and is refused when it landed
+  task automatic restore_after_close_error(input bit lose, input string where);
+    bit failed;
+    do_reset(3);
+    do_restore(failed);
+    if (lose) begin
+      if (failed) fail($sformatf("%s: the flush image was refused", where));
+      model_load();
+      check_counters({where, ", restored"});
+      check_ownership({where, ", restored"});
+    end else if (!failed) begin
+      fail($sformatf("%s: restore accepted", where));
+    end
+  endtask
+
   // An error on the closing write fences the operation from its start: a carve is refused and a
   // free writes nothing. A lost close leaves the flush image to restore, a landed one does not.
   task automatic test_close_error();
@@ -1766,24 +1782,15 @@ module tb_alloc;
           fail($sformatf("%s: %0d writes", where, u_dram.writes_seen - writes_before));
         end
         check_counters(where);
-        do_reset(3);
-        do_restore(failed);
-        if (lose) begin
-          if (failed) fail($sformatf("%s: the flush image was refused", where));
-          model_load();
-          check_counters({where, ", restored"});
-          check_ownership({where, ", restored"});
-        end else if (!failed) begin
-          fail($sformatf("%s: restore accepted", where));
-        end
+        restore_after_close_error(lose, where);
       end
     end
     do_init();
   endtask
 
-  // A magic write answered with an error may have landed, so init closes that image
-  task automatic test_magic_error();
-    bit failed;
+  // Random traffic, then a flush whose magic write is answered with an error but lands, which
+  // fences the allocator with the image flag set
+  task automatic flush_failed_magic();
     do_init();
     random_ops(30, 40);
     wait_idle();
@@ -1792,6 +1799,12 @@ module tb_alloc;
     u_dram.fail_access_at = 6;
     do_flush();
     u_dram.fail_access_at = 0;
+  endtask
+
+  // A magic write answered with an error may have landed, so init closes that image
+  task automatic test_magic_error();
+    bit failed;
+    flush_failed_magic();
     if (!u_dram.failed_write || magic_now() != MAGIC) fail("magic write error not injected");
     do_init();
     if (magic_now() != 0) fail("init left the image of a failed magic write restorable");
@@ -2050,27 +2063,11 @@ module tb_alloc;
       check_counters(where);
       check_close(1 - lose, 1, 1'b0, 1, 4, 0, {where, ", then fenced"});
       check_counters({where, ", then fenced"});
-      do_reset(3);
-      do_restore(failed);
-      if (lose) begin
-        if (failed) fail($sformatf("%s: the flush image was refused", where));
-        model_load();
-        check_counters({where, ", restored"});
-        check_ownership({where, ", restored"});
-      end else if (!failed) begin
-        fail($sformatf("%s: restore accepted", where));
-      end
+      restore_after_close_error(lose, where);
     end
 
     // Fenced with the flag set by a flush whose magic write failed: refused, no write
-    do_init();
-    random_ops(30, 40);
-    wait_idle();
-    u_dram.failed_write = 1'b0;
-    u_dram.access_count = 0;
-    u_dram.fail_access_at = 6;
-    do_flush();
-    u_dram.fail_access_at = 0;
+    flush_failed_magic();
     model_fenced = 1'b1;
     check_close(0, 1, 1'b0, 1, 4, 0, "close after a failed magic write");
     if (magic_now() != MAGIC) fail("close after a failed magic write: the image was written");
