@@ -541,4 +541,4 @@ test does not exist yet says so.
      - No new behaviour. A failed page is not counted in RELEASED_PAGES and stops the release
        with RELEASE_ERR, as for any failed page job, and the specification (Page release,
        Errors) states that every RELEASE stops so until INIT or reset.
-     - ``close release`` (phase 1) in ``tb_migrate`` (unit)
+     - ``release error 2`` in ``tb_migrate`` (unit)

@@ -779,9 +779,10 @@ release range         HOT, COLD, ZERO and unwritten pages of a tenant at its quo
 release refused       A disabled tenant, a range starting below or ending above the partition,
                       an empty range and a forced refusal take no hold; a second command while
                       one runs is ignored
-release error 0-1     Error on the lookup and on the commit of the second page: the first page
-                      released, the failed page and the one above unchanged, JOB_ERRORS and the
-                      interrupt once, RELEASE_NEXT on the failed page
+release error 0-2     Error on the lookup, on the commit and, with the image flag set, on the
+                      close request of the second page: the first page released, the failed page
+                      and the one above unchanged, JOB_ERRORS and the interrupt once,
+                      RELEASE_NEXT on the failed page
 release with parks    A read and a write parked on a COLD page before the release are served by
                       the promotion, then the page is released; a read and a write parked while
                       the release holds its page run after it on the ZERO page
@@ -791,12 +792,10 @@ release under parks   A release page waits at a full queue while 40 parks are of
                       cycle: at most one park is taken while the release waits, and all complete
 release behind        Four demotions queued while paused and a fifth waiting at the port: a
 demotions             release is still taken into the queue, and all of them complete
-close release 0-1     Image flag set, a range of a COLD page of empty blocks, a HOT page and a
+close release         Image flag set, a range of a COLD page of empty blocks, a HOT page and a
                       COLD page: the first is released without a close, the HOT page sends one
                       close request and nothing is committed or freed while its answer is held,
-                      and the COLD page after it finds the flag clear and sends none. An ``err``
-                      answer (1) fails the HOT page's job with its entry and chunks kept,
-                      JOB_ERRORS and the interrupt once, and stops the release on it
+                      and the COLD page after it finds the flag clear and sends none
 close zero demotion   An all-zero HOT page commits COLD only after its held close answer, and an
 0-1                   ``err`` answer fails the demotion with JOB_ERRORS and the entry kept
 close promotion to    Zero writes over the only nonzero lines of a COLD page: no commit while the

@@ -2704,14 +2704,16 @@ module tb_migrate;
     check_chunks(what);
   endtask
 
-  // An error on a page's lookup or commit stops the release on that page: the pages below are
-  // released, it and the pages above are not, and the job counts as an aborted job
+  // An error on a page's lookup or commit, or an err answer to its close request while the image
+  // flag is set, stops the release on that page: the pages below are released, it and the pages
+  // above are not, and the job counts as an aborted job
   task automatic test_release_error(input int phase);
     logic [HPN_W-1:0] base;
     entry_t kept[3];
     int errs;
     int jobs;
     int pages_before;
+    int requests;
     string what;
     what = $sformatf("release error %0d", phase);
     base = 24'h3200 + HPN_W'(16 * phase);
@@ -2723,11 +2725,24 @@ module tb_migrate;
     errs = mig_errs;
     jobs = job_errors[3];
     pages_before = released[3];
+    requests = close_requests;
     start_release(3, base, base + 3);
     while (!hold_requests.exists(base + 1)) @(posedge clk);
-    if (phase == 0) lookup_err_armed = 1;
-    else commit_err_armed = 1;
+    case (phase)
+      0: lookup_err_armed = 1;
+      1: commit_err_armed = 1;
+      default: begin
+        image_flag = 1;
+        close_err  = 1;
+      end
+    endcase
     wait_release();
+    if (phase == 2) begin
+      if (close_requests != requests + 1) fail({what, ": not one close request"});
+      if (!image_flag) fail({what, ": the image flag was cleared"});
+      image_flag = 0;
+      close_err  = 0;
+    end
     if (!release_done || !release_err) fail({what, ": the release did not stop with an error"});
     if (release_next != base + 1) fail({what, ": RELEASE_NEXT does not name the failed page"});
     if (mig_errs != errs + 1 || job_errors[3] != jobs + 1) fail({what, ": error not reported"});
@@ -2901,8 +2916,7 @@ module tb_migrate;
   task automatic test_release();
     test_release_range();
     test_release_refused();
-    test_release_error(0);
-    test_release_error(1);
+    for (int phase = 0; phase < 3; phase++) test_release_error(phase);
     test_release_parks();
     test_release_pause();
     test_release_under_parks();
@@ -2926,65 +2940,45 @@ module tb_migrate;
   // With the image flag set, a release closes the control block before it commits a page that
   // holds chunks, and nothing is committed or freed while the answer is held. A COLD page of empty
   // blocks frees nothing and is released without a close, and once the block is closed the
-  // later pages send none. An err answer fails the job before its commit: the page keeps its
-  // entry and chunks, the release stops on it, and the flag stays set.
-  task automatic test_close_release(input int phase);
+  // later pages send none.
+  task automatic test_close_release();
     logic [HPN_W-1:0] base;
-    entry_t kept[3];
+    entry_t held_entry;
     int requests;
-    int errs;
-    int jobs;
     int pages_before;
     string what;
-    what = $sformatf("close of a release %0d", phase);
-    base = 24'h3a00 + HPN_W'(16 * phase);
+    what = "close of a release";
+    base = 24'h3a00;
     set_partition(2, base, base + 24'h10);
     store_cold_page(base, 2, zero_page());
     store_page(base + 1, 2, mixed_page(1));
     store_cold_page(base + 2, 2, mixed_page(2));
-    for (int k = 0; k < 3; k++) kept[k] = entries[base+HPN_W'(k)];
-    errs = mig_errs;
-    jobs = job_errors[2];
+    held_entry = entries[base+1];
     pages_before = released[2];
     requests = close_requests;
     image_flag = 1;
     close_hold = 1;
-    close_err = (phase == 1);
     start_release(2, base, base + 3);
     wait_close_request(requests, what);
     if (entry_of(base) !== '0) fail({what, ": a page of empty blocks not released before the close"});
     repeat (200) @(posedge clk);
-    if (entries[base+1] !== kept[1]) fail({what, ": committed before the close was answered"});
-    if (!live.exists(longint'(kept[1].layout.hot.chunk_ptr))) begin
+    if (entries[base+1] !== held_entry) fail({what, ": committed before the close was answered"});
+    if (!live.exists(longint'(held_entry.layout.hot.chunk_ptr))) begin
       fail({what, ": a chunk freed before the close was answered"});
     end
     close_hold = 0;
     wait_release();
-    close_err = 0;
     if (close_requests != requests + 1) begin
       fail($sformatf("%s: %0d close requests, expected 1", what, close_requests - requests));
     end
-    if (phase == 0) begin
-      if (release_err || !release_done) fail({what, ": not done cleanly"});
-      if (image_flag) fail({what, ": the close left the image flag set"});
-      if (released[2] != pages_before + 3) fail({what, ": released pages miscounted"});
-      for (int k = 0; k < 3; k++) begin
-        if (entry_of(base + HPN_W'(k)) !== '0) fail($sformatf("%s: page %0d not ZERO", what, k));
-        set_model(base + HPN_W'(k), zero_page());
-        check_page(base + HPN_W'(k), 2, what);
-      end
-    end else begin
-      if (!release_done || !release_err) fail({what, ": the release did not stop with an error"});
-      if (release_next != base + 1) fail({what, ": RELEASE_NEXT does not name the failed page"});
-      if (mig_errs != errs + 1 || job_errors[2] != jobs + 1) fail({what, ": error not reported"});
-      if (released[2] != pages_before + 1) fail({what, ": released pages miscounted"});
-      if (entries[base+1] !== kept[1] || entries[base+2] !== kept[2]) begin
-        fail({what, ": an entry changed"});
-      end
-      check_page(base + 1, 2, what);
-      check_cold_page(base + 2, 2, what);
+    if (release_err || !release_done) fail({what, ": not done cleanly"});
+    if (image_flag) fail({what, ": the close left the image flag set"});
+    if (released[2] != pages_before + 3) fail({what, ": released pages miscounted"});
+    for (int k = 0; k < 3; k++) begin
+      if (entry_of(base + HPN_W'(k)) !== '0) fail($sformatf("%s: page %0d not ZERO", what, k));
+      set_model(base + HPN_W'(k), zero_page());
+      check_page(base + HPN_W'(k), 2, what);
     end
-    image_flag = 0;
     check_chunks(what);
     scan_tenant_en   = '0;
     release_range_on = 0;
@@ -3104,10 +3098,8 @@ module tb_migrate;
   endtask
 
   task automatic test_close();
-    for (int phase = 0; phase < 2; phase++) begin
-      test_close_release(phase);
-      test_close_zero_demotion(phase);
-    end
+    test_close_release();
+    for (int phase = 0; phase < 2; phase++) test_close_zero_demotion(phase);
     for (int phase = 0; phase < 3; phase++) test_close_promote_zero(phase);
   endtask
 
