@@ -115,8 +115,8 @@ Struct                                 Path             Carries
 ``job_lookup_t``, ``job_entry_t``      migrate, xlat    Job entry lookups, answered by job index
 ``entry_upd_t``, ``entry_upd_rsp_t``   hot or migrate,  Zero-bit updates, exception claims and
                                        xlat             whole-entry commits
-``alloc_req_t``, ``resv_req_t``        migrate to alloc Allocations and reservations, and frees
-                                                        (``free_req_t``)
+``alloc_req_t``, ``resv_req_t``        migrate to alloc Allocations, close requests and
+                                                        reservations, and frees (``free_req_t``)
 ``mem_req_t`` and its data structs     requesters,      Address, length, tenant, class, background
                                        memport          flag and a 16-bit context
 ====================================== ================ ============================================
@@ -526,8 +526,9 @@ takes effect from then on. A disabled tenant's port still accepts and answers wi
 
 ``INIT`` starts ``imc_xlat`` and ``imc_alloc`` together. ``imc_xlat`` waits until nothing is in
 flight, invalidates the cache, and writes zeros over the mapping table of each partition in bursts
-of up to 16 beats. ``imc_alloc`` empties its lists, sets the frontier to the first frame and writes
-nothing. READY is set when both have reported done.
+of up to 16 beats. ``imc_alloc`` empties its lists and sets the frontier to the first frame, and its
+only write is the closing write of the control block while that may hold a valid image. READY is
+set when both have reported done.
 
 ``RESTORE`` has the allocator read back the five beats of the control block that the last flush
 wrote. A wrong magic word sets RESTORE_ERR and leaves READY clear. RESTORE touches only the
