@@ -526,11 +526,13 @@ READY during reset, and nothing is issued on the memory port. After reset ``imc_
 tenants disabled until INIT or RESTORE has completed and STATUS.READY is set, and TENANT_EN only
 takes effect from then on. A disabled tenant's port still accepts and answers with SLVERR.
 
-``INIT`` starts ``imc_xlat`` and ``imc_alloc`` together. ``imc_xlat`` waits until nothing is in
+``INIT`` starts ``imc_alloc`` first. It empties its lists and sets the frontier to the first
+frame, and its only write is the closing write of the control block while that may hold a valid
+image. Once it reports done, ``imc_regs`` starts ``imc_xlat``, which waits until nothing is in
 flight, invalidates the cache, and writes zeros over the mapping table of each partition in bursts
-of up to 16 beats. ``imc_alloc`` empties its lists and sets the frontier to the first frame, and its
-only write is the closing write of the control block while that may hold a valid image. READY is
-set when both have reported done.
+of up to 16 beats. READY is set when both have reported done. If the closing write was answered
+with an error, the allocator reports done with its fence set, the mapping table is left as it was
+and INIT ends with READY clear.
 
 ``RESTORE`` has the allocator read back the five beats of the control block that the last flush
 wrote. A wrong magic word sets RESTORE_ERR and leaves READY clear. RESTORE touches only the
