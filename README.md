@@ -47,7 +47,10 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   parking, with per-tenant commit queues so one tenant's held updates never stop another's
   writes. Each tenant has its own address generator, read and write path to the memory port,
   beat reservation and write gather, so a burst that waits for its tenant's turn holds up no
-  other tenant's.
+  other tenant's. Each tenant has four request slots of its own, and the 16 shared ones go to
+  tenants whose requests are all in flight. The write sequencer skips a tenant whose writes
+  already wait for its turn at the port or whose field updates are held, so the other tenants'
+  write paths stay filled.
 - COLD pages: a read or write of a COLD page parks, and a promotion decompresses the four blocks
   in the migration engine's codec lanes, answers the parked reads from its buffer before it
   commits, merges the parked writes and lays the page out HOT. A promotion refused by the quota
@@ -70,14 +73,17 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
 - The buddy allocator: free lists in DRAM with doubly linked headers, frame records, splitting and
   coalescing, per-tenant frames, quotas charged by whole frames with reservations, watermarks and
   the low-space interrupt, flush to the control block and RESTORE, which refuses a control block
-  that any allocation or free changed after its flush. A metadata read error leaves
+  closed since its flush. The block is closed before the first allocation, free or INIT after a
+  flush, RESTORE or reset, and before the commit of any job that frees chunks it did not
+  allocate (a page release, an all-zero demotion, a promotion to ZERO). A metadata read error leaves
   every chunk on a list or with its owner, with free bytes and charges exact, and answers the
   job's allocation with an error flag. A metadata write error fences the allocator (no
   allocation or merge, STATUS.ALLOC_FENCED and its interrupt) until INIT.
 - The memory port: 64 read and 32 write slots with class reservations, one path per traffic
   class and per-tenant paths for fills and tenant data, one deficit round robin over tenants for
-  every class with a stated grant bound, whose weights give their shares of all beats while the
-  tenants keep requests waiting at the port,
+  every class with a stated grant bound, whose weights give their shares of all beats, reads and
+  writes together, while the tenants keep requests waiting at the port (a write keeps its tenant
+  busy until its B),
   foreground before background within a tenant except for one grant cycle in four while the
   tenant's background waits, and the background limiter counted at R and W, with claims per
   background path, admitting a read and a write every cycle.
@@ -154,10 +160,10 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
-| Top-level test `weighted_mixed` fails: with half the requests writes, WEIGHT has no effect on the shares | At weights 1, 2, 3 and 4 the tenants get 24.39, 26.15, 24.87 and 24.59 % of the beats against 10, 20, 30 and 40 % +/- 3, because the hot unit's one write sequencer serves one request at a time, so each tenant's write path is valid only about half of the cycles and the turn tenant often has no write ready when AWREADY comes. Reads alone give the weighted shares (`weighted_reads`). Two attempts, a write gather per tenant and the turn kept while a tenant's bursts are in flight, left the figure (`make measure-weights`) |
 | Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4, and 24.27, 25.33, 25.33 and 25.07 % with four 16-line writes each at a write latency of about 500 cycles; at weights 15, 1, 1, 1 with four reads and four writes in flight per tenant, tenant 0 gets 67.60 % against the 83.33 % of its weight (memport.rst, Tenant arbitration and Verification; phases `flight`, `wlong` and `mixed15` of `tb_memport`, `make test-memport`; design-review findings 55 and 74) |
+| The hot unit's unit test `held_updates` misses its bound: another tenant's writes slow down while one tenant's field updates are refused | In the simulator run of seed 1 tenant 1 moves 428 W beats in 3,000 cycles beside seven writes of tenant 0 whose zero-bit updates are refused, against 2,124 alone, and one write takes 479 cycles against the test's bound of 160. The lines tenant 0 picked before its first refused update keep its own and four shared commit credits while its commit head waits, so tenant 1 runs on its own credit. Backing tenant 0 up stops it taking more but gives nothing back; a commit store with a cap per tenant, or handing a waiting tenant's lines back to the write buffer, would mend it (found by the design review of the hot unit's weights, finding 65 in doc/design_review.rst) |
+| The hot unit's unit case `weights_mixed` misses its band in one Verilator run | The weight-4 tenant gets 37.8 % in the Verilator run of seed 1 (38.4 to 38.7 % in the simulator runs) against the case's 40 +/- 2, because backed-up tenants can hold up to three shared write burst entries each, more than the eight there are. The top-level `weighted_mixed` gives it 39.68 % (`make measure-weights`) |
 | The hot unit's unit test `reserve` misses its own bound | On this tree the simulator's seed 4 saw 205 cycles against 200, and the other seven runs of `make test-hot` stayed at 190 or below. The bound counts the R data of the reads in flight when the read starts, but the testbench's memory returns a beat of any due burst at random, so it has no finite worst case; a memory model that returns bursts in grant order is needed before the bound can be derived |
-| The hot unit's request slots are taken in arrival order across tenants | Not binding for the measured shares; a load that fills them with one tenant's requests could hold others back ahead of the per-tenant paths (found by reasoning, no test) |
 | A write gather of a request that overflows is not closed at once | That request's last response can come up to 256 cycles late (doc/hot_codec.rst, Known limits) |
 | The memory port's per-channel borrow pointers have no test of their own | Only `a_two_level_equal` in `tb_memport` checks the borrower order; the grant proof takes the weights as fixed before the wait, and a weight write is checked in simulation only (phase `clamp`) |
 | The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
@@ -168,7 +174,6 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 17,051 cycles (96 memory reads by then against the RTL's 125). Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. On an earlier tree no x reached the memory or tenant ports, but APB read data carried x from cycle 10,182 while the test polled the demotion count, which the testbench then read as 0 (not traced again on this tree). The flop that holds the x is not found |
 | `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 50 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.38, 17.81 and 17.46 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
-| A page release, an all-zero demotion or a promotion to ZERO can leave its page's old chunks charged and on no list | When its entry is written back and a reset comes before the job's first free, RESTORE of the last flush succeeds and those chunks stay charged until INIT; no chunk gets two owners (interface specification, Page release, Reset; design-review finding 42) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
 | Without the derate the whole design misses the clock | -336.8 ps on 3,190 endpoints (`make synth SYNTH_DERATE=0`), worst from the hot unit's commit order FIFO into the write entries, its read generators into the beat and burst counts, and the memory port's write admission; `imc_hot` alone misses by 57.9 ps on one endpoint and `imc_migrate` alone by 156.9 ps in its cold parser (`make synth-unit SYNTH_DERATE=0`), where `imc_cold` alone meets |
