@@ -18,7 +18,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 from jobslots import JobSlots, start_all  # noqa: E402
 
-COPIED = ["Makefile", "tools", "syn", "rtl", "dv", "sw"]
+COPIED = ["Makefile", "tools", "syn", "rtl", "dv", "sw", "formal"]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "target", "waiver"]
 WAIVER_LIMIT = 2
 BASELINE_LIMIT = 1800
