@@ -855,7 +855,11 @@ module imc_migrate
     logic [NUM_TENANTS-1:0][1:0] counts;
     counts = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      counts[tenants[j]] = counts[tenants[j]] + 2'(event_bits[j]);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (event_bits[j] && tenants[j] == TENANT_W'(t)) begin
+          counts[t] = counts[t] + 2'd1;
+        end
+      end
     end
     return counts;
   endfunction

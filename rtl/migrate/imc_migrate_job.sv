@@ -645,6 +645,16 @@ module imc_migrate_job
     end
   end
 
+  // The tenant names the job's counter events, which the engine sums per tenant over both
+  // buffers, so a buffer that never ran a job must still name a known tenant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tenant_r <= '0;
+    end else if (state_r == J_IDLE && i_start) begin
+      tenant_r <= i_start_tenant;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (unlink && unlink_head) begin
       head_r <= unlink_next;
@@ -652,7 +662,6 @@ module imc_migrate_job
     if (state_r == J_IDLE && i_start) begin
       demote_r     <= i_start_demote;
       release_r    <= i_start_release;
-      tenant_r     <= i_start_tenant;
       hpn_r        <= i_start_hpn;
       head_r       <= i_start_head;
       first_block_r <= i_start_first_block;
