@@ -187,14 +187,17 @@ On the write side, ready lines are picked into a register in front of the encode
 so the lines of a request reach the commit stage in address order and can be gathered. The encoder
 output goes into an eight-entry commit store, and the pick holds one credit for every entry, so
 the encoder never needs to stall. Each tenant keeps the order of its own lines in the store, and
-the write rules are applied to the tenant heads in turn. A head that needs a zero-bit update or an
-exception claim waits in its own tenant's queue only. The tenants' updates take turns at imc_xlat,
-and an update that imc_xlat refuses (because that tenant's miss registers are busy) is withdrawn
-for the next tenant's. A zero-bit update is applied in the cycle it is accepted, as before, so the
-gathering of slot writes into bursts is unchanged. The choice among the tenant heads is made a
-cycle ahead into a register, which keeps the arbiter off the path from the head through the write
-rules into the write burst entries. A head stays ready until it is applied, so the choice is still
-valid when it is used.
+the write rules are applied to the tenant heads in turn. The oldest line of each tenant sits in a
+head register with its metadata and its place in the store, so the write rules start from flops.
+A line enters the head register straight from the encoder when its tenant holds no other line, and
+otherwise from the tenant's queue when the line ahead of it is applied. A head that needs a
+zero-bit update or an exception claim waits in its own tenant's queue only. The tenants' updates
+take turns at imc_xlat, and an update that imc_xlat refuses (because that tenant's miss registers
+are busy) is withdrawn for the next tenant's. A zero-bit update is applied in the cycle it is
+accepted, as before, so the gathering of slot writes into bursts is unchanged. The choice among the
+tenant heads is made a cycle ahead into a register, which keeps the arbiter off the path from the
+head through the write rules into the write burst entries. A head stays ready until it is applied,
+so the choice is still valid when it is used.
 
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
 their strobes. There are sixteen entries, two for every tenant and eight shared, kept in a

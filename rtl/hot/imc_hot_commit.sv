@@ -64,9 +64,13 @@ module imc_hot_commit
   localparam int OUT_W = 7;
 
   // The rule inputs and addresses that depend only on the line and its request are worked
-  // out as the line enters the queue, to keep the head decision short.
+  // out as the line enters the queue, to keep the head decision short. A request's context
+  // stays fixed while it has lines in the queue. The slot image is kept with the line data,
+  // because only the write data needs it.
   typedef struct packed {
     enc_tag_t              tag;
+    logic                  page_zero;
+    logic                  last;
     logic                  zero;
     logic                  zero_bit;
     logic                  exc_hit;
@@ -75,7 +79,6 @@ module imc_hot_commit
     logic [BEAT_PTR_W-1:0] slot_addr;
     logic [BEAT_PTR_W-1:0] exc_addr;
     logic [BEAT_PTR_W-1:0] exc_base;
-    logic [255:0]          image;
   } commit_meta_t;
 
   localparam int ENTRY_IDX_W = $clog2(COMMIT_DEPTH);
@@ -85,6 +88,7 @@ module imc_hot_commit
   commit_meta_t              head;
   /* verilator lint_on UNUSEDSIGNAL */
   commit_meta_t              enc_meta;
+  logic         [     255:0] head_image;
   logic         [DATA_W-1:0] head_line;
 
   // Only some fields of the request context are used here.
@@ -97,6 +101,8 @@ module imc_hot_commit
     enc_info = i_info[i_enc_tag.slot];
     enc_exc = exc_lookup(enc_info.exc_line, enc_info.exc_count, i_enc_tag.line);
     enc_meta.tag = i_enc_tag;
+    enc_meta.page_zero = (enc_info.ptype == PAGE_ZERO);
+    enc_meta.last = (i_enc_tag.line == enc_info.last_line);
     enc_meta.zero = i_enc_zero;
     enc_meta.zero_bit = enc_info.zero_map[i_enc_tag.line];
     enc_meta.exc_hit = enc_exc[EXC_W];
@@ -105,7 +111,6 @@ module imc_hot_commit
         BEAT_PTR_W'(slot_beat(enc_info.slot_size, i_enc_tag.line));
     enc_meta.exc_base = enc_info.chunk_ptr + BEAT_PTR_W'(exc_base_beat(enc_info.slot_size));
     enc_meta.exc_addr = enc_meta.exc_base + BEAT_PTR_W'(enc_exc[EXC_W-1:0]);
-    enc_meta.image = i_enc_image;
     case (enc_info.slot_size)
       SLOT_16: enc_meta.fits = i_enc_fits16;
       SLOT_32: enc_meta.fits = i_enc_fits32;
@@ -115,17 +120,16 @@ module imc_hot_commit
   end
 
   // Line store and per-tenant order
-  // Eight entries hold the lines between the encoder and their commit, and each tenant keeps
-  // the order of its own entries in a small queue of indices. The encoder feed holds a credit
-  // for every entry, so a free entry always exists when a line arrives.
+  // Eight entries hold the lines between the encoder and their commit. Each tenant keeps its
+  // oldest entry in a head register, with the line's metadata, and the order of the others in a
+  // small queue of indices. The encoder feed holds a credit for every entry, so a free entry
+  // always exists when a line arrives.
   commit_meta_t                         meta_r      [COMMIT_DEPTH];
+  logic         [                255:0] image_r     [COMMIT_DEPTH];
   logic         [           DATA_W-1:0] line_r      [COMMIT_DEPTH];
   logic         [     COMMIT_DEPTH-1:0] used_r;
   logic         [        ENTRY_IDX_W:0] free_entry;
-  logic         [      NUM_TENANTS-1:0] lane_in_ready;
-  logic         [      NUM_TENANTS-1:0] lane_valid;
   logic         [      NUM_TENANTS-1:0] lane_pop;
-  logic         [      NUM_TENANTS-1:0][ENTRY_IDX_W-1:0] lane_entry;
   logic         [         TENANT_W-1:0] enc_tenant;
   logic         [         TENANT_W-1:0] lane;
   logic         [      ENTRY_IDX_W-1:0] head_entry;
@@ -157,8 +161,95 @@ module imc_hot_commit
 
   always_ff @(posedge i_clk) begin
     if (i_enc_valid) begin
-      meta_r[free_entry[ENTRY_IDX_W-1:0]] <= enc_meta;
-      line_r[free_entry[ENTRY_IDX_W-1:0]] <= i_enc_line;
+      meta_r[free_entry[ENTRY_IDX_W-1:0]]  <= enc_meta;
+      image_r[free_entry[ENTRY_IDX_W-1:0]] <= i_enc_image;
+      line_r[free_entry[ENTRY_IDX_W-1:0]]  <= i_enc_line;
+    end
+  end
+
+  // Head registers
+  // A line goes straight into its tenant's head register when the lane is empty or its last
+  // line is applied in the same cycle, and otherwise waits in the queue behind it. When a head
+  // is applied, the next entry of the queue is loaded from the store. The head rules and the
+  // choice of the applied lane thus start from flops, with no queue read or store select.
+  logic         [NUM_TENANTS-1:0]                  lane_valid;
+  commit_meta_t [NUM_TENANTS-1:0]                  lane_head_r;
+  logic         [NUM_TENANTS-1:0][ENTRY_IDX_W-1:0] lane_entry_r;
+  logic         [NUM_TENANTS-1:0]                  lane_parked_r;
+  logic         [NUM_TENANTS-1:0]                  enc_here;
+  logic         [NUM_TENANTS-1:0]                  enc_to_head;
+  logic         [NUM_TENANTS-1:0]                  rest_ready;
+  logic         [NUM_TENANTS-1:0]                  rest_valid;
+  logic         [NUM_TENANTS-1:0][ENTRY_IDX_W-1:0] rest_entry;
+  commit_meta_t [NUM_TENANTS-1:0]                  rest_meta;
+
+  // Parked heads
+  // A line is parked once its request has overflowed at or before it. The head keeps this in a
+  // flag, worked out as the head is loaded and updated by every overflow in the way the request
+  // table records it, so the head rules read no request state. An overflow decided in this
+  // cycle reaches the request table at the clock edge, so it is counted here as well.
+  logic                   parked_now;
+  logic [   SLOT_W-1:0]   parked_slot;
+  logic [   LINE_W-1:0]   parked_line;
+  logic                   enc_parked;
+  logic [NUM_TENANTS-1:0] rest_parked;
+  logic [NUM_TENANTS-1:0] head_parked;
+
+  function automatic logic parked(input logic [SLOT_W-1:0] slot, input logic [LINE_W-1:0] line,
+                                  input logic overflowed, input logic [LINE_W-1:0] park_line,
+                                  input logic now, input logic [SLOT_W-1:0] now_slot,
+                                  input logic [LINE_W-1:0] now_line);
+    return (overflowed && line >= park_line) || (now && now_slot == slot && line >= now_line);
+  endfunction
+
+  assign parked_now  = o_overflow_valid;
+  assign parked_slot = o_overflow_slot;
+  assign parked_line = o_overflow_line;
+
+  always_comb begin
+    enc_parked = parked(i_enc_tag.slot, i_enc_tag.line, i_overflow[i_enc_tag.slot],
+                        i_park_line[i_enc_tag.slot], parked_now, parked_slot, parked_line);
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      rest_meta[t]   = meta_r[rest_entry[t]];
+      rest_parked[t] = parked(rest_meta[t].tag.slot, rest_meta[t].tag.line,
+                              i_overflow[rest_meta[t].tag.slot],
+                              i_park_line[rest_meta[t].tag.slot], parked_now, parked_slot,
+                              parked_line);
+      head_parked[t] = lane_parked_r[t] ||
+          (parked_now && parked_slot == lane_head_r[t].tag.slot &&
+           lane_head_r[t].tag.line >= parked_line);
+      enc_here[t]    = i_enc_valid && (enc_tenant == TENANT_W'(t));
+      enc_to_head[t] = !lane_valid[t] || (lane_pop[t] && !rest_valid[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_valid <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (enc_here[t] && enc_to_head[t]) begin
+          lane_valid[t] <= 1'b1;
+        end else if (lane_pop[t]) begin
+          lane_valid[t] <= rest_valid[t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (enc_here[t] && enc_to_head[t]) begin
+        lane_head_r[t]   <= enc_meta;
+        lane_entry_r[t]  <= free_entry[ENTRY_IDX_W-1:0];
+        lane_parked_r[t] <= enc_parked;
+      end else if (lane_pop[t] && rest_valid[t]) begin
+        lane_head_r[t]   <= rest_meta[t];
+        lane_entry_r[t]  <= rest_entry[t];
+        lane_parked_r[t] <= rest_parked[t];
+      end else begin
+        lane_parked_r[t] <= head_parked[t];
+      end
     end
   end
 
@@ -167,16 +258,16 @@ module imc_hot_commit
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_lane
     imc_fifo #(
         .WIDTH(ENTRY_IDX_W),
-        .DEPTH(COMMIT_DEPTH)
+        .DEPTH(COMMIT_DEPTH - 1)
     ) u_order (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_enc_valid && enc_tenant == TENANT_W'(t)),
-        .o_ready(lane_in_ready[t]),
+        .i_valid(enc_here[t] && !enc_to_head[t]),
+        .o_ready(rest_ready[t]),
         .i_data (free_entry[ENTRY_IDX_W-1:0]),
-        .o_valid(lane_valid[t]),
+        .o_valid(rest_valid[t]),
         .i_ready(lane_pop[t]),
-        .o_data (lane_entry[t]),
+        .o_data (rest_entry[t]),
         .o_count()
     );
   end
@@ -202,7 +293,6 @@ module imc_hot_commit
   logic                   upd_go;
 
   // Update each tenant's head wants, and whether its head can be applied
-  commit_meta_t [NUM_TENANTS-1:0]             lane_head;
   logic         [NUM_TENANTS-1:0][SLOT_W-1:0] lane_slot;
   logic         [NUM_TENANTS-1:0]             lane_free;
   logic         [NUM_TENANTS-1:0]             lane_claim;
@@ -214,18 +304,15 @@ module imc_hot_commit
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      lane_head[t]     = meta_r[lane_entry[t]];
-      lane_slot[t]     = lane_head[t].tag.slot;
-      lane_free[t]     = lane_head[t].tag.bad || (i_overflow[lane_slot[t]] &&
-          lane_head[t].tag.line >= i_park_line[lane_slot[t]]) ||
-          (i_info[lane_slot[t]].ptype == PAGE_ZERO);
-      lane_claim[t]    = !lane_head[t].exc_hit && !lane_head[t].fits;
-      need_set[t]      = lane_head[t].zero && !lane_head[t].zero_bit;
-      need_clr[t]      = !lane_head[t].zero && !lane_claim[t] && lane_head[t].zero_bit;
+      lane_slot[t]     = lane_head_r[t].tag.slot;
+      lane_free[t]     = lane_head_r[t].tag.bad || lane_parked_r[t] || lane_head_r[t].page_zero;
+      lane_claim[t]    = !lane_head_r[t].exc_hit && !lane_head_r[t].fits;
+      need_set[t]      = lane_head_r[t].zero && !lane_head_r[t].zero_bit;
+      need_clr[t]      = !lane_head_r[t].zero && !lane_claim[t] && lane_head_r[t].zero_bit;
       lane_upd_want[t] = 1'b0;
       lane_upd_op[t]   = UPD_SET_ZERO;
       if (lane_valid[t] && !lane_free[t]) begin
-        if (lane_head[t].zero) begin
+        if (lane_head_r[t].zero) begin
           lane_upd_want[t] = need_set[t] && !set_done_r[t];
         end else if (lane_claim[t]) begin
           lane_upd_op[t]   = UPD_CLAIM_EXC;
@@ -246,7 +333,7 @@ module imc_hot_commit
       if (lane_valid[t]) begin
         if (lane_free[t]) begin
           lane_ready[t] = 1'b1;
-        end else if (lane_head[t].zero) begin
+        end else if (lane_head_r[t].zero) begin
           lane_ready[t] = !need_set[t] || set_done_r[t] || upd_now;
         end else if (lane_claim[t]) begin
           lane_ready[t] = claim_back_r[t];
@@ -303,15 +390,12 @@ module imc_hot_commit
 
   assign lane       = lane_r;
   assign head_valid = lane_ok_r && lane_ready[lane_r];
-  assign head_entry = lane_entry[lane];
-  assign head       = meta_r[head_entry];
+  assign head_entry = lane_entry_r[lane];
+  assign head       = lane_head_r[lane];
+  assign head_image = image_r[head_entry];
   assign head_line  = line_r[head_entry];
   assign lane_pop   = pop ? NUM_TENANTS'(1) << lane_r : '0;
 
-  // Only some fields of the request context are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_info_t                            info;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [   SLOT_W-1:0]            slot;
   logic      [   LINE_W-1:0]            line;
   logic                                 drop;
@@ -319,8 +403,7 @@ module imc_hot_commit
 
   assign slot       = head.tag.slot;
   assign line       = head.tag.line;
-  assign info       = i_info[slot];
-  assign drop       = head.tag.bad || (i_overflow[slot] && line >= i_park_line[slot]);
+  assign drop       = head.tag.bad || lane_parked_r[lane];
   assign claim_path = !head.exc_hit && !head.fits;
 
   // Write offered by the head line
@@ -343,11 +426,11 @@ module imc_hot_commit
       offer_addr = head.slot_addr;
       case (head.size)
         SLOT_16: begin
-          offer_data = DATA_W'(head.image[127:0]) << {line[1:0], 7'd0};
+          offer_data = DATA_W'(head_image[127:0]) << {line[1:0], 7'd0};
           offer_strb = STRB_W'(16'hffff) << {line[1:0], 4'd0};
         end
         SLOT_32: begin
-          offer_data = DATA_W'(head.image) << {line[0], 8'd0};
+          offer_data = DATA_W'(head_image) << {line[0], 8'd0};
           offer_strb = STRB_W'(32'hffff_ffff) << {line[0], 5'd0};
         end
         default: begin
@@ -373,7 +456,7 @@ module imc_hot_commit
     if (head_valid) begin
       if (drop) begin
         pop = 1'b1;
-      end else if (info.ptype == PAGE_ZERO) begin
+      end else if (head.page_zero) begin
         zero_wr = !head.zero;
         pop     = 1'b1;
       end else if (head.zero) begin
@@ -423,7 +506,7 @@ module imc_hot_commit
     o_upd.op     = lane_upd_op[upd_lane];
     o_upd.tenant = upd_info.tenant;
     o_upd.hpn    = upd_info.hpn;
-    o_upd.line   = lane_head[upd_lane].tag.line;
+    o_upd.line   = lane_head_r[upd_lane].tag.line;
   end
 
   assign o_upd_valid = upd_valid;
@@ -482,7 +565,7 @@ module imc_hot_commit
       if (claim_sent_r[t] && i_upd_rsp_valid && rsp_found && rsp_lane == TENANT_W'(t) &&
           rsp_slot == lane_slot[t]) begin
         claim_rsp_r[t]  <= i_upd_rsp;
-        claim_addr_r[t] <= lane_head[t].exc_base + BEAT_PTR_W'(i_upd_rsp.exc_idx);
+        claim_addr_r[t] <= lane_head_r[t].exc_base + BEAT_PTR_W'(i_upd_rsp.exc_idx);
       end
     end
   end
@@ -497,9 +580,9 @@ module imc_hot_commit
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      head_plain[t] = lane_valid[t] && !lane_free[t] && !lane_head[t].zero &&
-          !lane_head[t].exc_hit && lane_head[t].fits;
-      head_addr[t]  = lane_head[t].slot_addr;
+      head_plain[t] = lane_valid[t] && !lane_free[t] && !lane_head_r[t].zero &&
+          !lane_head_r[t].exc_hit && lane_head_r[t].fits;
+      head_addr[t]  = lane_head_r[t].slot_addr;
     end
   end
 
@@ -516,7 +599,7 @@ module imc_hot_commit
       .o_open_room      (open_room),
       .i_offer          (offer),
       .i_offer_exc      (offer_exc),
-      .i_offer_final    (line == info.last_line),
+      .i_offer_final    (head.last),
       .i_offer_slot     (slot),
       .i_offer_addr     (offer_addr),
       .i_offer_data     (offer_data),
@@ -596,7 +679,8 @@ module imc_hot_commit
   // Assertions
   a_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enc_valid |-> free_entry[ENTRY_IDX_W] && lane_in_ready[enc_tenant]);
+    i_enc_valid |-> free_entry[ENTRY_IDX_W] &&
+        (enc_to_head[enc_tenant] || rest_ready[enc_tenant]));
   a_head_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> used_r[head_entry]);
   a_lane_has_entry :
@@ -608,13 +692,72 @@ module imc_hot_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_upd_rsp_valid |-> rsp_found && upd_out_r[rsp_slot] != '0);
   a_offer_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer |-> info.tenant == lane);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer |-> i_info[slot].tenant == lane);
+
+  // Each entry's tenant and its place in that tenant's order, kept for the head checks only.
+  // A tenant holds at most eight entries, so a four-bit place orders them across its wrap.
+  localparam int PLACE_W = ENTRY_IDX_W + 1;
+
+  logic [COMMIT_DEPTH-1:0][TENANT_W-1:0] entry_tenant_r;
+  logic [COMMIT_DEPTH-1:0][ PLACE_W-1:0] entry_place_r;
+  logic [ NUM_TENANTS-1:0][ PLACE_W-1:0] next_place_r;
+  logic [ NUM_TENANTS-1:0]               lane_holds;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_place_r <= '0;
+    end else if (i_enc_valid) begin
+      next_place_r[enc_tenant] <= next_place_r[enc_tenant] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enc_valid) begin
+      entry_tenant_r[free_entry[ENTRY_IDX_W-1:0]] <= enc_tenant;
+      entry_place_r[free_entry[ENTRY_IDX_W-1:0]]  <= next_place_r[enc_tenant];
+    end
+  end
+
+  always_comb begin
+    lane_holds = '0;
+    for (int e = 0; e < COMMIT_DEPTH; e++) begin
+      if (used_r[e]) begin
+        lane_holds[entry_tenant_r[e]] = 1'b1;
+      end
+    end
+  end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_check
     a_gather_one_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gather_valid[t] |-> i_valid[gather_slot[t]] &&
           i_info[gather_slot[t]].tenant == TENANT_W'(t));
+    a_head_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[t] == lane_holds[t]);
+    a_head_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid[t] |-> used_r[lane_entry_r[t]] &&
+          entry_tenant_r[lane_entry_r[t]] == TENANT_W'(t) &&
+          meta_r[lane_entry_r[t]] == lane_head_r[t]);
+    a_head_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid[t] |-> lane_parked_r[t] == (i_overflow[lane_slot[t]] &&
+          lane_head_r[t].tag.line >= i_park_line[lane_slot[t]]));
+    a_head_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_valid[t] |-> i_valid[lane_slot[t]] &&
+          i_info[lane_slot[t]].tenant == TENANT_W'(t) &&
+          lane_head_r[t].page_zero == (i_info[lane_slot[t]].ptype == PAGE_ZERO) &&
+          lane_head_r[t].last == (lane_head_r[t].tag.line == i_info[lane_slot[t]].last_line));
+    a_queue_behind_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid[t] |-> lane_valid[t]);
+    for (genvar e = 0; e < COMMIT_DEPTH; e++) begin : g_entry
+      a_head_oldest :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_valid[t] && used_r[e] && entry_tenant_r[e] == TENANT_W'(t) |->
+            PLACE_W'(entry_place_r[e] - entry_place_r[lane_entry_r[t]]) <
+            PLACE_W'(COMMIT_DEPTH));
+    end
   end
 
 endmodule
