@@ -411,9 +411,10 @@ module imc_hot_wr_burst
       closed_beats_r <= '0;
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        closed_beats_r[t] <= closed_beats_r[t] +
-            (close[t] ? WR_WAIT_W'(gather_beats_r[t]) : '0) -
-            (granted[t] ? WR_WAIT_W'(o_mem_wr[t].len) + 1'b1 : '0);
+        logic [WR_WAIT_W-1:0] left;
+        // The close only selects between two sums, since it settles late in the cycle.
+        left = closed_beats_r[t] - (granted[t] ? WR_WAIT_W'(o_mem_wr[t].len) + 1'b1 : '0);
+        closed_beats_r[t] <= close[t] ? left + WR_WAIT_W'(gather_beats_r[t]) : left;
       end
     end
   end
@@ -574,12 +575,17 @@ module imc_hot_wr_burst
     end
   end
 
+  // Entry fields
+  // The fields are written from flops alone, so the late offer and close decisions reach only
+  // the entry state and the closed queues. The free entry takes the applied lane's tenant in
+  // every cycle, which is harmless because a free entry is never read, and an open gather
+  // copies its fields into its entry in every cycle, the cycle of its close included.
   always_ff @(posedge i_clk) begin
-    if (o_open) begin
+    if (i_lane_active && free_entry[WR_ENTRY_W]) begin
       ent_tenant_r[free_entry[WR_ENTRY_W-1:0]] <= i_lane;
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      if (close[t]) begin
+      if (gather_valid_r[t]) begin
         ent_slot_r[gather_entry_r[t]]  <= gather_slot_r[t];
         ent_addr_r[gather_entry_r[t]]  <= gather_addr_r[t];
         ent_beats_r[gather_entry_r[t]] <= gather_beats_r[t];
