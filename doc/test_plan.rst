@@ -1112,9 +1112,9 @@ writes, because it has only ten requests in flight, so we expect the weighted sh
 here as well. In the scattered loads the read address channel limits the port, and ARVALID waits
 in 80 % (one-line reads) and 90 % (4-line reads) of the cycles.
 
-Results on this tree, from one run of ``make measure-weights`` in the simulator. A run of ``make
-test-top`` with the same names gave the same figures. The tests were not run in Verilator on this
-tree.
+Results on this tree, from one run of ``make measure-weights`` in the simulator. The clean-clone
+CI run of ``make test-top`` gave the same figures, and its ``make test-top-verilator`` passed every
+one of these tests.
 
 ====================== ======== ======== ======== ======== ====== ====================
 Test and seed          Tenant 0 Tenant 1 Tenant 2 Tenant 3 Beats  Address wait
@@ -1170,7 +1170,8 @@ Results
 -------
 
 These are the results of the last runs on the integrated RTL (``rtl/imc.f``), from the clean-clone
-CI run that the README records, and from the measurement targets run once each on the same RTL.
+CI run that the README records, and from the measurement targets run once each on the same RTL
+(commit 54639c6).
 
 =============================== ======================================================================
 Target                          Result
@@ -1178,31 +1179,29 @@ Target                          Result
 ``make test-dv-selftest``       3 simulations pass.
 ``make lint-dv``                Verilator ``-Wall`` with the waivers of ``dv/tb/lint_waivers.vlt`` and
                                 slang: clean.
-``make test-top``               94 of the 95 runs pass, including every image check. The one listed
-                                known issue, weighted_mixed, fails as listed. All 50 cover points
+``make test-top``               All 102 runs pass, including every image check. All 50 cover points
                                 are reached.
-``make test-top-verilator``     The same 95 runs: 94 pass and weighted_mixed fails as listed. All 50
-                                cover points are reached.
-``make coverage``               98.0 % of lines and 97.3 % of branches, 50 of 50 cover points, over
-                                the 95 Verilator runs.
+``make test-top-verilator``     The same 102 runs pass. All 50 cover points are reached.
+``make coverage``               97.8 % of lines and 97.2 % of branches, 50 of 50 cover points, over
+                                the 102 Verilator runs.
 ``make measure-latency``        15 cycles added to a 64-cycle memory read (target 16): PASS. It also
                                 runs in ``make test``.
-``make measure-share``          24.91, 24.99, 25.05 and 25.05 % of 19,951 beats in 100,000 cycles
+``make measure-share``          25.23, 24.92, 24.92 and 24.93 % of 39,349 beats in 100,000 cycles
                                 (target 25 % +/- 3): PASS.
-``make measure-weights``        Seeds 1 to 4 of weighted_reads, weighted_equal and
-                                weighted_equal_mixed: PASS. weighted_mixed, weighted_lines and
-                                weighted_short: FAIL, listed. Figures in `Tenant weights`_.
+``make measure-weights``        Seeds 1 to 4 of weighted_reads, weighted_mixed, weighted_lines,
+                                weighted_short, weighted_equal and weighted_equal_mixed: PASS.
+                                Figures in `Tenant weights`_.
 ``make measure-job-rate``       404 cycles per 4 KB page (597 from AW to B, 193 without the job). The
                                 job's background traffic spans 552 cycles for 17 R and 65 W beats,
                                 and the 64 W beats of the new chunk take 64 cycles.
-``make measure-churn-share``    Tenants 1 to 3 at 27.97, 28.19 and 26.98 %, tenant 0 at 16.86 % with
-                                653 promotions skipped at its quota: PASS.
-``make measure-churn-promote``  Tenants 1 to 3 at 17.38, 17.81 and 17.46 % of 29,363 beats, tenant 0
-                                at 47.35 % (target at least 23.75 % each): FAIL, listed. In the
-                                window tenant 0 had 25 promotions, 31 demotions, 50 promotions
-                                skipped and 39 demotions given up, and its jobs moved 10,259
-                                background beats. Tenants 1 to 3 got 5,103 to 5,230 beats each,
-                                no fewer than in measure-share, because the port is far from
+``make measure-churn-share``    Tenants 1 to 3 at 30.63, 30.09 and 30.16 %, tenant 0 at 9.12 % with
+                                655 promotions skipped at its quota: PASS.
+``make measure-churn-promote``  Tenants 1 to 3 at 21.75, 21.72 and 21.86 % of 47,206 beats, tenant 0
+                                at 34.67 % (target at least 23.75 % each): FAIL, listed. In the
+                                window tenant 0 had 25 promotions, 31 demotions, 61 promotions
+                                skipped and 39 demotions given up, and its jobs moved 10,278
+                                background beats. Tenants 1 to 3 got 10,255 to 10,317 beats each,
+                                more than in measure-share, because the port is far from
                                 saturated.
 ``make measure-scan``           The walk with no candidate region 4,108 cycles, 8 cached candidate
                                 regions 4,539 (formula 4,768), 256 candidate regions 306,885 cached

@@ -103,40 +103,40 @@ routed `imc_cold`.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` (also in `make test`) |
-| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 24.91, 24.99, 25.05, 25.05 % | 25 % +/- 3 % each | `make measure-share` |
-| Shares of memory-port beats at weights 1, 2, 3 and 4, every tenant keeping ten 16-line reads outstanding, ARREADY high in 3 % of cycles, 26,000 cycles | 10.03, 19.98, 30.64, 39.34 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_reads`) |
-| The same with half the requests 16-line writes, ARREADY and AWREADY high in 12 % of cycles | 24.39, 26.15, 24.87, 24.59 % (not met, listed) | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_mixed`) |
-| Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 27.97, 28.19, 26.98 % (tenant 0 16.86 %, 653 promotions skipped); the others take only what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
-| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 17.38, 17.81, 17.46 % (tenant 0 47.35 %, of which 10,259 background beats; 25 promotions, 31 demotions, 50 promotions skipped); tenants 1 to 3 moved 5,103 to 5,230 beats each, as many as in `make measure-share`, on a port carrying 0.29 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
+| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.23, 24.92, 24.92, 24.93 % of 39,349 beats | 25 % +/- 3 % each | `make measure-share` |
+| Shares of memory-port beats at weights 1, 2, 3 and 4, every tenant keeping ten 16-line reads outstanding, ARREADY high in 3 % of cycles, 26,000 cycles | seed 1: 10.03, 19.98, 30.64, 39.34 %; seeds 2 to 4 give tenant 3 37.28, 39.52 and 38.62 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_reads`, seeds 1 to 4) |
+| The same with half the requests 16-line full-strobe writes, ARREADY and AWREADY high in 12 % of cycles, 40,000 cycles | 9.91, 20.13, 30.28, 39.68 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_mixed`) |
+| The same weights with forty one-line reads outstanding per tenant, ARREADY high in 20 % of cycles, 30,000 cycles | 10.31, 20.13, 29.50, 40.07 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_lines`) |
+| The same with 4-line reads, ARREADY high in 10 % of cycles | 10.09, 19.54, 30.04, 40.33 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_short`) |
+| Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 30.63, 30.09, 30.16 % (tenant 0 9.12 %, 655 promotions skipped); the others take what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
+| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 21.75, 21.72, 21.86 % (not met, listed; tenant 0 34.67 %, of which 10,278 background beats; 25 promotions, 31 demotions, 61 promotions skipped); tenants 1 to 3 moved 10,255 to 10,317 beats each, more than in `make measure-share`, on a port carrying 0.47 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
 | Epoch scan of four 16 GiB partitions (one page short in the last, from the width of PART_LIMIT) | walk with no candidate region 4,108 cycles; 8 candidate regions, entries cached, 4,539; 256 candidate regions with 256 demotions, 306,885 cached and 314,904 not cached | the specification's formula (4,768; 294,752; 299,040) | `make measure-scan` |
 | Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 404 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
-| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 98.0 % of lines, 97.3 % of branches | 90 % each | `make coverage` |
-| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 95 runs | 50 of 50 | every one | `make coverage` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (935,189 cells, 233 macros), as synthesis reports it | +2.0 ps (none of 228,509 endpoints failing); the written netlist timed again misses by 1,811.8 ps on the 576 write-mask pins of the hot unit's write-entry store (listed) | 0 | `make synth` |
-| The same without wire loads | -1,059.0 ps, 576 failing, all on those mask pins | 0 | `make synth` |
-| The same with estimated wire loads and no derate | -336.8 ps (3,190 of 228,509 endpoints) | 0 | `make synth SYNTH_DERATE=0` |
-| Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +265.0 / +636.5 ps, hold +2.0 / +2.4 ps, 0, 0 (34,744 cells, 4,387 um2, 51.3 %, 7 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=memport` |
-| The same, `imc_regs` at its shipped size | setup +463.9 / +738.8 ps, hold +26.5 / +14.8 ps, 0, 0 (33,451 cells, 4,477 um2, 47.8 %, 5 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="alloc regs"` |
-| The same, `imc_alloc` at its shipped size | setup +629.4 / +833.3 ps, hold +6.9 / +3.7 ps, 0, 0 (34,409 cells, 4,805 um2, 48.9 %, 5 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=alloc` |
-| The same, `imc_ingress` with 8 trackers (`TRACKERS=8 RESERVED=1`) | setup +637.7 / +800.4 ps, hold +13.7 / +6.5 ps, 0, 0 (59,203 cells, 22,760 um2 with 68 macros, 47.5 %, 11 min) | no negative slack, 0, 0 | `make pnr-unit UNIT=ingress` |
-| The same, `imc_cold` with one lane (`LANES=1`) | not met: 620 router DRC violations, and the final report refused the touching nets, so it wrote no slack (8 min; third attempt) | no negative slack, 0, 0 | `make pnr-unit UNIT=cold` |
-| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved (27,915 to 380,020 cells, 18 s to 528 s each) | every unit proved | `make equiv-synth`, `make equiv` |
-| Equivalence of the routed netlists to their RTL | proved: `imc_memport`, `imc_alloc` and `imc_regs` at shipped size, `imc_ingress` at 8 trackers (22 s to 119 s each); no routed `imc_cold` | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
-| Top-level test `partition` on the synthesized whole design (935,189 cells), every flop starting at x | passed, 61,777 cycles as in RTL, image clean, 12 min 47 s | passes | `make gate-test` |
-| Top-level test `cold_read` on the same netlist | from x failed, no demotion counted within 60,000 cycles (12 min 58 s). From known values it passed, 17,051 cycles as in RTL (1 min 46 s) | passes from x | `make gate-test`, `make gate-test GATE_INIT=known` |
-| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known, and the RTL without reset fails the check first (46 s) | every one known | `make gate-reset` |
+| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.8 % of lines, 97.2 % of branches | 90 % each | `make coverage` |
+| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 102 runs | 50 of 50 | every one | `make coverage` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (972,251 cells, 233 macros), over the run's own timing and the written netlist timed again | +36.5 ps, none of 234,126 endpoints failing in either timing | 0 | `make synth` |
+| The same without wire loads | +517.5 ps | 0 | `make synth` |
+| The same with estimated wire loads and no derate | -243.9 ps (2,131 of 234,126 endpoints, listed) | 0 | `make synth SYNTH_DERATE=0` |
+| Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +246.4 / +622.9 ps, hold +7.0 / +3.8 ps, 0, 0 (35,751 cells, 4,496 um2, 51.9 %, 4 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="memport alloc"` |
+| The same, `imc_alloc` at its shipped size | setup +557.9 / +810.7 ps, hold +16.2 / +5.9 ps, 0, 0 (34,195 cells, 4,796 um2, 49.0 %, 4 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="memport alloc"` |
+| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved (28,384 to 382,585 cells, 6 s to 184 s each) | every unit proved | `make equiv-units`, and `make equiv-synth` with `make equiv` for `imc_hot` and `imc_migrate` |
+| Equivalence of the routed netlists above to their RTL | `imc_memport` proved in 14 s, `imc_alloc` in 18 s | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
+| Top-level test `partition` on the synthesized whole design, every flop starting at x | passed, 68,456 cycles as in RTL, image clean (298 s) | passes | `make gate-test` |
+| Top-level test `cold_read` on the same netlist, every flop starting at x | passed, 17,051 cycles as in RTL (38 s) | passes | `make gate-test` |
+| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known, and the RTL without reset fails the check first (11 s) | every one known | `make gate-reset` |
 
-The synthesis, layout, equivalence and gate-level figures were run on this tree's RTL. The
-layouts of `imc_regs` and `imc_ingress` and the checks of the units other than `imc_memport`,
-`imc_hot` and `imc_alloc` ran on earlier commits whose RTL of those units is the same, and
-doc/synthesis.rst names the commit of each figure. `make pnr` of all units in one call was not
-run on this tree. The layout rows give WC before BC, and the wall clock of each run on a machine
-shared with other work. Units past 40,000 cells are laid out at the reduced sizes named, and
-doc/synthesis.rst (Layout) gives the reasons. `imc_xlat`, `imc_hot`, `imc_migrate` and the whole
-block are not laid out.
+The synthesis, equivalence and gate-level figures above were run on this tree's RTL. The
+layouts of `imc_memport` and `imc_alloc`, and the equivalence proofs of the six units other than
+`imc_hot` and `imc_migrate`, ran on the commit before this tree's last two RTL changes (the hot
+unit's commit-queue heads and the migration jobs' reset tenant), whose RTL of those units is the
+same. These are the only layouts run on this tree, because only those two laid-out units changed:
+the layouts of `imc_regs` and `imc_ingress` and the failed one of `imc_cold` are from earlier
+commits with the same RTL of those units, and doc/synthesis.rst (Layout) gives them with their
+commits. The layout rows give WC before BC, and the wall clock of each run on a machine shared
+with other work. `imc_xlat`, `imc_hot`, `imc_migrate` and the whole block are not laid out.
 
 The formal proofs and their results are in doc/formal.rst (`make formal`). The responses,
 page-lock and grant-bound proofs close by induction, and the chunk-ownership proof is bounded.
@@ -171,14 +171,14 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | The reservation's bound of one frame per 4 KB allocated is argued, not proven | Random jobs in `tb_alloc` check it |
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
-| Top-level test `cold_read` fails on the synthesized netlist started from x | The four demotions of its first epoch never count (CNT_DEMOTIONS stays 0 for 60,000 cycles) where the RTL passes in 17,051 cycles (96 memory reads by then against the RTL's 125). Started from known values (`make gate-test GATE_INIT=known`) the same netlist passes in exactly the RTL's cycles, and the units it runs through are proved equal to their RTL, so an x that the cell models carry where the RTL drops it is the likely cause. On an earlier tree no x reached the memory or tenant ports, but APB read data carried x from cycle 10,182 while the test polled the demotion count, which the testbench then read as 0 (not traced again on this tree). The flop that holds the x is not found |
-| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 50 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 17.38, 17.81 and 17.46 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate; the other tenants' beats are as many as in `make measure-share`. One measurement, no attempt at the target yet |
+| The synthesized netlist started from x carries x in some flops that the RTL keeps known | A trace of the gate-level `cold_read` run saw these go x after reset, none of which stopped a test: the scanner's `rec_kept_r` (set from a compare with the unreset `rec_region_r`) and `walk_hi_r`, `u_access.write_meets_read_r`, the allocator's `check_hit_r` and the hot bits' `wr_word_r` and `wr_mask_r`. Each is reloaded before it is used, so the RTL does not depend on it; a test that reads one of them earlier on the netlist could fail from x (doc/synthesis.rst) |
+| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 61 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 21.75, 21.72 and 21.86 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate (0.47 beats per cycle); the other tenants move more beats each than in `make measure-share`. No attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
-| Without the derate the whole design misses the clock | -336.8 ps on 3,190 endpoints (`make synth SYNTH_DERATE=0`), worst from the hot unit's commit order FIFO into the write entries, its read generators into the beat and burst counts, and the memory port's write admission; `imc_hot` alone misses by 57.9 ps on one endpoint and `imc_migrate` alone by 156.9 ps in its cold parser (`make synth-unit SYNTH_DERATE=0`), where `imc_cold` alone meets |
-| The hot unit's write-entry store misses the clock at its write-mask pins | One small cell after about 1.0 to 1.6 ns of logic from `u_hot.u_commit.lane_r` drives 144 mask pins of each of the nine `fakeregfile_64x64` of `u_hot.u_commit.u_burst.u_beats`. Synthesis reports the whole design met (+2.0 ps), but without wire loads it misses by 1,059.0 ps and the written netlist timed again by 1,811.8 ps (doc/synthesis.rst). The fix is a register stage on the store's write port with forwarding for a read of the beat just written; not done, and `imc_hot` is not laid out |
-| `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`, on the tree before the scanner, memory port and allocator merges) |
+| Without the derate the whole design misses the clock | -243.9 ps on 2,131 endpoints (`make synth SYNTH_DERATE=0`), 1,948 of them from the hot read generators into the read scheduler's burst table, its beat and burst counts and the generators' own state, and the rest from the memory port's write admission, the cold parsers and migration job loads, the write sequencer's start and the hot decoder, each at -122.5 ps or better. With the default derate the whole design meets. `imc_memport`, `imc_hot`, `imc_ingress` and `imc_migrate` alone also miss without the derate, by 87.3, 192.3, 119.3 and 152.5 ps (`make synth-units SYNTH_DERATE=0`) |
+| `imc_cold` synthesized alone misses the clock when its written netlist is timed again | -64.3 ps on 89 endpoints from the copy stage's `b_pos_r` into the parser's `window_r` in one lane, where the run's own report gives +130.0 ps (`make synth-unit UNIT=cold`, new since the summary times the written netlist again). The same logic meets in the whole design (`make synth`) |
+| `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`) |
 | The bound checker's background bounds have no deliberate test bug that fires in a top-level test | With the turn removed on a copy, the top-level tests still passed, because no top-level load holds a job back (as for `job_starve_other`); the turn's removal is caught by `tb_memport` and by the grant proof's F6 (`make formal`) |
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
@@ -247,9 +247,10 @@ took 5 minutes here, and six top-level tests in Verilator took between 2 and 37 
 | --- | --- | --- | --- |
 | `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, on an earlier tree | 33 m 54 s | not recorded | passed |
 | `.ci/run` on a clean clone of an earlier tree with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed, 68 top-level tests in each simulator with the 5 listed known issues failing as listed |
-| `.ci/run` on a clean clone of this tree (before its last changes, which only edited the README, the test plan, the synthesis document and the text of one known-issue line) with an empty HOME | 48 m 45 s | about 10 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived, M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 95 top-level tests in each simulator with the one listed known issue (`weighted_mixed`) failing as listed, cover points 50 of 50, coverage 98.0 % of lines and 97.3 % of branches |
+| `.ci/run` on a clean clone of an earlier tree with an empty HOME, shared with its sign-off runs | 48 m 45 s | about 10 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived, M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 95 top-level tests in each simulator with the one listed known issue (`weighted_mixed`) failing as listed, cover points 50 of 50, coverage 98.0 % of lines and 97.3 % of branches |
+| `.ci/run` on a clean clone of this tree's RTL and tests (commit 54639c6; later commits change documents only) with an empty HOME | 14 m 13 s | 1.0 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived; M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 102 top-level tests in each simulator with none failing, cover points 50 of 50, coverage 97.8 % of lines and 97.2 % of branches |
 
 The first run shared the machine with other work, and the second only with a testbench lint and
-two top-level tests. The third shared it with the sign-off runs of the final tree (whole-design
-synthesis, two gate-level tests, a layout and four equivalence proofs) and four measurement runs,
-and took 48 m 45 s against the half hour that CI aims at.
+two top-level tests. The third shared it with the sign-off runs of its tree and took 48 m 45 s
+against the half hour that CI aims at. The last shared it with the sign-off runs of this tree
+(whole-design and unit synthesis, two gate-level tests and three equivalence proofs).
