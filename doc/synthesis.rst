@@ -74,28 +74,28 @@ it again, as written, with the same libraries, wire model and constraints. The s
 fails the run if a report it reads is missing, empty or holds a line it cannot parse, if the
 netlist is missing, if the worst endpoint of either timing disagrees with its reported worst
 slack, and if the four endpoint lists do not name the same endpoints. A run with a negative slack
-in any of the four ends with an error, after all files are written. The whole design
-(about 935,000 cells) took about eight minutes of CPU time and the largest unit (``imc_migrate``)
-under two. On two threads of a loaded machine the whole design took from 16 to over 30 minutes,
-and one run at the earlier limit of 30 minutes was stopped while it wrote its netlist.
+in any of the four ends with an error, after all files are written. In the runs of the
+Results table the whole design took 122 s of CPU time at a peak of 3.3 GB, and the largest unit
+(``imc_migrate``) 28 s (``make synth`` and ``make synth-units``).
 
 Each summary shows four views of timing:
 
 * The synthesis run's own report times its netlist with an ideal clock, wire loads estimated
   from fan-out and no repair.
 * The written netlist is timed again with the same wire model. This timing sees loads that the
-  run's own report can leave out. On commit 29c31c2 the run gave the write mask pins of the hot
-  beat store +654.5 ps in the whole design, while the written netlist missed there by 1,811.8 ps.
-* Both netlists are timed without wire loads, which shows what the logic depth alone costs. The
-  two have agreed at every endpoint in every run so far. A path that fails here has too many
-  levels of logic for one cycle, and only the RTL can fix it, unless the miss comes from a small
-  cell that drives the pins of many cells or macros. Their capacitance still counts here, and
-  layout is expected to buffer such a net.
+  run's own report can leave out, as in ``imc_cold`` (Failing paths).
+* Both netlists are timed without wire loads, which shows what the logic depth alone costs. In
+  every run of the Results table the two agree within 0.1 ps at every endpoint. A path that fails
+  here has too many levels of logic for one cycle, and only the RTL can fix it, unless the miss
+  comes from a small cell that drives the pins of many cells or macros. Their capacitance still
+  counts here, and layout is expected to buffer such a net.
 * The layout estimate of synthesis adds wires, a clock tree and the buffering and sizing that
   layout is expected to do. It also lets input paths start later by the depth of the clock tree.
 
 The summary's worst slack and failing endpoints take every endpoint at its lowest slack over the
-first three views, and these figures pass or fail a run.
+first three views, and these figures pass or fail a run. The layout estimate passes or fails
+nothing. In ``imc_memport`` it misses by 8 ps, while the routed unit meets with +246.4 ps at WC
+(Layout).
 
 Synthesis builds each path just fast enough for its layout estimate and spends the rest on area. Its
 netlist still has high fan-out nets driven by small cells, which layout is expected to buffer and
@@ -104,9 +104,9 @@ are left that close to the clock changes from run to run, and a small change in 
 paths of another by a hundred ps or more. We therefore build every path between registers as if
 it were 10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered
 netlist. The clock and the constraints stay as they are, and the netlist is still timed against
-3,125 ps. On commit 29c31c2 the whole design met the clock with the derate, but for the write
-mask pins under Failing paths, and missed it by 336.8 ps without it (``make synth`` and ``make
-synth SYNTH_DERATE=0``). The derate cost 0.1% of the area (201,583.5 um2 against 201,310.3 um2).
+3,125 ps. With the derate the whole design meets the clock with +36.5 ps in both timings, and
+without it misses by 243.9 ps (``make synth`` and ``make synth SYNTH_DERATE=0``). The derate costs
+0.13% of the area (205,997.4 um2 against 205,726.5 um2).
 
 Constraints
 -----------
@@ -142,60 +142,48 @@ miss hold by the whole insertion delay (about 160 ps at WC in ``imc_memport``), 
 would meet hold by that much too easily. The reset ``i_rst_n`` is synchronous and reaches data pins only, so it is
 constrained and timed as one more data input. When a unit is built alone, every one of its
 inputs gets the same budget, which is harsh for the configuration inputs that are flops in
-``imc_regs`` at the top. Their failures at unit level are listed below but do not appear in the
-whole design.
+``imc_regs`` at the top. Input paths that miss in a unit alone are listed under Failing paths,
+with their slack in the whole design.
 
 Results
 -------
 
-Every figure below was measured by the make target named in its row. The rows with a derate of
-10% come from the default runs, and the rows marked "off" from the same targets with
-``SYNTH_DERATE=0``, which wrote to a separate folder (``SYNTH_OUT``). The rows of ``imc_hot``
-were run on commit 17c9521, which adds the write stage of the beat store, with
-``SYNTH_THREADS=2``, and all other runs had ``SYNTH_THREADS=4``. The same inputs give the same
-netlist at any number of threads. The rows of ``imc_memport`` and ``imc_top`` were run on commit
-29c31c2, the tree with the per-tenant hot read and write paths. The rows of ``imc_alloc``
-were run on commit bebb1d1, after the allocator's last change (its idle output waits for the
-figures of the last operation). The rows of ``imc_regs``, ``imc_xlat``, ``imc_migrate``,
-``imc_cold`` and ``imc_ingress`` were run on commit e955fa9, except the derate rows of
-``imc_cold`` and ``imc_ingress``. Those two were run on the tree before the last changes of the
-translation cache, registers, migration engine and allocator, which holds the same sources of
-both units and the same package, shared RTL, constraints and flow scripts. From e955fa9 to
-29c31c2 the sources of these units, the shared RTL, the macros, the constraints and the flow
-scripts did not change, but for the allocator's RTL at bebb1d1. The package changed only the
-memory port's requester numbers, which the other units name in comments alone. "Worst slack"
-and "Failing" are those of the synthesis run's own report. "Timed again" gives the worst slack
-and the number of failing endpoints of the written netlist timed again with wire loads, which
-the make targets did only in the runs of ``imc_hot``. The figure of ``imc_top`` in that column
-came from a script outside the make targets (Failing paths). "Without wires" gives the same of
-the netlist without wire loads. Every run gave four warnings, all of them the note that the port
-delays take the ideal clock edge at their reference pin (Constraints above), and the second
-timing of ``imc_hot`` gave the same four.
+Every run below was made on commit 54639c6, the final tree. ``make synth`` ran with
+``SYNTH_THREADS=3``, and ``make synth SYNTH_DERATE=0`` and both runs of ``make synth-units`` with
+``SYNTH_THREADS=2``. The same inputs give the same netlist at any number of threads. The rows
+marked "off" come from the same targets with ``SYNTH_DERATE=0 SYNTH_OUT=build/syn-noderate``, and
+the others from the default derate of 10%. "Run's report" gives the worst slack and the number of
+failing endpoints in the synthesis run's own report, "Timed again" the same for the written
+netlist timed again with wire loads, and "Without wires" the same for both netlists without wire
+loads, which agree. Every run gave eight warnings, four in each timing, all of them the note that
+the port delays take the ideal clock edge at their reference pin (Constraints above).
 
-=========== ====== ======= ========= ====== =========== ======= ============= ============= =============== ===============================================
-Top         Derate Cells   Registers Macros Worst slack Failing Timed again   Without wires Layout estimate Measured by
-=========== ====== ======= ========= ====== =========== ======= ============= ============= =============== ===============================================
-imc_alloc   10%    30,269  6,978     0      +291.8 ps   0       not run       +505.6 ps, 0  +12 ps          ``make synth-unit UNIT=alloc``
-imc_alloc   off    30,165  6,978     0      +58.9 ps    0       not run       +363.5 ps, 0  +152 ps         ``make synth-unit UNIT=alloc SYNTH_DERATE=0``
-imc_memport 10%    28,009  5,856     0      +249.5 ps   0       not run       +398.7 ps, 0  +2 ps           ``make synth-unit UNIT=memport``
-imc_memport off    26,968  5,856     0      +14.6 ps    0       not run       +212.3 ps, 0  +18 ps          ``make synth-unit UNIT=memport SYNTH_DERATE=0``
-imc_regs    10%    30,895  6,804     0      +440.1 ps   0       not run       +528.5 ps, 0  +29 ps          ``make synth-unit UNIT=regs``
-imc_regs    off    33,033  6,804     0      +246.6 ps   0       not run       +510.7 ps, 0  +38 ps          ``make synth-unit UNIT=regs SYNTH_DERATE=0``
-imc_hot     10%    143,198 33,263    25     +288.6 ps   0       +289.9 ps, 0  +672.4 ps, 0  +37 ps          ``make synth-unit UNIT=hot``
-imc_hot     off    144,527 33,263    25     +61.9 ps    0       +34.6 ps, 0   +533.2 ps, 0  +89 ps          ``make synth-unit UNIT=hot SYNTH_DERATE=0``
-imc_xlat    10%    137,213 34,878    4      +191.6 ps   0       not run       +529.1 ps, 0  +9 ps           ``make synth-unit UNIT=xlat``
-imc_xlat    off    137,086 34,878    4      +67.6 ps    0       not run       +447.3 ps, 0  +4 ps           ``make synth-unit UNIT=xlat SYNTH_DERATE=0``
-imc_cold    10%    230,797 50,716    56     +130.0 ps   0       not run       +795.1 ps, 0  +12 ps          ``make synth-unit UNIT=cold``
-imc_cold    off    230,928 50,716    56     +103.6 ps   0       not run       +647.3 ps, 0  +69 ps          ``make synth-unit UNIT=cold SYNTH_DERATE=0``
-imc_ingress 10%    200,017 28,317    68     +76.1 ps    0       not run       +506.6 ps, 0  +16 ps          ``make synth-unit UNIT=ingress``
-imc_ingress off    199,511 28,317    68     -119.3 ps   59      not run       +431.5 ps, 0  +59 ps          ``make synth-unit UNIT=ingress SYNTH_DERATE=0``
-imc_migrate 10%    380,145 87,038    136    +163.8 ps   0       not run       +635.0 ps, 0  +85 ps          ``make synth-unit UNIT=migrate``
-imc_migrate off    380,694 87,038    136    -156.9 ps   184     not run       +479.7 ps, 0  +141 ps         ``make synth-unit UNIT=migrate SYNTH_DERATE=0``
-imc_top     10%    935,189 198,935   233    +2.0 ps     0       -1,811.8, 576 -1,059.0, 576 +146 ps         ``make synth``
-imc_top     off    933,879 198,935   233    -336.8 ps   3,190   not run       -1,248.4, 576 +0 ps           ``make synth SYNTH_DERATE=0``
-=========== ====== ======= ========= ====== =========== ======= ============= ============= =============== ===============================================
+=========== ====== ======= ========= ====== ============== ============== ============= ======== ==========================================
+Top         Derate Cells   Registers Macros Run's report   Timed again    Without wires Layout   Measured by
+                                                                                        estimate
+=========== ====== ======= ========= ====== ============== ============== ============= ======== ==========================================
+imc_alloc   10%    30,002  6,978     0      +251.4 ps, 0   +251.4 ps, 0   +461.4 ps, 0  +4 ps    ``make synth-units``
+imc_alloc   off    30,069  6,978     0      +97.8 ps, 0    +97.8 ps, 0    +384.6 ps, 0  +75 ps   ``make synth-units SYNTH_DERATE=0``
+imc_memport 10%    28,509  5,919     0      +308.6 ps, 0   +255.5 ps, 0   +404.6 ps, 0  -8 ps    ``make synth-units``
+imc_memport off    27,441  5,919     0      -33.5 ps, 13   -87.3 ps, 95   +194.7 ps, 0  +31 ps   ``make synth-units SYNTH_DERATE=0``
+imc_regs    10%    30,895  6,804     0      +440.1 ps, 0   +237.4 ps, 0   +528.5 ps, 0  +29 ps   ``make synth-units``
+imc_regs    off    33,033  6,804     0      +246.6 ps, 0   +157.4 ps, 0   +510.7 ps, 0  +38 ps   ``make synth-units SYNTH_DERATE=0``
+imc_hot     10%    173,493 38,112    25     +135.1 ps, 0   +134.1 ps, 0   +618.1 ps, 0  +10 ps   ``make synth-units``
+imc_hot     off    173,902 38,112    25     -102.8 ps, 64  -192.3 ps, 134 +337.2 ps, 0  +26 ps   ``make synth-units SYNTH_DERATE=0``
+imc_xlat    10%    137,213 34,878    4      +191.6 ps, 0   +191.6 ps, 0   +529.1 ps, 0  +9 ps    ``make synth-units``
+imc_xlat    off    137,086 34,878    4      +67.6 ps, 0    +66.7 ps, 0    +447.3 ps, 0  +4 ps    ``make synth-units SYNTH_DERATE=0``
+imc_cold    10%    230,797 50,716    56     +130.0 ps, 0   -64.3 ps, 89   +795.1 ps, 0  +12 ps   ``make synth-units``
+imc_cold    off    230,928 50,716    56     +103.6 ps, 0   +103.6 ps, 0   +647.3 ps, 0  +69 ps   ``make synth-units SYNTH_DERATE=0``
+imc_ingress 10%    200,017 28,317    68     +76.1 ps, 0    +76.1 ps, 0    +506.6 ps, 0  +16 ps   ``make synth-units``
+imc_ingress off    199,511 28,317    68     -119.3 ps, 59  -119.3 ps, 59  +431.5 ps, 0  +59 ps   ``make synth-units SYNTH_DERATE=0``
+imc_migrate 10%    382,469 87,038    136    +109.4 ps, 0   +109.4 ps, 0   +665.5 ps, 0  +134 ps  ``make synth-units``
+imc_migrate off    382,712 87,038    136    -150.9 ps, 178 -152.5 ps, 178 +461.1 ps, 0  +88 ps   ``make synth-units SYNTH_DERATE=0``
+imc_top     10%    972,251 204,554   233    +36.5 ps, 0    +36.5 ps, 0    +517.5 ps, 0  +11 ps   ``make synth``
+imc_top     off    969,142 204,554   233    -243.9 ps,     -243.9 ps,     +417.8 ps, 0  +10 ps   ``make synth SYNTH_DERATE=0``
+                                            2,129          2,131
+=========== ====== ======= ========= ====== ============== ============== ============= ======== ==========================================
 
-The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec now appears in three
+The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec appears in three
 rows. The macros are 16 ``fakeregfile_128x64`` with 9 ``fakeregfile_64x64`` in ``imc_hot``,
 ``fakeregfile_64x64`` in ``imc_ingress``, ``fakeram7_256x256`` in ``imc_xlat``, 24
 ``fakeregfile_128x64`` with 32 ``fakeregfile_64x64`` in ``imc_cold``, and 80 more
@@ -205,85 +193,164 @@ them (233).
 Failing paths
 -------------
 
-**Write mask of the hot beat store** (``make synth``, commit 29c31c2)
+With the derate every top meets the clock in both timings, with and without wire loads, except
+``imc_cold`` alone, whose written netlist misses when it is timed again. Without the derate the
+whole design and four units miss, all of them with wire loads only. The first two paths below
+used to fail and now meet.
 
-The rows of ``imc_top`` come from commit 29c31c2, on which the beat store of the hot write gather
-(``u_hot.u_commit.u_burst.u_beats``, nine ``fakeregfile_64x64``) was written in the cycle of the
-offer. There the path from the commit's lane register ``u_commit.lane_r`` through the tenant's
-gather state to the store's 576 write mask pins fails without wire loads (-1,059.0 ps). It is
-1.0 to 1.6 ns of logic, after which one small cell drives 144 mask pins, about 720 fF with no
-buffer. The run's own report gives these pins +654.5 ps with wire loads, so its worst slack
-(+2.0 ps) leaves them out. The written netlist, timed again with the libraries, wire model and
-constraints of the run by a script outside the make targets, misses there by 1,811.8 ps. Many
-other endpoints came out lower in that timing than in the run's report, by up to 760 ps, but
-none of them failed.
+**Write stage of the hot beat store**
 
-From commit 17c9521 on, the store's write port has a register stage (Hot codec, Use in the hot
-unit), so the gather decision ends at flops. The mask is held as one bit per data byte and one
-per strobe. Slot strobes come in groups of 16 bytes or more, so synthesis would join the mask
-flops of each group and leave one flop to drive 144 pins again. The mask flops are therefore
-kept apart in the RTL, and each drives at most eight pins. In ``imc_hot`` the mask pins then have
-+2,660.0 ps with wire loads in both timings and +2,686.8 ps without them, with and without the
-derate. The inputs of the stage's flops have +985.5 ps or more with the derate and +1,063.1 ps
-or more without it, in every timing (``make synth-unit UNIT=hot`` with and without
-``SYNTH_DERATE=0``). The whole design has not been synthesized since, so its rows still show the
-miss.
+The beat store of the hot write gather (``u_hot.u_commit.u_burst.u_beats``, nine
+``fakeregfile_64x64``) used to be written in the cycle of the offer. The lane register selected
+the tenant's gather state, which decided whether the offer merged into the beat just written, and
+that decision reached all 576 write mask pins in the same cycle through small cells that each
+drove 144 pins.
 
-**Whole design without the derate** (``make synth SYNTH_DERATE=0``, commit 29c31c2)
+The store's write port now has a register stage (Hot codec, Use in the hot unit), so the gather
+decision ends at flops. The mask is held as one bit per data byte and one per strobe. Slot strobes
+come in groups of 16 bytes or more, so synthesis would join the mask flops of each group and leave
+one flop to drive 144 pins again. The mask flops are therefore kept apart in the RTL, and each
+drives at most eight pins. In the whole design the mask pins have +2,654.1 ps in the written
+netlist timed again and +2,686.8 ps without wire loads, and the inputs of the stage's flops have
++873.2 ps or more (``make synth``), or +767.4 ps or more without the derate.
 
-The run misses by 336.8 ps on 3,190 of 228,509 endpoints, and its layout estimate meets with
-0 ps to spare. Without wire loads only the beat store's mask pins above fail, so the other misses
-come from fan-out loads. All but ten failing endpoints start in four places, three of them in the
-per-tenant hot paths and one in the memory port's write admission.
+**Head registers of the commit queues**
+
+Each tenant's lines wait for the write rules in a commit order queue. While the rules read each
+queue through its read pointer, the queue read, the 8:1 select of the line metadata, the head
+rules and the slot-indexed request state ran in series ahead of the decision that fans out into
+the write burst entries, and the whole design missed there by 515.1 ps on 1,974 endpoints
+(``make synth`` on commit 6b85fde).
+
+Each tenant's oldest line now sits in a head register with its metadata (Hot codec, Use in the hot
+unit), so the write rules start from flops. An open gather also copies its fields into its write
+burst entry in every cycle, so the close of a gather only moves the entry's state. The paths from
+the head registers (``u_hot.u_commit.lane_head_r``) into the write burst table have +183.9 ps or
+more with the derate (``make synth``). Without the derate 2 endpoints of
+``u_burst.closed_beats_r`` still miss from them, by 67.1 ps (see below).
+
+**Whole design without the derate** (``make synth SYNTH_DERATE=0``)
+
+The written netlist timed again misses by 243.9 ps on 2,131 of 234,126 endpoints, and the run's
+own report gives the same worst slack on 2,129. Without wire loads the design meets with
++417.8 ps, and the layout estimate with +10 ps, so every miss comes from the loads of nets that
+layout is expected to buffer. Nine in ten failing endpoints start at a read generator's line
+position in the hot read scheduler. The failing endpoints fall into these groups:
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 10 10 32
+   :widths: 38 42 10 10
 
    * - Start
      - End
      - Slack
      - Endpoints
-     - Through
-   * - ``u_hot.u_commit.g_lane[*].u_order.rd_ptr_r``
-     - ``u_hot.u_commit.u_burst.ent_state_r``, ``ent_beats_r``, ``ent_addr_r``, ``ent_slot_r``
-       and the closed-burst FIFO
-     - -336.8 ps
-     - 486
-     - A tenant's head write into the write entry that its gather opens or extends
    * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
-     - ``u_hot.u_rd_sched.beats_used_r``, ``bursts_r``, ``bursts_used_r``, ``u_gen.next_r``
-     - -247.1 ps
-     - 1,990
-     - A read generator's line position into the beat count and the burst table
-   * - ``u_memport.u_limiter.wr_admit_r``
-     - Hot burst issue and FIFOs, the read and write slot tables, the DRR beat counts,
-       ``u_migrate`` and ``u_xlat`` request state
-     - -193.8 ps
-     - 546
-     - The background limiter's write admission through the issue decision
+     - ``u_hot.u_rd_sched.bursts_r``
+     - -243.9 ps
+     - 1,907
+   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
+     - ``u_hot.u_rd_sched.beats_used_r``
+     - -241.9 ps
+     - 19
+   * - ``u_migrate.g_job[*].u_job.u_load.u_dec.s1_halves_r``
+     - ``u_migrate.g_job[*].u_job.u_load.u_dec.o_line``
+     - -122.5 ps
+     - 11
+   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
+     - ``u_hot.u_rd_sched.bursts_used_r``
+     - -115.2 ps
+     - 8
+   * - ``u_hot.u_rd_data.u_dec.s1_halves_r``
+     - ``u_hot.u_rd_data.u_dec.o_line``
+     - -74.7 ps
+     - 4
    * - ``u_hot.u_reqs.info_r``
-     - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_exc_map_r``
-     - -150.1 ps
-     - 158
-     - A request's page information into the exception map of a read generator
+     - ``u_hot.u_wr_seq.cur_line_r`` and ``cur_buf_r``
+     - -69.5 ps
+     - 9
+   * - ``u_hot.u_commit.lane_head_r``
+     - ``u_hot.u_commit.u_burst.closed_beats_r``
+     - -67.1 ps
+     - 2
+   * - ``u_memport.u_limiter.wr_admit_r``
+     - ``u_memport.u_rd_pool.busy_r``
+     - -55.0 ps
+     - 4
+   * - ``u_memport.u_limiter.wr_admit_r``
+     - ``u_memport.u_rd_route.slot_r``
+     - -50.7 ps
+     - 85
+   * - ``u_migrate.u_cold.g_lane[*].u_dec.u_parser.in_token_r``
+     - ``u_migrate.u_cold.g_lane[*].u_dec.u_parser.window_r``
+     - -38.1 ps
+     - 65
+   * - ``u_hot.u_reqs.info_r``
+     - ``u_hot.u_reqs.wr_pending_r``
+     - -26.3 ps
+     - 2
+   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
+     - ``u_hot.u_rd_sched.g_gen[*].u_gen.o_mem_rd``
+     - -24.1 ps
+     - 14
+   * - ``u_memport.u_limiter.wr_admit_r``
+     - ``u_migrate.g_job[*].u_job.u_load.beats_out_r``
+     - -11.5 ps
+     - 1
 
-The other ten are 8 endpoints from ``u_ingress.g_port[*].u_rsp.u_rd_pick.last_r`` into the read
-buffer macros (-17.3 ps), one in a migration job's line decoder (-7.6 ps) and one in the hot
-write sequencer (-2.1 ps). The cold parser path that misses in ``imc_migrate`` alone meets here
-with +110.0 ps.
+With the derate the cold parser windows of the whole design have +82.7 ps (``make synth``).
+
+**imc_cold alone with the derate** (``make synth-units``)
+
+The run's own report gives +130.0 ps, but the written netlist timed again misses by 64.3 ps on 89
+endpoints. All of them start at the copy stage's position ``g_lane[3].u_dec.u_copy.b_pos_r`` of
+the fourth decompressor lane, and 88 end in the parser window ``g_lane[3].u_dec.u_parser.window_r``
+of the same lane and one in the copy stage select ``u_copy.b_sel_r`` (-9.5 ps). The run's own
+report times ``window_r[10]`` from another start, with +214.2 ps. The start flop drives 124 loads,
+and the path passes nets of up to 487 loads, which layout is expected to buffer. Without wire
+loads the unit meets with +795.1 ps. The same RTL meets with the derate in ``imc_migrate``
+(+109.4 ps) and in the whole design (+82.7 ps or more at the parser windows).
 
 **Units without the derate** (``make synth-units SYNTH_DERATE=0``)
 
-``imc_ingress`` misses by 119.3 ps on 59 endpoints from ``i_shared_trk_cap`` into
-``u_front.g_port[*].entry_r``. That input is a flop of ``imc_regs`` at the top, where the path has
-the whole cycle and meets. ``imc_migrate`` misses by 156.9 ps on 184 endpoints, all of them in the
-parsers of its cold codec (``u_cold.g_lane[*].u_dec.u_parser.in_token_r`` to ``window_r``). The
-same path meets in ``imc_cold`` alone (+103.6 ps without the derate), and in the whole design of
-29c31c2 with and without the derate (+110.0 ps without it in ``make synth SYNTH_DERATE=0``). Both units read the same cold sources, and the difference comes from how
-synthesis builds the codec among the migration engine's logic. The scanner endpoint that missed
-by 92.1 ps in ``imc_migrate`` on an earlier tree (``u_scan.u_access.rd_stale_r``, then from
-``u_scan.cand_word_r``) now meets with +487.8 ps from the registered word select ``rd_word_r``.
+When a unit is built alone its inputs get the budget of Constraints above, so an input path that
+misses here can meet at the top, where it starts at a flop of another unit. The last column gives
+the worst slack at the same endpoints in ``make synth SYNTH_DERATE=0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 48 20
+
+   * - Unit
+     - Timed again (run's report)
+     - Failing endpoints
+     - Whole design
+   * - ``imc_memport``
+     - -87.3 ps on 95 (-33.5 ps on 13)
+     - 85 from ``i_wr`` into the write slot table ``u_wr_path.slot_r``, and 10 from ``i_rd`` into
+       ``u_rd_route.slot_r`` and ``u_rd_pool.busy_r`` (-10.2 ps)
+     - +103.6 ps at ``u_wr_path.slot_r``. The read slot table and pool miss there from
+       ``wr_admit_r`` (above)
+   * - ``imc_hot``
+     - -192.3 ps on 134 (-102.8 ps on 64)
+     - 125 from ``i_req`` into the exception map of a read generator,
+       ``u_rd_sched.g_gen[*].u_gen.cur_exc_map_r``, 8 in the second stage of the read decoder
+       (-102.8 ps) and one from a read generator into ``u_rd_sched.beats_used_r`` (-22.1 ps)
+     - +344.4 ps at the exception maps. The other two paths miss there too (above)
+   * - ``imc_ingress``
+     - -119.3 ps on 59 (the same)
+     - All from ``i_shared_trk_cap`` into ``u_front.g_port[*].entry_r``. That input is a flop of
+       ``imc_regs`` at the top
+     - +88.4 ps
+   * - ``imc_migrate``
+     - -152.5 ps on 178 (-150.9 ps on 178)
+     - All in the parsers of its cold codec, from ``u_cold.g_lane[*].u_dec.u_parser.in_token_r``
+       to ``window_r``
+     - -38.1 ps on 65 (above)
+
+The parser path of ``imc_migrate`` meets in ``imc_cold`` alone (+103.6 ps without the derate). Both
+units read the same cold sources, and the difference comes from how synthesis builds the codec
+among the migration engine's logic.
 
 Cuts of the timing round
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -378,7 +445,7 @@ Layout
 ------
 
 We place and route the block unit by unit with the stock OpenROAD-flow-scripts on ASAP7. The whole
-design has about 935,000 cells, and a block past 40,000 cells is laid out at reduced sizes or unit
+design has about 972,000 cells, and a block past 40,000 cells is laid out at reduced sizes or unit
 by unit. ``make pnr`` lays out every unit listed in ``syn/pnr/units.mk``, two at a time with four
 threads each, and ``make pnr-unit UNIT=name`` lays out one. Each run synthesizes its unit again at
 the size it is laid out at, with the script, libraries and derate of ``make synth``, and the flow
@@ -415,9 +482,9 @@ units come from the Results table above.
 ================ =============== ========================== ========= ======================================
 Unit             Shipped size    Parameters                 Cells     Reason
 ================ =============== ========================== ========= ======================================
-``imc_memport``  same            none                       28,009    Under 40,000 cells
+``imc_memport``  same            none                       28,509    Under 40,000 cells
 ``imc_regs``     same            none                       30,895    Under 40,000 cells
-``imc_alloc``    same            none                       30,269    Under 40,000 cells
+``imc_alloc``    same            none                       30,002    Under 40,000 cells
 ``imc_ingress``  200,017 cells   ``TRACKERS=8 RESERVED=1``  44,208    The trackers are the part that
                                                                       scales. Eight keep one reserved
                                                                       tracker per tenant and four shared
@@ -433,10 +500,10 @@ Unit             Shipped size    Parameters                 Cells     Reason
 ``imc_xlat``     137,213 cells   not laid out                         Its top has no size parameter. Its
                                                                       sets and ways are package constants
                                                                       that set widths across the unit
-``imc_hot``      141,605 cells   not laid out                         Its top has no size parameter, and
+``imc_hot``      173,493 cells   not laid out                         Its top has no size parameter, and
                                                                       the tenant count is a package
                                                                       constant
-``imc_migrate``  380,145 cells   not laid out                         Its top has no size parameter, and it
+``imc_migrate``  382,469 cells   not laid out                         Its top has no size parameter, and it
                                                                       holds a whole ``imc_cold`` of four
                                                                       lanes
 ================ =============== ========================== ========= ======================================
@@ -455,32 +522,31 @@ a run that misses any of these checks. Slacks are in ps after extraction of the 
 Cells and area leave out fill and tap cells. The wall clock covers synthesis and layout, on a
 machine of 8 cores shared with other work.
 
-The row of ``imc_alloc`` comes from ``make pnr-unit UNIT=alloc`` on commit bebb1d1 (303 s, at
-load averages of 21 to 6). The row of ``imc_regs`` comes from one run of ``make pnr
-PNR_UNITS="alloc regs" PNR_PARALLEL=1`` on commit e955fa9 (606 s for both units, at load averages
-of 0.5 to 10). Those of
-``imc_ingress`` and ``imc_cold`` come from ``make pnr-unit`` on the tree before it, which holds the
-same sources of both units, the same package, configuration and constraints (load averages of 1
-to 36). The row of ``imc_memport`` comes from ``make pnr-unit UNIT=memport`` on commit 29c31c2
-(395 s, at load averages of 11 to 21).
+The rows of ``imc_memport`` and ``imc_alloc`` come from one run of ``make pnr PNR_UNITS="memport
+alloc" PNR_CORES=2`` on commit 6b85fde, whose RTL of both units, package, constraints and layout
+settings are those of the final tree. The two units were laid out at once with two threads each,
+in 261 s (``imc_memport``) and 266 s (``imc_alloc``). The row of ``imc_regs`` comes from one run
+of ``make pnr PNR_UNITS="alloc regs" PNR_PARALLEL=1`` on commit e955fa9 (606 s for both units, at
+load averages of 0.5 to 10). Those of ``imc_ingress`` and ``imc_cold`` come from ``make pnr-unit``
+on the tree before it (load averages of 1 to 36). The sources of these three units are the same on
+the final tree, and the package changed since only in parts that they do not use.
 
-=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ======================================
 Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   Unrouted Minutes Measured by
                         um2      %
-=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
-``imc_memport`` 34,744  4,387    51.3  +265.0   +2.0    +636.5   +2.4    0     0        7       ``make pnr-unit UNIT=memport``
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ======================================
+``imc_memport`` 35,751  4,496    51.9  +246.4   +7.0    +622.9   +3.8    0     0        4       ``make pnr PNR_UNITS="memport alloc"``
 ``imc_regs``    33,451  4,477    47.8  +463.9   +26.5   +738.8   +14.8   0     0        5       ``make pnr PNR_UNITS="alloc regs"``
-``imc_alloc``   34,409  4,805    48.9  +629.4   +6.9    +833.3   +3.7    0     0        5       ``make pnr-unit UNIT=alloc``
+``imc_alloc``   34,195  4,796    49.0  +557.9   +16.2   +810.7   +5.9    0     0        4       ``make pnr PNR_UNITS="memport alloc"``
 ``imc_ingress`` 59,203  22,760   47.5  +637.7   +13.7   +800.4   +6.5    0     0        11      ``make pnr-unit UNIT=ingress``
 ``imc_cold``    not met                                                  620   unknown  8       ``make pnr-unit UNIT=cold``
-=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ====================================
+=============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ======================================
 
 On an earlier tree ``make pnr`` ran all five units in one call, two at a time, in 997 s (about
 17 minutes), and failed on ``imc_cold`` alone. It has not been run in one call on the final tree.
 
-Every unit but ``imc_cold`` met every check. Hold repair added 326 buffers in ``imc_alloc`` and
-318 in ``imc_regs``, whose clock trees have 5.3 ps and 5.8 ps of skew, 493 in ``imc_memport``,
-whose tree has 65.8 ps of skew, and 1,902 in
+Every unit but ``imc_cold`` met every check. Hold repair added 1,100 buffers in ``imc_memport``,
+322 in ``imc_alloc``, 318 in ``imc_regs``, whose clock tree has 5.8 ps of skew, and 1,902 in
 ``imc_ingress``, whose tree has 282 ps of skew among its 68 macros. The cells column counts these
 buffers and those of the other repairs. The area of ``imc_ingress`` includes its macros.
 
@@ -512,12 +578,9 @@ Synthesis does not time hold, so the minimum delays and the hold uncertainty are
 layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``imc_migrate``
 and of the whole block has not been run, nor has any netlist simulation with timing.
 
-``make synth-units`` was not run in one call on the final tree. Its steps ran one unit at a time
-on the commits named in the Results table. Only the runs of ``imc_hot`` timed their written
-netlist again, because the other rows predate that step. ``make synth`` has not been run since
-the write stage of the hot beat store, so the whole design's figures, and its with-wire figure
-at the store's mask pins, which rests on the script named under Failing paths, are those of
-commit 29c31c2.
+``make pnr`` has not been run in one call on the final tree. ``imc_memport`` and ``imc_alloc``
+were laid out on commit 6b85fde, and ``imc_regs``, ``imc_ingress`` and ``imc_cold`` on the earlier
+trees named under Routed figures, whose sources of these units are those of the final tree.
 
 Checks after synthesis and layout
 ---------------------------------
@@ -542,7 +605,8 @@ compared at their pins: their models are read for the ports only, and their Libe
 them as cells without a function in both designs. The netlist is copied into the run folder, and
 tap, fill and decap cells are left out of the copy because they have no pins. Synthesis stages
 are hints only, so the proof does not trust them. Without readable stages the proof of
-``imc_hot`` had not finished after ten minutes, and with them it took 214 s on commit 29c31c2.
+``imc_hot`` did not finish within ten minutes on an earlier tree, and with them it takes 176 s
+(Results below).
 
 The job states what the proof claims:
 
@@ -611,102 +675,103 @@ requires that run to fail, so that a check which cannot see an x does not pass.
 Results
 ~~~~~~~
 
-The equivalence runs below had four threads each, on a machine of 8 cores shared with other
-work, so the wall clocks are long by an unknown factor. The load average was 0.5 to 40 in the
-runs on commits e955fa9, bebb1d1 and 29c31c2, and 7 to 36 in those of the tree before them.
+The proofs on the final tree ran with two threads each, on a machine of 8 cores shared with other
+work, so the wall clocks are long by an unknown factor. Each wall clock is the one that
+``result.txt`` records.
 
-Every netlist in the first table was written by ``make equiv-synth UNIT=name SYNTH_THREADS=4`` at
-shipped size and proved with ``make equiv UNIT=name NETLIST=build/eq/synth/<name>/imc_<name>.v
-STAGES=build/eq/synth/<name>/stages``. The rows of ``imc_memport`` and ``imc_hot`` were run on
-commit 29c31c2, the row of ``imc_alloc`` on commit bebb1d1, and
-those of ``imc_regs``, ``imc_xlat`` and ``imc_migrate`` on commit e955fa9, whose sources of these
-three units are the same. The rows of ``imc_ingress`` and ``imc_cold`` were run on the
-tree before the last changes of the translation cache, registers, migration engine and allocator.
-The sources of these two units, the package and shared RTL they read, the constraints and the
-flow scripts are the same on all three trees. Between e955fa9 and 29c31c2 the package changed
-only the memory port's requester numbers, which the other units name in comments alone. Macros
-are boxes compared at their pins. The wall clock covers the reference, the job and the proof.
+Every netlist in the first table was written by ``make equiv-synth`` at shipped size and proved
+with the stages of that run. ``make equiv-units EQ_THREADS=2`` ran on commit 6b85fde, whose RTL of
+``imc_alloc``, ``imc_memport``, ``imc_regs``, ``imc_xlat``, ``imc_cold`` and ``imc_ingress`` is
+that of the final tree. ``imc_hot`` and ``imc_migrate`` changed after it, and their proofs ran on
+commit 54639c6 (``make equiv-synth UNIT=name`` and then ``make equiv UNIT=name
+NETLIST=build/eq/synth/<name>/imc_<name>.v STAGES=build/eq/synth/<name>/stages``). Macros are
+boxes compared at their pins.
 
-============== ======== ====== ==================== ========== ======================================
-Unit           Cells    Macros Result               Wall clock Measured by
-============== ======== ====== ==================== ========== ======================================
-imc_alloc      30,264   0      equivalent           49 s       ``make equiv``
-imc_regs       30,901   0      equivalent           18 s       ``make equiv``
-imc_xlat       137,069  4      equivalent           513 s      ``make equiv``
-imc_migrate    380,020  136    equivalent           376 s      ``make equiv``
-imc_ingress    199,880  68     equivalent           528 s      ``make equiv``
-imc_cold       230,004  56     equivalent           458 s      ``make equiv``
-imc_memport    27,915   0      equivalent           63 s       ``make equiv``
-imc_hot        141,097  25     equivalent           214 s      ``make equiv``
-============== ======== ====== ==================== ========== ======================================
-
-The proof of ``imc_migrate`` took the most memory, about 10.6 GB, and those of ``imc_cold`` and
-``imc_ingress`` 6.9 GB and 5.8 GB.
+============== ======== ====== =========== ========== ======= =========================================
+Unit           Cells    Macros Result      Wall clock Commit  Measured by
+============== ======== ====== =========== ========== ======= =========================================
+imc_alloc      30,145   0      equivalent  6 s        6b85fde ``make equiv-units EQ_THREADS=2``
+imc_memport    28,384   0      equivalent  6 s        6b85fde ``make equiv-units EQ_THREADS=2``
+imc_regs       30,901   0      equivalent  6 s        6b85fde ``make equiv-units EQ_THREADS=2``
+imc_xlat       137,069  4      equivalent  55 s       6b85fde ``make equiv-units EQ_THREADS=2``
+imc_cold       230,004  56     equivalent  56 s       6b85fde ``make equiv-units EQ_THREADS=2``
+imc_ingress    199,880  68     equivalent  94 s       6b85fde ``make equiv-units EQ_THREADS=2``
+imc_hot        174,167  25     equivalent  176 s      54639c6 ``make equiv-synth``, ``make equiv``
+imc_migrate    382,585  136    equivalent  184 s      54639c6 ``make equiv-synth``, ``make equiv``
+============== ======== ====== =========== ========== ======= =========================================
 
 The routed netlists are the ``final.v`` of each unit's layout run in the Routed figures table,
-proved with ``make equiv UNIT=name NETLIST=build/pnr/<name>/final.v EQ_NAME=<name>_routed``. The
-routed ``imc_memport`` (commit 29c31c2), ``imc_alloc`` (commit bebb1d1) and ``imc_regs`` (commit
-e955fa9) were proved with the
-stages of their shipped-size proof above (``STAGES=build/eq/synth/<name>/stages``), which are
-only hints. The routed ``imc_ingress`` is built with ``TRACKERS=8 RESERVED=1``, so the same
-``PARAMS`` elaborate its reference, and it was proved without stages.
+proved with ``make equiv UNIT=name NETLIST=build/pnr/<name>/final.v``. The routed ``imc_memport``
+and ``imc_alloc`` were proved on commit 54639c6 without stages, with two threads each. The routed
+``imc_regs`` was proved on commit e955fa9 with the stages of its shipped-size proof, and the
+routed ``imc_ingress`` on the tree before it without stages, both with four threads. The routed
+``imc_ingress`` is built with ``TRACKERS=8 RESERVED=1``, so the same ``PARAMS`` elaborate its
+reference.
 
-============== ================= ==================== ========== =======================================
-Unit           Size              Result               Wall clock Measured by
-============== ================= ==================== ========== =======================================
-imc_alloc      shipped           equivalent           22 s       ``make equiv UNIT=alloc NETLIST=...``
-imc_regs       shipped           equivalent           58 s       ``make equiv UNIT=regs NETLIST=...``
-imc_ingress    TRACKERS=8,       equivalent           119 s      ``make equiv UNIT=ingress
-               RESERVED=1                                        PARAMS="TRACKERS=8 RESERVED=1" ...``
-imc_memport    shipped           equivalent           114 s      ``make equiv UNIT=memport NETLIST=...``
-============== ================= ==================== ========== =======================================
+============== ================= =========== ========== ======= =======================================
+Unit           Size              Result      Wall clock Commit  Measured by
+============== ================= =========== ========== ======= =======================================
+imc_memport    shipped           equivalent  14 s       54639c6 ``make equiv UNIT=memport NETLIST=...``
+imc_alloc      shipped           equivalent  18 s       54639c6 ``make equiv UNIT=alloc NETLIST=...``
+imc_regs       shipped           equivalent  58 s       e955fa9 ``make equiv UNIT=regs NETLIST=...``
+imc_ingress    TRACKERS=8,       equivalent  119 s      earlier ``make equiv UNIT=ingress
+               RESERVED=1                                       PARAMS="TRACKERS=8 RESERVED=1" ...``
+============== ================= =========== ========== ======= =======================================
 
-The gate-level tests and the reset from x below ran on commit 29c31c2 with the netlist of ``make
-synth`` on that tree (935,189 cells, 233 macros), each from its own folder (``GATE_OUT``) beside
-the other work on the machine. In the RTL (``make test-top`` with the same two tests) ``partition``
-runs 61,777 cycles and ``cold_read`` 17,051, with 125 memory reads and 134 writes.
+The gate-level tests and the reset from x below ran on commit 54639c6 with the netlist of ``make
+synth`` on that tree (972,251 cells, 233 macros), every flop and macro word starting at x. In the
+RTL (``make test-top`` with the same two tests) ``partition`` runs 68,456 cycles and
+``cold_read`` 17,051, with 125 memory reads and 134 writes.
 
-=========================== ==== ======= ================= =========== =====================================
-Test                        Seed Cycles  Result            Wall clock  Measured by
-=========================== ==== ======= ================= =========== =====================================
-``partition``               1    61,777  passed            12 min 47 s ``make gate-test``
-``cold_read``               1    67,229  failed            12 min 58 s ``make gate-test``
-``cold_read``, known start  1    17,051  passed            1 min 46 s  ``make gate-test GATE_INIT=known``
-reset from x                none 2,020   passed            46 s        ``make gate-reset``
-=========================== ==== ======= ================= =========== =====================================
+=========================== ==== ======= ========= =========== =====================================
+Test                        Seed Cycles  Result    Wall clock  Measured by
+=========================== ==== ======= ========= =========== =====================================
+``partition``               1    68,456  passed    298 s       ``make gate-test``
+``cold_read``               1    17,051  passed    38 s        ``make gate-test``
+reset from x                none 2,020   passed    11 s        ``make gate-reset``
+=========================== ==== ======= ========= =========== =====================================
 
-``partition`` ran the same number of cycles on the netlist as on the RTL, and its DRAM image
-checked clean (256 pages, 64 of them HOT). ``cold_read`` failed on the netlist started from x, as
-on the trees before. CNT_DEMOTIONS of tenant 0 was still 0 after 60,000 cycles where 4 were
-expected, and fewer memory reads reached the DRAM model than in the whole RTL test (96 against
-125). Started from known values instead (every cell flop random by ``SEED`` 1 and every macro word
-0), the same netlist passed ``cold_read`` in 17,051 cycles with 125 memory reads and 134 writes,
-exactly as the RTL, and its DRAM image checked clean. The reset from x passed, and the RTL run
-without reset that must fail first failed with 9 outputs unknown.
+Both tests ran the same number of cycles on the netlist as in the RTL, and their DRAM images
+checked clean (256 pages, 64 of them HOT, after ``partition``, and 320 pages, 2 HOT and 2 COLD,
+after ``cold_read``). ``cold_read`` made 125 memory reads and 134 writes, as in the RTL. The reset
+from x passed, and the RTL run without reset that must fail first failed with 9 outputs unknown.
 
-On an earlier tree the equivalence proofs of ``imc_migrate``, ``imc_cold`` and ``imc_regs``
-showed that the netlist does what the RTL does from any start, so the failure from x comes from
-an x that the cell models carry where the RTL's conditions drop it. A run from x with a watcher on
-the block's outputs (not committed) saw no x on the memory port or the tenant ports then. The
-first x was on ``o_prdata`` with ``o_pready`` high, while the test polls the demotion count. The
-testbench keeps read data in two-state variables, so the count reads as 0 and the test waits until
-its limit. Which flop holds the x is not found, and the watcher was not run on the final tree.
-``cold_read`` from x stays a known issue in the README, because a start from x is the check that
-sign-off asks for.
+Unknown values in the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On an earlier tree (2936e11), ``smoke`` (seed 1) also passed on the netlist of ``make synth``
-started from x, in 7,513 cycles as in the RTL, with its DRAM image checked clean (``make
-gate-test GATE_TESTS=smoke:1``, 172 s). That run checked the gate-level file list after new
-test packages joined the testbench.
+Started from x, ``cold_read`` used to fail on the netlist, because no demotion was ever counted,
+while the same netlist passed from known values. A migration buffer that had never started a job
+kept an unreset tenant (``u_migrate.g_job[*].u_job.tenant_r``), and the engine's per-tenant sum of
+job events used it as an index, with an event of 0. The RTL adds the 0 and stays known, but
+synthesis built the sum as a select on the tenant's decode that the event did not gate. At the
+first demotion of the other buffer every tenant's demotion count went x, the APB read of
+CNT_DEMOTIONS returned x, and the testbench, which keeps read data in two-state variables, read it
+as 0 until the test's limit. The tenant is now reset, and the sum adds a job's event only to the
+tenant that the job names (commit 5578cfa). With an event of 0 the sum is the same whatever the
+tenant holds, so the netlist and the RTL agree from every two-state start, which is why the
+equivalence proofs held. The x came from the cell models alone.
+
+A trace of the failing run also found these flops going x after reset in the netlist while the
+RTL keeps them known. None of them stopped a test, and their RTL is unchanged:
+
+* ``u_migrate.u_scan.rec_kept_r``, loaded under an ``if`` on a compare with the unreset
+  ``rec_region_r``
+* ``u_migrate.u_scan.walk_hi_r``
+* ``u_migrate.u_scan.u_access.write_meets_read_r``
+* ``u_alloc.u_mem.check_hit_r``
+* ``u_migrate.u_scan.u_hot.wr_word_r`` and ``wr_mask_r``, the write port of the hot bits
 
 What was not run
 ~~~~~~~~~~~~~~~~
 
-* The whole design as one equivalence proof (about 935,000 cells). The units were proved one by
+* The whole design as one equivalence proof (about 972,000 cells). The units were proved one by
   one, and the glue of ``imc_top`` between them is not proved.
+* ``make equiv-units`` on the final tree. It ran on commit 6b85fde, and the two units that changed
+  after it were proved again one at a time.
 * Equivalence of a routed ``imc_cold`` (``LANES=1``), because its layout does not close, and of
-  its synthesized netlist at that size on the final tree. ``imc_hot``, ``imc_xlat`` and
-  ``imc_migrate`` are not in the layout flow's list of units, so they have no routed netlist.
+  its synthesized netlist at that size. ``imc_hot``, ``imc_xlat`` and ``imc_migrate`` are not in
+  the layout flow's list of units, so they have no routed netlist. The routed ``imc_regs`` and
+  ``imc_ingress`` were not proved again on the final tree.
 * A gate-level run of the routed netlists, and any run with timing (SDF).
-* The gate-level tests other than ``partition``, ``cold_read`` and ``smoke``.
-* ``make equiv-units`` from start to end. Its steps ran one by one as described under Results.
+* The gate-level tests other than ``partition`` and ``cold_read``.
+* A trace of the final netlist from x, so the list of flops above is that of the failing run.
