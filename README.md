@@ -160,6 +160,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
+| One-line reads keep their weights only up to about 24 / (R + 8) beats per cycle | The hot unit's 32 request slots bound what one-line reads can offer (0.5 beats per cycle at R = 40). Between that rate and the slots' total of about 32 / (R + 8), the port can still be the bottleneck while the weight-4 tenant is held by the slots it can get, so the shares fall short of the weights there (derived in memport.rst, Tenant arbitration; no test runs that range) |
 | Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4, and 24.27, 25.33, 25.33 and 25.07 % with four 16-line writes each at a write latency of about 500 cycles; at weights 15, 1, 1, 1 with four reads and four writes in flight per tenant, tenant 0 gets 67.60 % against the 83.33 % of its weight (memport.rst, Tenant arbitration and Verification; phases `flight`, `wlong` and `mixed15` of `tb_memport`, `make test-memport`; design-review findings 55 and 74) |
 | The hot unit's unit test `held_updates` misses its bound: another tenant's writes slow down while one tenant's field updates are refused | In the simulator run of seed 1 tenant 1 moves 428 W beats in 3,000 cycles beside seven writes of tenant 0 whose zero-bit updates are refused, against 2,124 alone, and one write takes 479 cycles against the test's bound of 160. The lines tenant 0 picked before its first refused update keep its own and four shared commit credits while its commit head waits, so tenant 1 runs on its own credit. Backing tenant 0 up stops it taking more but gives nothing back; a commit store with a cap per tenant, or handing a waiting tenant's lines back to the write buffer, would mend it (found by the design review of the hot unit's weights, finding 65 in doc/design_review.rst) |
 | The hot unit's unit case `weights_mixed` misses its band in one Verilator run | The weight-4 tenant gets 37.8 % in the Verilator run of seed 1 (38.4 to 38.7 % in the simulator runs) against the case's 40 +/- 2, because backed-up tenants can hold up to three shared write burst entries each, more than the eight there are. The top-level `weighted_mixed` gives it 39.68 % (`make measure-weights`) |
