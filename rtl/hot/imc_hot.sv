@@ -69,6 +69,7 @@ module imc_hot
   logic      [NUM_SLOTS-1:0]             wr_pending;
   logic      [NUM_SLOTS-1:0]             overflow;
   logic      [NUM_SLOTS-1:0][LINE_W-1:0] park_line;
+  logic      [NUM_SLOTS-1:0]             one_left;
   logic      [NUM_SLOTS-1:0]             quiet;
   logic      [NUM_SLOTS-1:0]             wr_err;
 
@@ -138,6 +139,7 @@ module imc_hot
       .i_quiet         (quiet),
       .o_overflow      (overflow),
       .o_park_line     (park_line),
+      .o_one_left      (one_left),
       .o_done_valid    (o_done_valid),
       .o_done          (o_done),
       .o_cnt_err_memory(o_cnt_err_memory),
@@ -194,11 +196,12 @@ module imc_hot
   );
 
   // Read data, slot extract and decode
-  logic              old_valid;
-  logic [  LE_W-1:0] old_entry;
-  logic              old_bad;
-  logic [DATA_W-1:0] old_line;
-  logic              data_idle;
+  logic                old_valid;
+  logic [    LE_W-1:0] old_entry;
+  logic [TENANT_W-1:0] old_tenant;
+  logic                old_bad;
+  logic [  DATA_W-1:0] old_line;
+  logic                data_idle;
 
   imc_hot_rd_data u_rd_data (
       .i_clk                (i_clk),
@@ -226,6 +229,7 @@ module imc_hot
       .o_line_slot          (line_slot),
       .o_old_valid          (old_valid),
       .o_old_entry          (old_entry),
+      .o_old_tenant         (old_tenant),
       .o_old_bad            (old_bad),
       .o_old_line           (old_line),
       .o_cnt_hot_line_rd    (o_cnt_hot_line_rd),
@@ -245,6 +249,16 @@ module imc_hot
   logic     [     255:0] enc_image;
   logic     [DATA_W-1:0] enc_line;
   logic                  seq_idle;
+
+  // Held tenants and the lines the commit stage gives back
+  logic [NUM_TENANTS-1:0] held;
+  logic [NUM_TENANTS-1:0] own_only;
+  logic [NUM_TENANTS-1:0] lines_out;
+  logic [NUM_TENANTS-1:0] drop_queued;
+  logic                   drop_valid;
+  logic [   TENANT_W-1:0] drop_tenant;
+  logic [     SLOT_W-1:0] drop_slot;
+  logic [     LINE_W-1:0] drop_line;
 
   imc_hot_wr_seq u_wr_seq (
       .i_clk           (i_clk),
@@ -276,6 +290,7 @@ module imc_hot
       .o_rmw_line      (rmw_line),
       .i_old_valid     (old_valid),
       .i_old_entry     (old_entry),
+      .i_old_tenant    (old_tenant),
       .i_old_bad       (old_bad),
       .i_old_line      (old_line),
       .i_commit_pop    (commit_pop),
@@ -287,6 +302,14 @@ module imc_hot
       .o_enc_fits32    (enc_fits32),
       .o_enc_image     (enc_image),
       .o_enc_line      (enc_line),
+      .i_held          (held),
+      .i_drop_queued   (drop_queued),
+      .i_own_only      (own_only),
+      .i_drop_valid    (drop_valid),
+      .i_drop_tenant   (drop_tenant),
+      .i_drop_slot     (drop_slot),
+      .i_drop_line     (drop_line),
+      .o_lines_out     (lines_out),
       .o_idle          (seq_idle)
   );
 
@@ -307,6 +330,7 @@ module imc_hot
       .i_valid          (slot_valid),
       .i_overflow       (overflow),
       .i_park_line      (park_line),
+      .i_one_left       (one_left),
       .o_commit_valid   (commit_valid),
       .o_commit_slot    (commit_slot),
       .o_overflow_valid (overflow_valid),
@@ -318,6 +342,14 @@ module imc_hot
       .o_quiet          (quiet),
       .o_wait_beats     (wait_beats),
       .o_upd_held       (upd_held),
+      .i_lines_out      (lines_out),
+      .o_held           (held),
+      .o_drop_queued    (drop_queued),
+      .o_own_only       (own_only),
+      .o_drop_valid     (drop_valid),
+      .o_drop_tenant    (drop_tenant),
+      .o_drop_slot      (drop_slot),
+      .o_drop_line      (drop_line),
       .o_upd_valid      (o_upd_valid),
       .i_upd_ready      (i_upd_ready),
       .o_upd            (o_upd),

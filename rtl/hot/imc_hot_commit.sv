@@ -6,6 +6,8 @@
 // write path.
 // A claim waits until the request has no other update outstanding, so its response is
 // the next one carrying that tag.
+// A head that waits too long for its update holds its tenant, and every line of the tenant
+// behind the head is given back to the sequencer to go again.
 module imc_hot_commit
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -27,6 +29,7 @@ module imc_hot_commit
     input  logic      [NUM_SLOTS-1:0]             i_valid,
     input  logic      [NUM_SLOTS-1:0]             i_overflow,
     input  logic      [NUM_SLOTS-1:0][LINE_W-1:0] i_park_line,
+    input  logic      [NUM_SLOTS-1:0]             i_one_left,
     output logic                                  o_commit_valid,
     output logic      [   SLOT_W-1:0]             o_commit_slot,
     output logic                                  o_overflow_valid,
@@ -40,6 +43,16 @@ module imc_hot_commit
     // Write backlog per tenant, for the write sequencer
     output logic [NUM_TENANTS-1:0][WR_WAIT_W-1:0] o_wait_beats,
     output logic [NUM_TENANTS-1:0]                o_upd_held,
+
+    // Held tenants, and the lines given back to the sequencer
+    input  logic [NUM_TENANTS-1:0] i_lines_out,
+    output logic [NUM_TENANTS-1:0] o_held,
+    output logic [NUM_TENANTS-1:0] o_drop_queued,
+    output logic [NUM_TENANTS-1:0] o_own_only,
+    output logic                   o_drop_valid,
+    output logic [   TENANT_W-1:0] o_drop_tenant,
+    output logic [     SLOT_W-1:0] o_drop_slot,
+    output logic [     LINE_W-1:0] o_drop_line,
 
     // Field updates at imc_xlat
     output logic           o_upd_valid,
@@ -124,16 +137,22 @@ module imc_hot_commit
   // oldest entry in a head register, with the line's metadata, and the order of the others in a
   // small queue of indices. The encoder feed holds a credit for every entry, so a free entry
   // always exists when a line arrives.
-  commit_meta_t                         meta_r      [COMMIT_DEPTH];
-  logic         [                255:0] image_r     [COMMIT_DEPTH];
-  logic         [           DATA_W-1:0] line_r      [COMMIT_DEPTH];
-  logic         [     COMMIT_DEPTH-1:0] used_r;
-  logic         [        ENTRY_IDX_W:0] free_entry;
-  logic         [      NUM_TENANTS-1:0] lane_pop;
-  logic         [         TENANT_W-1:0] enc_tenant;
-  logic         [         TENANT_W-1:0] lane;
-  logic         [      ENTRY_IDX_W-1:0] head_entry;
-  logic                                 pop;
+  commit_meta_t                    meta_r     [COMMIT_DEPTH];
+  logic         [           255:0] image_r    [COMMIT_DEPTH];
+  logic         [      DATA_W-1:0] line_r     [COMMIT_DEPTH];
+  logic         [COMMIT_DEPTH-1:0] used_r;
+  logic         [   ENTRY_IDX_W:0] free_entry;
+  logic         [ NUM_TENANTS-1:0] lane_pop;
+  logic         [    TENANT_W-1:0] enc_tenant;
+  logic         [    TENANT_W-1:0] lane;
+  logic         [ ENTRY_IDX_W-1:0] head_entry;
+  logic                            pop;
+  logic                            drop;
+  logic                            drop_any;
+  logic         [    TENANT_W-1:0] drop_lane;
+  logic         [ ENTRY_IDX_W-1:0] drop_entry;
+  logic         [ NUM_TENANTS-1:0] drop_pop;
+  logic         [ NUM_TENANTS-1:0] hold_r;
 
   always_comb begin
     free_entry = '0;
@@ -152,6 +171,9 @@ module imc_hot_commit
     end else begin
       if (pop) begin
         used_r[head_entry] <= 1'b0;
+      end
+      if (drop_any) begin
+        used_r[drop_entry] <= 1'b0;
       end
       if (i_enc_valid) begin
         used_r[free_entry[ENTRY_IDX_W-1:0]] <= 1'b1;
@@ -172,6 +194,8 @@ module imc_hot_commit
   // line is applied in the same cycle, and otherwise waits in the queue behind it. When a head
   // is applied, the next entry of the queue is loaded from the store. The head rules and the
   // choice of the applied lane thus start from flops, with no queue read or store select.
+  // While its tenant is held, a head register takes nothing, and every line goes to the queue
+  // to be dropped there.
   logic         [NUM_TENANTS-1:0]                  lane_valid;
   commit_meta_t [NUM_TENANTS-1:0]                  lane_head_r;
   logic         [NUM_TENANTS-1:0][ENTRY_IDX_W-1:0] lane_entry_r;
@@ -219,7 +243,7 @@ module imc_hot_commit
           (parked_now && parked_slot == lane_head_r[t].tag.slot &&
            lane_head_r[t].tag.line >= parked_line);
       enc_here[t]    = i_enc_valid && (enc_tenant == TENANT_W'(t));
-      enc_to_head[t] = !lane_valid[t] || (lane_pop[t] && !rest_valid[t]);
+      enc_to_head[t] = (!lane_valid[t] || (lane_pop[t] && !rest_valid[t])) && !hold_r[t];
     end
   end
 
@@ -231,7 +255,7 @@ module imc_hot_commit
         if (enc_here[t] && enc_to_head[t]) begin
           lane_valid[t] <= 1'b1;
         end else if (lane_pop[t]) begin
-          lane_valid[t] <= rest_valid[t];
+          lane_valid[t] <= rest_valid[t] && !hold_r[t];
         end
       end
     end
@@ -243,7 +267,7 @@ module imc_hot_commit
         lane_head_r[t]   <= enc_meta;
         lane_entry_r[t]  <= free_entry[ENTRY_IDX_W-1:0];
         lane_parked_r[t] <= enc_parked;
-      end else if (lane_pop[t] && rest_valid[t]) begin
+      end else if (lane_pop[t] && rest_valid[t] && !hold_r[t]) begin
         lane_head_r[t]   <= rest_meta[t];
         lane_entry_r[t]  <= rest_entry[t];
         lane_parked_r[t] <= rest_parked[t];
@@ -266,7 +290,7 @@ module imc_hot_commit
         .o_ready(rest_ready[t]),
         .i_data (free_entry[ENTRY_IDX_W-1:0]),
         .o_valid(rest_valid[t]),
-        .i_ready(lane_pop[t]),
+        .i_ready((lane_pop[t] && !hold_r[t]) || drop_pop[t]),
         .o_data (rest_entry[t]),
         .o_count()
     );
@@ -347,6 +371,110 @@ module imc_hot_commit
   // A head that is not ready waits for its field update
   assign o_upd_held = lane_valid & ~lane_ready;
 
+  // Held tenants
+  // A head that has waited UPD_HOLD_WAIT cycles in a row for its field update holds its tenant.
+  // The head can still be applied, but every line of the tenant behind it is dropped, one line
+  // per cycle over all tenants and oldest first. The dropped line's store entry is freed, and
+  // the line goes back to the sequencer with its commit credit. The hold ends once the head has
+  // left and the tenant has no line left in the queue, the pool, the pick register or the
+  // encoder. From the start of a hold until one of its heads is applied without having
+  // waited, the tenant takes only its own pool entry and commit credit, so repeated holds give
+  // back little. A tenant with no write left in the unit has nothing to give back, so it starts
+  // again with shared ones.
+  localparam int HOLD_WAIT_W = $clog2(UPD_HOLD_WAIT);
+
+  logic [NUM_TENANTS-1:0][HOLD_WAIT_W-1:0] upd_wait_r;
+  logic [NUM_TENANTS-1:0]                  hold_set;
+  logic [NUM_TENANTS-1:0]                  hold_done;
+  logic [NUM_TENANTS-1:0]                  head_load;
+  logic [NUM_TENANTS-1:0]                  head_waited_r;
+  logic [NUM_TENANTS-1:0]                  own_only_r;
+  logic [NUM_TENANTS-1:0]                  writes_live;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      hold_set[t]  = o_upd_held[t] && !hold_r[t] &&
+          (upd_wait_r[t] == HOLD_WAIT_W'(UPD_HOLD_WAIT - 1));
+      hold_done[t] = !lane_valid[t] && !rest_valid[t] && !i_lines_out[t];
+      head_load[t] = (enc_here[t] && enc_to_head[t]) ||
+          (lane_pop[t] && rest_valid[t] && !hold_r[t]);
+    end
+    writes_live = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (i_valid[s] && i_info[s].write) begin
+        writes_live[i_info[s].tenant] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_wait_r    <= '0;
+      hold_r        <= '0;
+      head_waited_r <= '0;
+      own_only_r    <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (!o_upd_held[t] || hold_r[t] || hold_set[t]) begin
+          upd_wait_r[t] <= '0;
+        end else begin
+          upd_wait_r[t] <= upd_wait_r[t] + 1'b1;
+        end
+        if (hold_set[t]) begin
+          hold_r[t] <= 1'b1;
+        end else if (hold_done[t]) begin
+          hold_r[t] <= 1'b0;
+        end
+        if (head_load[t]) begin
+          head_waited_r[t] <= 1'b0;
+        end else if (o_upd_held[t]) begin
+          head_waited_r[t] <= 1'b1;
+        end
+        if (hold_set[t]) begin
+          own_only_r[t] <= 1'b1;
+        end else if ((lane_pop[t] && !drop && !head_waited_r[t]) || !writes_live[t]) begin
+          own_only_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // One drop per cycle, the lowest held tenant with a queued line first. A held tenant's queue
+  // only drains, so none waits for long.
+  always_comb begin
+    drop_any  = 1'b0;
+    drop_lane = '0;
+    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
+      if (hold_r[t] && rest_valid[t]) begin
+        drop_any  = 1'b1;
+        drop_lane = TENANT_W'(t);
+      end
+    end
+    drop_pop = drop_any ? NUM_TENANTS'(1) << drop_lane : '0;
+  end
+
+  assign drop_entry = rest_entry[drop_lane];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_drop_valid <= 1'b0;
+    end else begin
+      o_drop_valid <= drop_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drop_any) begin
+      o_drop_tenant <= drop_lane;
+      o_drop_slot   <= rest_meta[drop_lane].tag.slot;
+      o_drop_line   <= rest_meta[drop_lane].tag.line;
+    end
+  end
+
+  assign o_held        = hold_r;
+  assign o_drop_queued = hold_r & rest_valid;
+  assign o_own_only    = own_only_r;
+
   // Head line and the rule that applies
   // The heads that are ready take turns, one per cycle, and only the chosen one can write or
   // pop. The choice is made a cycle ahead into a register, to keep the arbiter off the path from
@@ -396,10 +524,9 @@ module imc_hot_commit
   assign head_line  = line_r[head_entry];
   assign lane_pop   = pop ? NUM_TENANTS'(1) << lane_r : '0;
 
-  logic      [   SLOT_W-1:0]            slot;
-  logic      [   LINE_W-1:0]            line;
-  logic                                 drop;
-  logic                                 claim_path;
+  logic [SLOT_W-1:0] slot;
+  logic [LINE_W-1:0] line;
+  logic              claim_path;
 
   assign slot       = head.tag.slot;
   assign line       = head.tag.line;
@@ -571,6 +698,9 @@ module imc_hot_commit
   end
 
   // Write burst entries
+  // A line closes its gather when it is the last of its request, or the last one of the
+  // request still to be committed. Lines that go again after a hold can come after the
+  // request's last line, and their gather would otherwise wait out its full time.
   logic                                   gather_open;
   logic [NUM_TENANTS-1:0]                 gather_valid;
   logic [NUM_TENANTS-1:0][    SLOT_W-1:0] gather_slot;
@@ -599,7 +729,7 @@ module imc_hot_commit
       .o_open_room      (open_room),
       .i_offer          (offer),
       .i_offer_exc      (offer_exc),
-      .i_offer_final    (head.last),
+      .i_offer_final    (head.last || i_one_left[slot]),
       .i_offer_slot     (slot),
       .i_offer_addr     (offer_addr),
       .i_offer_data     (offer_data),
@@ -674,7 +804,7 @@ module imc_hot_commit
   assign o_zero_wr_valid = pop && zero_wr;
   assign o_zero_wr_slot = slot;
   assign o_idle           = (used_r == '0) && burst_idle &&
-                            (b_out_r == '0) && (upd_out_r == '0);
+                            (b_out_r == '0) && (upd_out_r == '0) && (hold_r == '0);
 
   // Assertions
   a_entry_free :
@@ -733,7 +863,8 @@ module imc_hot_commit
       gather_valid[t] |-> i_valid[gather_slot[t]] &&
           i_info[gather_slot[t]].tenant == TENANT_W'(t));
     a_head_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[t] == lane_holds[t]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lane_valid[t] || rest_valid[t]) == lane_holds[t]);
     a_head_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane_valid[t] |-> used_r[lane_entry_r[t]] &&
@@ -750,7 +881,17 @@ module imc_hot_commit
           lane_head_r[t].page_zero == (i_info[lane_slot[t]].ptype == PAGE_ZERO) &&
           lane_head_r[t].last == (lane_head_r[t].tag.line == i_info[lane_slot[t]].last_line));
     a_queue_behind_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid[t] |-> lane_valid[t]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rest_valid[t] |-> lane_valid[t] || hold_r[t]);
+    a_hold_on_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_set[t] |-> lane_valid[t]);
+    a_held_head_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_r[t] && !lane_valid[t] |=> !lane_valid[t]);
+    a_drop_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_pop[t] |-> hold_r[t] &&
+          i_info[rest_meta[t].tag.slot].tenant == TENANT_W'(t));
     for (genvar e = 0; e < COMMIT_DEPTH; e++) begin : g_entry
       a_head_oldest :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,6 +26,14 @@ package imc_hot_pkg;
   localparam int MAX_WR_BEATS = 4;
   localparam int WR_WAIT_W = $clog2(WR_TENANT_ENTRIES * MAX_WR_BEATS + 1);
   localparam int COMMIT_DEPTH = 8;
+
+  // Held tenants. A tenant whose commit head has waited this many cycles for its field update
+  // gives back every line behind the head. The wait is longer than the update arbitration and
+  // shorter than any entry refill, so an update that misses always leads to a hold.
+  localparam int UPD_HOLD_WAIT = 8;
+  // A tenant has at most five pool entries and five commit credits, and it issues no new line
+  // while lines it gave back are still waiting to go again.
+  localparam int REPLAY_DEPTH = 10;
   localparam int LINE_COUNT_W = LINE_W + 1;
   localparam int BEAT_PTR_W = CHUNK_PTR_W;
   localparam int DEC_TAG_W = 1 + 1 + 1 + SLOT_W + LE_W + TENANT_W + BUF_W;

@@ -43,10 +43,11 @@ module imc_hot_rd_data
     output logic [SLOT_W-1:0] o_line_slot,
 
     // Old lines for partial writes
-    output logic              o_old_valid,
-    output logic [  LE_W-1:0] o_old_entry,
-    output logic              o_old_bad,
-    output logic [DATA_W-1:0] o_old_line,
+    output logic                o_old_valid,
+    output logic [    LE_W-1:0] o_old_entry,
+    output logic [TENANT_W-1:0] o_old_tenant,
+    output logic                o_old_bad,
+    output logic [  DATA_W-1:0] o_old_line,
 
     // Counters
     output logic [NUM_TENANTS-1:0] o_cnt_hot_line_rd,
@@ -384,6 +385,7 @@ module imc_hot_rd_data
 
   assign o_old_valid           = dec_valid && dec_tag.rmw;
   assign o_old_entry           = dec_tag.entry;
+  assign o_old_tenant          = dec_tag.tenant;
   assign o_old_bad             = dec_bad || dec_tag.mem_err;
   assign o_old_line            = dec_line;
 

@@ -53,6 +53,7 @@ module imc_hot_reqs
     input  logic [NUM_SLOTS-1:0]             i_quiet,
     output logic [NUM_SLOTS-1:0]             o_overflow,
     output logic [NUM_SLOTS-1:0][LINE_W-1:0] o_park_line,
+    output logic [NUM_SLOTS-1:0]             o_one_left,
 
     // Completions
     output logic                        o_done_valid,
@@ -351,6 +352,14 @@ module imc_hot_reqs
   assign o_wr_pending   = wr_pending_r;
   assign o_overflow     = overflow_r;
   assign o_park_line    = park_line_r;
+
+  // A write whose lines are all issued and all but one committed, so the one left is the last
+  // to reach its burst, in whatever order its lines came
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      o_one_left[s] = seq_done_r[s] && (lines_left_r[s] == LINE_COUNT_W'(1));
+    end
+  end
   assign o_idle         = (valid_r == '0) && !o_done_valid;
 
   // Assertions

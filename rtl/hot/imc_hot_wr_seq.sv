@@ -8,6 +8,8 @@
 // turn at the memory port, or whose commit head waits for a field update, is backed up: its
 // requests are not loaded and it takes no shared entry or credit, so the sequencer keeps the
 // other tenants' write paths filled and the port's weights set the shares.
+// A tenant that the commit stage holds gives its pool lines back, and the lines that come back
+// from the pool and the commit stage go again, ahead of any new line of that tenant.
 module imc_hot_wr_seq
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -44,13 +46,14 @@ module imc_hot_wr_seq
     // Old-line reads
     output logic                   o_rmw_valid,
     input  logic [NUM_TENANTS-1:0] i_rmw_busy,
-    output logic [SLOT_W-1:0] o_rmw_slot,
-    output logic [  LE_W-1:0] o_rmw_entry,
-    output logic [LINE_W-1:0] o_rmw_line,
-    input  logic              i_old_valid,
-    input  logic [  LE_W-1:0] i_old_entry,
-    input  logic              i_old_bad,
-    input  logic [DATA_W-1:0] i_old_line,
+    output logic [     SLOT_W-1:0] o_rmw_slot,
+    output logic [       LE_W-1:0] o_rmw_entry,
+    output logic [     LINE_W-1:0] o_rmw_line,
+    input  logic                   i_old_valid,
+    input  logic [       LE_W-1:0] i_old_entry,
+    input  logic [   TENANT_W-1:0] i_old_tenant,
+    input  logic                   i_old_bad,
+    input  logic [     DATA_W-1:0] i_old_line,
 
     // Encoded lines to the commit queue
     input  logic                  i_commit_pop,
@@ -62,6 +65,16 @@ module imc_hot_wr_seq
     output logic                  o_enc_fits32,
     output logic     [     255:0] o_enc_image,
     output logic     [DATA_W-1:0] o_enc_line,
+
+    // Held tenants and the lines the commit stage gives back
+    input  logic [NUM_TENANTS-1:0] i_held,
+    input  logic [NUM_TENANTS-1:0] i_drop_queued,
+    input  logic [NUM_TENANTS-1:0] i_own_only,
+    input  logic                   i_drop_valid,
+    input  logic [   TENANT_W-1:0] i_drop_tenant,
+    input  logic [     SLOT_W-1:0] i_drop_slot,
+    input  logic [     LINE_W-1:0] i_drop_line,
+    output logic [NUM_TENANTS-1:0] o_lines_out,
 
     output logic o_idle
 );
@@ -123,19 +136,23 @@ module imc_hot_wr_seq
     return result;
   endfunction
 
-  logic [LE_W:0] free_entry;
-  logic [LE_W:0] need_old_entry;
+  logic [         LE_W:0] free_entry;
+  logic [         LE_W:0] need_old_entry;
+  logic                   rmw_valid_r;
+  logic [NUM_TENANTS-1:0] discard_r;
   logic [LE_W:0] ready_entry;
   logic [NUM_TENANTS-1:0] can_take;
   logic [NUM_TENANTS-1:0] old_room;
 
   assign free_entry = first_in_state(le_state_r, LE_FREE);
 
-  // First line waiting for its old contents whose tenant's old-line register is free
+  // First line waiting for its old contents whose tenant's old-line register is free. A held
+  // tenant hands nothing over, and neither does one whose dropped reads are still out.
   always_comb begin
     need_old_entry = '0;
     for (int e = NUM_LINE_ENTRIES - 1; e >= 0; e--) begin
-      if (le_state_r[e] == LE_NEED_OLD && old_room[le_tenant_r[e]]) begin
+      if (le_state_r[e] == LE_NEED_OLD && old_room[le_tenant_r[e]] && !i_held[le_tenant_r[e]] &&
+          !discard_r[le_tenant_r[e]]) begin
         need_old_entry = {1'b1, LE_W'(e)};
       end
     end
@@ -165,7 +182,8 @@ module imc_hot_wr_seq
   // Pool entries per tenant
   // As with the credits below, a tenant with no entry in use takes its own, and any other
   // takes one only while more are free than the tenants with none in use still keep. A
-  // backed-up tenant takes only its own.
+  // backed-up tenant takes only its own, and so does a tenant from the start of a hold until
+  // one of its heads is applied without waiting for an update.
   logic [NUM_TENANTS-1:0][LE_COUNT_W-1:0] le_count;
   logic [LE_COUNT_W-1:0] le_total;
   logic [NUM_TENANTS-1:0] pool_full;
@@ -192,7 +210,8 @@ module imc_hot_wr_seq
       if (le_count[t] == '0) begin
         pool_full[t] = (le_total == LE_COUNT_W'(NUM_LINE_ENTRIES));
       end else begin
-        pool_full[t] = backed_up_r[t] || (LE_COUNT_W'(NUM_LINE_ENTRIES) - le_total) <= keep;
+        pool_full[t] = backed_up_r[t] || i_own_only[t] ||
+            (LE_COUNT_W'(NUM_LINE_ENTRIES) - le_total) <= keep;
       end
     end
   end
@@ -205,15 +224,22 @@ module imc_hot_wr_seq
   logic [    BUF_W-1:0] cur_buf_r;
   logic [ TENANT_W-1:0] cur_tenant_r;
 
-  logic                 load;
-  logic [   SLOT_W-1:0] load_slot;
-  logic                 waiting;
-  logic [NUM_SLOTS-1:0] suspended_r;
-  logic [NUM_SLOTS-1:0] aside_r;
-  logic [NUM_SLOTS-1:0][LINE_W-1:0] saved_line_r;
-  logic [NUM_SLOTS-1:0][BUF_W-1:0] saved_buf_r;
-  logic                 suspend;
-  logic                 back_wait;
+  logic                               load;
+  logic [     SLOT_W-1:0]             load_slot;
+  logic                               waiting;
+  logic [  NUM_SLOTS-1:0]             suspended_r;
+  logic [  NUM_SLOTS-1:0]             aside_r;
+  logic [  NUM_SLOTS-1:0][LINE_W-1:0] saved_line_r;
+  logic [  NUM_SLOTS-1:0][ BUF_W-1:0] saved_buf_r;
+  logic                               suspend;
+  logic                               back_wait;
+  logic                               held_wait;
+  logic [NUM_TENANTS-1:0]             replay_valid;
+
+  // Lines of each tenant between the pick and the encoder output
+  localparam int ENC_LINES_W = 3;
+
+  logic [NUM_TENANTS-1:0][ENC_LINES_W-1:0] enc_lines_r;
 
   // The choice of the next request uses the pool state of the cycle before, to keep the pool
   // counts off the path through the arbiter. A request loaded a cycle late, or one that finds
@@ -248,7 +274,8 @@ module imc_hot_wr_seq
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_tenant[slot] = i_info[slot].tenant;
       loadable[slot] = !backed_up_r[slot_tenant[slot]] && !pool_full_r[slot_tenant[slot]] &&
-          !i_rmw_busy[slot_tenant[slot]];
+          !i_rmw_busy[slot_tenant[slot]] && !i_held[slot_tenant[slot]] &&
+          !replay_valid[slot_tenant[slot]];
       resume_req[slot] = aside_r[slot] && loadable[slot];
       new_req[slot] = (i_wr_pending[slot] || (suspended_r[slot] && !aside_r[slot])) &&
           loadable[slot];
@@ -330,18 +357,23 @@ module imc_hot_wr_seq
   assign o_take_slot  = load_slot;
 
   // Write buffer requests, one line per cycle. An overflow of the request stops it
-  // before the next line is read.
+  // before the next line is read. A line given back goes ahead of the request under
+  // sequencing, and the request of a held tenant steps aside at once.
   logic rq_free;
   logic issue;
+  logic line_issue;
   logic stop;
   logic old_wait;
+  logic replay_go;
 
-  assign rq_free          = !o_wbuf_rd_valid || i_wbuf_rd_ready;
-  assign stop             = cur_valid_r && i_overflow[cur_slot_r];
-  assign old_wait         = cur_valid_r && !stop && i_rmw_busy[cur_tenant_r] && waiting;
-  assign back_wait        = cur_valid_r && !stop && backed_up_r[cur_tenant_r] && waiting;
-  assign issue            = cur_valid_r && !stop && !old_wait && !back_wait && rq_free &&
-                            free_entry[LE_W] && !pool_full[cur_tenant_r];
+  assign rq_free = !o_wbuf_rd_valid || i_wbuf_rd_ready;
+  assign stop = cur_valid_r && i_overflow[cur_slot_r];
+  assign old_wait = cur_valid_r && !stop && i_rmw_busy[cur_tenant_r] && waiting;
+  assign back_wait = cur_valid_r && !stop && backed_up_r[cur_tenant_r] && waiting;
+  assign held_wait = cur_valid_r && !stop && i_held[cur_tenant_r];
+  assign issue            = cur_valid_r && !stop && !old_wait && !back_wait && !held_wait &&
+                            !replay_go && rq_free && free_entry[LE_W] && !pool_full[cur_tenant_r];
+  assign line_issue = issue || (replay_go && rq_free && free_entry[LE_W]);
 
   // A request that has waited STALL_LIMIT cycles for a pool entry steps aside while another
   // request can be loaded, and resumes later from the line it stopped at. It steps aside at
@@ -359,7 +391,7 @@ module imc_hot_wr_seq
     end
   end
 
-  assign suspend          = old_wait || back_wait ||
+  assign suspend          = old_wait || back_wait || held_wait ||
                             (cur_valid_r && !stop && pool_full[cur_tenant_r] && waiting &&
                              (stall_r == STALL_W'(STALL_LIMIT)));
 
@@ -389,13 +421,13 @@ module imc_hot_wr_seq
       end
       if (suspend) begin
         suspended_r[cur_slot_r] <= 1'b1;
-        aside_r[cur_slot_r]     <= back_wait;
+        aside_r[cur_slot_r]     <= back_wait || held_wait;
       end
     end
   end
 
   assign o_aside     = suspended_r;
-  assign o_backed_up = backed_up_r;
+  assign o_backed_up = backed_up_r | i_held;
 
   always_ff @(posedge i_clk) begin
     if (suspend) begin
@@ -428,18 +460,122 @@ module imc_hot_wr_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_wbuf_rd_valid <= 1'b0;
-    end else if (rq_free) begin
-      o_wbuf_rd_valid <= issue;
+  // Lines given back
+  // Each tenant keeps the lines it gave back in a queue of its own, from the pool drops below
+  // and from the commit stage, one line per tenant per cycle. A pool drop yields to a commit
+  // drop of the same tenant. Once the tenant is clear, its queue goes first, one line per
+  // cycle, and none of its requests is loaded until the queue is empty. The request's own
+  // state is never touched, so a line given back still counts as issued and not committed.
+  localparam int REPLAY_W = SLOT_W + LINE_W;
+
+  logic [NUM_TENANTS-1:0]               replay_push;
+  logic [NUM_TENANTS-1:0][REPLAY_W-1:0] replay_in;
+  logic [NUM_TENANTS-1:0]               replay_room;
+  logic [NUM_TENANTS-1:0][REPLAY_W-1:0] replay_head;
+  logic [NUM_TENANTS-1:0]               replay_pop;
+  logic [NUM_TENANTS-1:0]               replay_want;
+  logic                                 replay_any;
+  logic [   TENANT_W-1:0]               replay_tenant;
+  logic [     SLOT_W-1:0]               replay_slot;
+  logic [     LINE_W-1:0]               replay_line;
+  logic [      BUF_W-1:0]               replay_buf;
+  logic                                 pool_drop;
+  logic [       LE_W-1:0]               pool_drop_entry;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_replay
+    imc_fifo #(
+        .WIDTH(REPLAY_W),
+        .DEPTH(REPLAY_DEPTH)
+    ) u_replay (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(replay_push[t]),
+        .o_ready(replay_room[t]),
+        .i_data (replay_in[t]),
+        .o_valid(replay_valid[t]),
+        .i_ready(replay_pop[t]),
+        .o_data (replay_head[t]),
+        .o_count()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      logic commit_here;
+      logic pool_here;
+      commit_here = i_drop_valid && (i_drop_tenant == TENANT_W'(t));
+      pool_here = pool_drop && (le_tenant_r[pool_drop_entry] == TENANT_W'(t));
+      replay_push[t] = commit_here || pool_here;
+      replay_in[t]   = commit_here ? {i_drop_slot, i_drop_line} :
+          {le_slot_r[pool_drop_entry], le_line_r[pool_drop_entry]};
+      replay_want[t] = replay_valid[t] && !i_held[t] && !pool_full[t];
+    end
+  end
+
+  // The tenants' queues are short and never refilled while they drain, so a fixed order
+  // among them starves none.
+  always_comb begin
+    replay_any    = 1'b0;
+    replay_tenant = '0;
+    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
+      if (replay_want[t]) begin
+        replay_any    = 1'b1;
+        replay_tenant = TENANT_W'(t);
+      end
+    end
+    {replay_slot, replay_line} = replay_head[replay_tenant];
+  end
+
+  // The buffer index follows from the request's first line and buffer base.
+  // Only some fields of the request context are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_info_t replay_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign replay_info = i_info[replay_slot];
+  assign replay_buf  = replay_info.buf_base + BUF_W'(replay_line - replay_info.first_line);
+  assign replay_go   = replay_any;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      replay_pop[t] = line_issue && replay_go && (replay_tenant == TENANT_W'(t));
+    end
+  end
+
+  // Line issued in this cycle
+  logic [  SLOT_W-1:0] issue_slot;
+  logic [  LINE_W-1:0] issue_line;
+  logic [TENANT_W-1:0] issue_tenant;
+  logic [   BUF_W-1:0] issue_buf;
+
+  always_comb begin
+    if (replay_go) begin
+      issue_slot   = replay_slot;
+      issue_line   = replay_line;
+      issue_tenant = replay_tenant;
+      issue_buf    = replay_buf;
+    end else begin
+      issue_slot   = cur_slot_r;
+      issue_line   = cur_line_r;
+      issue_tenant = cur_tenant_r;
+      issue_buf    = cur_buf_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      o_wbuf_rd_tenant <= cur_tenant_r;
-      o_wbuf_rd_idx    <= cur_buf_r;
+    if (!i_rst_n) begin
+      o_wbuf_rd_valid <= 1'b0;
+    end else if (rq_free) begin
+      o_wbuf_rd_valid <= line_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (line_issue) begin
+      o_wbuf_rd_tenant <= issue_tenant;
+      o_wbuf_rd_idx    <= issue_buf;
     end
   end
 
@@ -456,7 +592,7 @@ module imc_hot_wr_seq
   ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(issue),
+      .i_valid(line_issue),
       .o_ready(order_ready),
       .i_data (free_entry[LE_W-1:0]),
       .o_valid(order_valid),
@@ -493,15 +629,46 @@ module imc_hot_wr_seq
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      old_room[t] = !i_rmw_busy[t] && !(o_rmw_valid && rmw_tenant_r == TENANT_W'(t));
+      old_room[t] = !i_rmw_busy[t] && !(rmw_valid_r && rmw_tenant_r == TENANT_W'(t));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rmw_valid <= 1'b0;
+      rmw_valid_r <= 1'b0;
     end else begin
-      o_rmw_valid <= rmw_load;
+      rmw_valid_r <= rmw_load;
+    end
+  end
+
+  // A request in this register is not handed over once its tenant is held, and its entry is
+  // dropped like any other.
+  assign o_rmw_valid = rmw_valid_r && !i_held[rmw_tenant_r];
+
+  // Dropped old-line reads
+  // A tenant can have several old-line reads out, because its old-line register frees as soon
+  // as its read enters the request stage. Once the tenant is held, every answer it gets is
+  // thrown away, errors included, and it asks for no old line until all its reads are back.
+  // The answer names its tenant, because the entry it names may already serve another tenant.
+  localparam int OLD_OUT_W = $clog2(NUM_LINE_ENTRIES + 1);
+
+  logic [NUM_TENANTS-1:0][OLD_OUT_W-1:0] old_out_r;
+  logic                                  old_keep;
+
+  assign old_keep = i_old_valid && !i_held[i_old_tenant] && !discard_r[i_old_tenant];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      old_out_r <= '0;
+      discard_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        logic [OLD_OUT_W-1:0] out_next;
+        out_next = old_out_r[t] + OLD_OUT_W'(o_rmw_valid && rmw_tenant_r == TENANT_W'(t)) -
+            OLD_OUT_W'(i_old_valid && i_old_tenant == TENANT_W'(t));
+        old_out_r[t] <= out_next;
+        discard_r[t] <= (discard_r[t] || i_held[t]) && (out_next != '0);
+      end
     end
   end
 
@@ -517,7 +684,9 @@ module imc_hot_wr_seq
   // Encoder feed against commit credits
   // Every tenant keeps one credit of its own, and the rest are shared. A tenant with none in
   // use takes its own, and any other takes a credit only while more are free than the
-  // tenants with none in use still keep. A backed-up tenant takes only its own.
+  // tenants with none in use still keep. A backed-up or own-only tenant takes only its own,
+  // and a held tenant picks nothing. A line that the commit stage gives back returns its
+  // credit as an applied one does, so a tenant can return two in a cycle.
   logic [NUM_TENANTS-1:0][CREDIT_COUNT_W-1:0] used_r;
   logic [CREDIT_COUNT_W-1:0] used_total;
   logic                      pick;
@@ -537,10 +706,13 @@ module imc_hot_wr_seq
           keep = keep + 1'b1;
         end
       end
-      if (used_r[t] == '0) begin
+      if (i_held[t]) begin
+        can_take[t] = 1'b0;
+      end else if (used_r[t] == '0) begin
         can_take[t] = (used_total != CREDIT_COUNT_W'(COMMIT_DEPTH));
       end else begin
-        can_take[t] = !backed_up_r[t] && (CREDIT_COUNT_W'(COMMIT_DEPTH) - used_total) > keep;
+        can_take[t] = !backed_up_r[t] && !i_own_only[t] &&
+            (CREDIT_COUNT_W'(COMMIT_DEPTH) - used_total) > keep;
       end
     end
   end
@@ -577,8 +749,47 @@ module imc_hot_wr_seq
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         used_r[t] <= used_r[t] + CREDIT_COUNT_W'(pick && pick_tenant == TENANT_W'(t)) -
-            CREDIT_COUNT_W'(i_commit_pop && i_commit_tenant == TENANT_W'(t));
+            CREDIT_COUNT_W'(i_commit_pop && i_commit_tenant == TENANT_W'(t)) -
+            CREDIT_COUNT_W'(i_drop_valid && i_drop_tenant == TENANT_W'(t));
       end
+    end
+  end
+
+  // Pool drops
+  // A held tenant's entries that hold their data, or whose old line was asked for, are freed
+  // one per cycle, oldest first, and their lines go back. An entry waiting for write buffer
+  // data is dropped once its data has arrived. The pool waits until the commit stage has given
+  // back every line of the tenant it has or will get, because those lines were issued earlier,
+  // so full lines go again in the order they were issued. Nothing of a held tenant is picked or
+  // handed over, so a drop never meets a pick or an old-line request of the same entry.
+  logic [     NUM_TENANTS-1:0] commit_drops;
+  logic [NUM_LINE_ENTRIES-1:0] droppable;
+  logic [NUM_LINE_ENTRIES-1:0] leaving;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      commit_drops[t] = i_drop_queued[t] || (enc_lines_r[t] != '0) ||
+          (i_drop_valid && i_drop_tenant == TENANT_W'(t));
+    end
+    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+      droppable[e] = i_held[le_tenant_r[e]] && !commit_drops[le_tenant_r[e]] &&
+          (le_state_r[e] == LE_READY || le_state_r[e] == LE_NEED_OLD ||
+           le_state_r[e] == LE_WAIT_OLD);
+    end
+    pool_drop       = 1'b0;
+    pool_drop_entry = '0;
+    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+      if (droppable[e] && ((older_r[e] & droppable) == '0)) begin
+        pool_drop       = 1'b1;
+        pool_drop_entry = LE_W'(e);
+      end
+    end
+    leaving = '0;
+    if (pick) begin
+      leaving[pick_entry] = 1'b1;
+    end
+    if (pool_drop) begin
+      leaving[pool_drop_entry] = 1'b1;
     end
   end
 
@@ -588,11 +799,10 @@ module imc_hot_wr_seq
       older_r <= '0;
     end else begin
       for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
-        if (issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
-          older_r[e] <= in_use;
-        end
-        if (pick) begin
-          older_r[e][pick_entry] <= 1'b0;
+        if (line_issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
+          older_r[e] <= in_use & ~leaving;
+        end else begin
+          older_r[e] <= older_r[e] & ~leaving;
         end
       end
     end
@@ -604,15 +814,15 @@ module imc_hot_wr_seq
       le_state_r <= {NUM_LINE_ENTRIES{LE_FREE}};
     end else begin
       for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
-        if (issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
+        if (line_issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
           le_state_r[e] <= LE_WAIT_WBUF;
         end else if (i_wbuf_rsp_valid && order_entry == LE_W'(e)) begin
           le_state_r[e] <= (rsp_full || rsp_old_zero) ? LE_READY : LE_NEED_OLD;
         end else if (rmw_load && need_old_entry[LE_W-1:0] == LE_W'(e)) begin
           le_state_r[e] <= LE_WAIT_OLD;
-        end else if (i_old_valid && i_old_entry == LE_W'(e)) begin
+        end else if (old_keep && i_old_entry == LE_W'(e)) begin
           le_state_r[e] <= LE_READY;
-        end else if (pick && pick_entry == LE_W'(e)) begin
+        end else if (leaving[e]) begin
           le_state_r[e] <= LE_FREE;
         end
       end
@@ -621,18 +831,18 @@ module imc_hot_wr_seq
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
-      if (issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
-        le_slot_r[e] <= cur_slot_r;
-        le_tenant_r[e] <= cur_tenant_r;
-        le_line_r[e] <= cur_line_r;
-        le_bad_r[e]  <= 1'b0;
-      end else if (i_old_valid && i_old_entry == LE_W'(e) && i_old_bad) begin
+      if (line_issue && free_entry[LE_W-1:0] == LE_W'(e)) begin
+        le_slot_r[e]   <= issue_slot;
+        le_tenant_r[e] <= issue_tenant;
+        le_line_r[e]   <= issue_line;
+        le_bad_r[e]    <= 1'b0;
+      end else if (old_keep && i_old_entry == LE_W'(e) && i_old_bad) begin
         le_bad_r[e] <= 1'b1;
       end
       if (i_wbuf_rsp_valid && order_entry == LE_W'(e)) begin
         le_data_r[e] <= rsp_data;
         le_mask_r[e] <= i_wbuf_rsp_mask;
-      end else if (i_old_valid && i_old_entry == LE_W'(e)) begin
+      end else if (old_keep && i_old_entry == LE_W'(e)) begin
         le_data_r[e] <= le_data_r[e] | (i_old_line & ~byte_mask(le_mask_r[e]));
       end
     end
@@ -677,6 +887,29 @@ module imc_hot_wr_seq
       .o_line     (o_enc_line)
   );
 
+  // Lines of each tenant between the pick and the encoder output, so the commit stage knows
+  // when a held tenant has nothing left on its way
+  logic [TENANT_W-1:0] enc_out_tenant;
+
+  assign enc_out_tenant = i_info[o_enc_tag.slot].tenant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_lines_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        enc_lines_r[t] <= enc_lines_r[t] + ENC_LINES_W'(pick && pick_tenant == TENANT_W'(t)) -
+            ENC_LINES_W'(o_enc_valid && enc_out_tenant == TENANT_W'(t));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      o_lines_out[t] = (le_count[t] != '0) || (enc_lines_r[t] != '0);
+    end
+  end
+
   logic entries_free;
 
   always_comb begin
@@ -686,8 +919,9 @@ module imc_hot_wr_seq
     end
   end
 
-  assign o_idle = !cur_valid_r && !o_wbuf_rd_valid && !o_rmw_valid && entries_free &&
-                  (used_total == '0) && (suspended_r == '0);
+  assign o_idle = !cur_valid_r && !o_wbuf_rd_valid && !rmw_valid_r && entries_free &&
+                  (used_total == '0) && (suspended_r == '0) && (replay_valid == '0) &&
+                  (discard_r == '0) && (old_out_r == '0);
 
   // Assertions
   a_wbuf_stable :
@@ -700,18 +934,26 @@ module imc_hot_wr_seq
     i_wbuf_rsp_valid |-> order_valid && le_state_r[order_entry] == LE_WAIT_WBUF);
   a_old_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_old_valid |-> le_state_r[i_old_entry] == LE_WAIT_OLD);
+    old_keep |-> le_state_r[i_old_entry] == LE_WAIT_OLD &&
+        le_tenant_r[i_old_entry] == i_old_tenant);
+  a_old_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_old_valid |-> old_out_r[i_old_tenant] != '0);
   a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> order_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_issue |-> order_ready);
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     used_total <= CREDIT_COUNT_W'(COMMIT_DEPTH));
   a_credit_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit_pop |-> used_r[i_commit_tenant] != '0);
+  a_drop_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_drop_valid |-> used_r[i_drop_tenant] >
+        CREDIT_COUNT_W'(i_commit_pop && i_commit_tenant == i_drop_tenant));
   a_rmw_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rmw_valid |-> !i_rmw_busy[rmw_tenant_r]);
+    rmw_valid_r |-> !i_rmw_busy[rmw_tenant_r]);
   a_step_aside_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && suspend));
   for (genvar e = 0; e < NUM_LINE_ENTRIES; e++) begin : g_age
@@ -730,5 +972,40 @@ module imc_hot_wr_seq
     load |-> !backed_up_r[i_info[load_slot].tenant]);
   a_aside_suspended :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (aside_r & ~suspended_r) == '0);
+
+  // A held tenant issues, picks and hands over nothing, and only its lines are dropped
+  a_held_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_issue |-> !i_held[issue_tenant]);
+  a_held_no_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> !i_held[pick_tenant]);
+  a_held_no_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rmw_load |-> !i_held[le_tenant_r[need_old_entry[LE_W-1:0]]]);
+  a_held_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> !i_held[i_info[load_slot].tenant] && !replay_valid[i_info[load_slot].tenant]);
+  a_drop_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_drop_valid |-> i_held[i_drop_tenant] && i_info[i_drop_slot].tenant == i_drop_tenant);
+  a_pool_drop_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pool_drop |-> i_held[le_tenant_r[pool_drop_entry]] &&
+        i_info[le_slot_r[pool_drop_entry]].tenant == le_tenant_r[pool_drop_entry]);
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_replay_check
+    a_replay_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_push[t] |-> replay_room[t]);
+  end
+
+  // A line that goes again was issued before: below the line its request stopped at, or within
+  // a request that issued all its lines. No new line of a tenant goes while it has lines to give
+  // again.
+  a_replay_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replay_pop != '0 |-> replay_line >= replay_info.first_line &&
+        (suspended_r[replay_slot] ? replay_line < saved_line_r[replay_slot] :
+                                    replay_line <= replay_info.last_line));
+  a_replay_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_valid_r |-> !replay_valid[cur_tenant_r]);
 
 endmodule
