@@ -269,15 +269,25 @@ module tb_hot;
   logic           [  3:0] cnt_zero_line_rd;
   logic           [  3:0] cnt_err_memory;
 
-  // Updates of this tenant are refused, as imc_xlat does while its miss registers are busy
+  // Updates of this tenant, or of the tenants in the mask, are refused, as imc_xlat does while
+  // their miss registers are busy. The first refused cycle of each tenant is kept, because its
+  // commit head starts to wait then.
   int           block_upd_tenant = -1;
+  bit   [  3:0] block_upd_mask = '0;
+  logic         upd_refused;
   logic         upd_ready_eff;
   int           blocked_upd_cycles = 0;
+  longint       first_refused[4] = '{-1, -1, -1, -1};
   int           done_by_tenant[4] = '{0, 0, 0, 0};
   int           max_latency[4] = '{0, 0, 0, 0};
-  assign upd_ready_eff = upd_ready && !(upd_valid && int'(upd.tenant) == block_upd_tenant);
+  assign upd_refused = upd_valid &&
+      (int'(upd.tenant) == block_upd_tenant || block_upd_mask[upd.tenant]);
+  assign upd_ready_eff = upd_ready && !upd_refused;
   always @(posedge clk) begin
-    if (rst_n && upd_valid && int'(upd.tenant) == block_upd_tenant) blocked_upd_cycles++;
+    if (rst_n && upd_refused) begin
+      blocked_upd_cycles++;
+      if (first_refused[upd.tenant] < 0) first_refused[upd.tenant] = cycle;
+    end
   end
 
   imc_hot u_dut (
@@ -345,6 +355,7 @@ module tb_hot;
     longint      due;
     logic [15:0] ctx;
     bit          err;
+    int          tenant;
   } rd_job_t;
 
   rd_job_t rd_jobs            [$];
@@ -434,6 +445,7 @@ module tb_hot;
         j.due   = cycle + $urandom_range(mem_lat_min, mem_lat_max);
         j.ctx   = mem_rd[t].ctx;
         j.err   = 0;
+        j.tenant = t;
         if (mem_rd[t].mclass != CLASS_DATA || mem_rd[t].bg) fail("read class or background flag");
         rd_jobs.push_back(j);
         rd_beats_total += j.beats;
@@ -797,6 +809,7 @@ module tb_hot;
       2: return gen_line($urandom_range(0, 5));
       3: return gen_line($urandom_range(0, 9) < 8 ? 0 : 6);
       6: return gen_line(1);
+      7: return gen_line(6);
       default: return gen_line($urandom_range(0, 10));
     endcase
   endfunction
@@ -874,9 +887,12 @@ module tb_hot;
   endfunction
 
   // Submit one request; returns 0 if the page or buffers are busy
+  // With zero_head, the first line of a write turns a page line that is not zero into a zero
+  // line, or a zero line into a raw one, with every strobe set, so it always needs a zero-bit
+  // update before it can be applied.
   task automatic submit(input int hpn, input bit write, input int first, input int last,
                         input int mask_mode, input int data_profile, input bit lookup_err,
-                        output bit ok);
+                        output bit ok, input bit zero_head = 0);
     pending_t p;
     int base;
     automatic int tenant = page_tenant(hpn);
@@ -939,6 +955,10 @@ module tb_hot;
             for (int k = lo; k <= hi; k++) mask[k] = 1'b1;
           end
         endcase
+        if (zero_head && i == first) begin
+          data = (page_lines[hpn][i] == '0) ? gen_line(6) : '0;
+          mask = '1;
+        end
         wbuf_data[tenant][idx] = data;
         wbuf_mask[tenant][idx] = mask;
         p.merged[i] = page_lines[hpn][i];
@@ -1531,13 +1551,18 @@ module tb_hot;
   // Reset in the middle of traffic. The models drop what was in flight and the pages are
   // laid out again from the reference contents, as software would after a reset.
   task automatic reset_under_traffic(input int delay);
-    bit ok;
     wait_idle();
     check_counters("before reset");
     fork
       traffic(400, 50, 3);
     join_none
     repeat (delay) @(posedge clk);
+    reset_unit();
+  endtask
+
+  // Reset at the next falling edge, whatever is in flight
+  task automatic reset_unit();
+    bit ok;
     @(negedge clk);
     reset_epoch++;
     rst_n = 1'b0;
@@ -1547,6 +1572,8 @@ module tb_hot;
         done_valid)
       fail("port active during reset");
     req_valid = 1'b0;
+    block_upd_tenant = -1;
+    block_upd_mask = '0;
     rd_jobs.delete();
     wr_jobs.delete();
     b_jobs.delete();
@@ -1627,10 +1654,10 @@ module tb_hot;
 
   task automatic submit_locked(input int hpn, input bit write, input int first, input int last,
                                input int mask_mode, output bit ok, input int patience = 0,
-                               input int data_profile = 6);
+                               input int data_profile = 6, input bit zero_head = 0);
     port_lock.get(1);
     submit_patience = patience;
-    submit(hpn, write, first, last, mask_mode, data_profile, 0, ok);
+    submit(hpn, write, first, last, mask_mode, data_profile, 0, ok, zero_head);
     submit_patience = 0;
     port_lock.put(1);
   endtask
@@ -1948,23 +1975,26 @@ module tb_hot;
   endtask
 
   // Tenant 1 streams 16-line full-line writes, four at a time, first alone and then beside up
-  // to eight 8-line writes of tenant 0 that cannot finish. In the backlog case tenant 0's write
-  // path is refused. In the held_updates case its writes are mostly zero lines, which need
-  // zero-bit updates, and every update of tenant 0 is refused, as imc_xlat does while its miss
-  // registers are busy. Every other path and buffer is ready in every cycle. Tenant 0 backs up
-  // either way, so it takes no line of the write sequencer and no shared pool entry or commit
-  // credit, and tenant 1 must keep 90 % of its lone W beat rate (the margin covers the random
-  // B delays). Each write of tenant 1 must finish within 160 cycles. The sequencer moves the 64
-  // lines of the four writes at five lines per seven cycles at least (five commit credits
-  // against the seven-cycle round trip from the pick to the commit), 90 cycles. The last line
-  // then takes about 25 cycles from its issue to its AW, 6 to its last W beat, up to 30 to its
-  // B and 2 to the completion, 153 in all.
-  task automatic backlog_test(input string name, input bit held);
+  // to eight 8-line writes of each stuck tenant (tenant 0, or the tenants of the mask) that
+  // cannot finish. In the backlog case their write paths are refused. In the held cases their
+  // writes are mostly zero lines and each begins with a line that needs a zero-bit update, and
+  // every update of theirs is refused, as imc_xlat does while the miss registers are busy, so
+  // each stuck tenant is held and gives back the lines behind its commit head. Every other path
+  // and buffer is ready in every cycle. Tenant 1 must keep 90 % of its lone W beat rate (the margin covers the random
+  // B delays). Each write of tenant 1 must finish
+  // within 160 cycles. The sequencer moves the 64 lines of the four writes at five lines per
+  // seven cycles at least (five commit credits against the seven-cycle round trip from the pick
+  // to the commit), 90 cycles. The last line then takes about 25 cycles from its issue to its
+  // AW, 6 to its last W beat, up to 30 to its B and 2 to the completion, 153 in all. Once the
+  // stuck tenants are let go, all their writes must finish, and the completion checks read
+  // every line they wrote back through the page model.
+  task automatic backlog_test(input string name, input bit held, input bit [3:0] stuck = 4'b0001);
+    automatic int holds_before[4] = hold_starts;
     automatic int lone_beats;
     automatic int lone_worst;
     automatic int beats;
     automatic int worst;
-    automatic int waiting = 0;
+    automatic int waiting[4] = '{0, 0, 0, 0};
     automatic bit ok;
     wait_idle();
     ready_pct = 100;
@@ -1975,30 +2005,322 @@ module tb_hot;
     stream_window(1, lone_beats, lone_worst);
 
     @(negedge clk);
-    if (held) block_upd_tenant = 0;
-    else wr_refuse[0] = 1;
-    for (int k = 0; k < 8; k++) begin
-      submit_locked(4 * (k % 6), 1, 8 * (k / 6), 8 * (k / 6) + 7, 0, ok, 20, held ? 3 : 6);
-      if (!ok) break;
-      waiting++;
+    if (held) block_upd_mask = stuck;
+    else wr_refuse = stuck;
+    for (int t = 0; t < 4; t++) begin
+      if (!stuck[t]) continue;
+      for (int k = 0; k < 8; k++) begin
+        submit_locked(t + 4 * (k % 6), 1, 8 * (k / 6), 8 * (k / 6) + 7, 0, ok, 20, held ? 3 : 6,
+                      held);
+        if (!ok) break;
+        waiting[t]++;
+      end
     end
     repeat (200) @(posedge clk);
     stream_window(1, beats, worst);
-    $display("%s: tenant 1 alone %0d W beats in 3,000 cycles, worst %0d cycles; beside %0d stuck writes of tenant 0 %0d beats, worst %0d cycles",
-             name, lone_beats, lone_worst, waiting, beats, worst);
-    if (waiting < 4) fail($sformatf("%s: tenant 0 got only %0d writes in", name, waiting));
-    if (open_requests(0) != waiting) fail($sformatf("%s: a write of tenant 0 finished", name));
+    $display("%s: tenant 1 alone %0d W beats in 3,000 cycles, worst %0d cycles; beside %0d/%0d/%0d stuck writes of tenants 0/2/3 %0d beats, worst %0d cycles",
+             name, lone_beats, lone_worst, waiting[0], waiting[2], waiting[3], beats, worst);
+    for (int t = 0; t < 4; t++) begin
+      if (!stuck[t]) continue;
+      if (waiting[t] < 4) fail($sformatf("%s: tenant %0d got only %0d writes in", name, t,
+                                         waiting[t]));
+      if (open_requests(t) != waiting[t])
+        fail($sformatf("%s: a write of tenant %0d finished", name, t));
+      if (held && hold_starts[t] == holds_before[t])
+        fail($sformatf("%s: tenant %0d was never held, so the case proves nothing", name, t));
+    end
     check_case(name, beats * 10 >= lone_beats * 9,
-               $sformatf("%s: tenant 1 moved %0d W beats beside tenant 0's writes, %0d alone",
+               $sformatf("%s: tenant 1 moved %0d W beats beside the stuck writes, %0d alone",
                          name, beats, lone_beats));
     check_case(name, worst <= 160 && lone_worst <= 160,
                $sformatf("%s: a write of tenant 1 took %0d cycles (%0d alone)", name, worst,
                          lone_worst));
     @(negedge clk);
-    wr_refuse[0] = 0;
-    block_upd_tenant = -1;
+    wr_refuse = '0;
+    block_upd_mask = '0;
     stream_defaults();
     ready_pct = 70;
+    wait_idle();
+  endtask
+
+  // Held tenants
+  // A tenant whose commit head has waited UPD_HOLD_WAIT cycles for its field update is held and
+  // gives back every line behind its head, which it issues again once the head has gone. The
+  // cases below hold tenant 0 by refusing its field updates, then let it go and check every line
+  // it wrote through the page model. The hold starts about UPD_HOLD_WAIT cycles after tenant 0's
+  // first refused update.
+  localparam int UPD_HOLD_WAIT = 8;
+
+  // Events inside the unit, only to check that each case reaches the situation it is written
+  // for: holds started, old-line answers thrown away, heads applied while their tenant still
+  // gives lines back, and requests that step aside for a hold with no other request waiting
+  int hold_starts[4] = '{0, 0, 0, 0};
+  int old_discards[4] = '{0, 0, 0, 0};
+  int applied_in_give_back = 0;
+  int aside_alone = 0;
+  int parked_held = 0;
+
+  function automatic bit giving_back(input int tenant);
+    return u_dut.held[tenant] && (u_dut.u_commit.rest_valid[tenant] || u_dut.lines_out[tenant]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int lane = int'(u_dut.u_commit.lane_r);
+      for (int t = 0; t < 4; t++) if (u_dut.u_commit.hold_set[t]) hold_starts[t]++;
+      if (u_dut.u_wr_seq.i_old_valid && !u_dut.u_wr_seq.old_keep)
+        old_discards[u_dut.u_wr_seq.i_old_tenant]++;
+      if (u_dut.u_commit.pop && !u_dut.u_commit.drop && giving_back(lane)) applied_in_give_back++;
+      if (u_dut.u_commit.o_overflow_valid && u_dut.held[lane]) parked_held++;
+      if (u_dut.u_wr_seq.held_wait && !u_dut.u_wr_seq.waiting) aside_alone++;
+    end
+  end
+
+  // Starts refusing tenant 0's updates, and waits for the first refused one. Returns the cycle
+  // at which the hold is due, or -1 if no update came.
+  task automatic hold_tenant0(input string name, output longint hold_at);
+    automatic longint start = cycle;
+    hold_at = -1;
+    while (first_refused[0] < 0 && cycle - start < 1000) @(posedge clk);
+    if (first_refused[0] < 0) begin
+      fail($sformatf("%s: tenant 0 sent no field update, so the case proves nothing", name));
+      return;
+    end
+    hold_at = first_refused[0] + UPD_HOLD_WAIT + 1;
+  endtask
+
+  // Lets tenant 0's updates through and waits for its open requests. Gives the cycles from the
+  // release to the last completion, or -1 if they did not finish in 3,000 cycles.
+  task automatic release_tenant0(output int took);
+    automatic longint start;
+    @(negedge clk);
+    block_upd_mask = '0;
+    start = cycle;
+    while (open_requests(0) != 0 && cycle - start < 3000) @(posedge clk);
+    took = (open_requests(0) == 0) ? int'(cycle - start) : -1;
+  endtask
+
+  function automatic int reads_in_flight(input int tenant);
+    automatic int n = 0;
+    foreach (rd_jobs[k]) if (rd_jobs[k].tenant == tenant) n++;
+    return n;
+  endfunction
+
+  // Tenant 0 writes a first line that flips between zero and nonzero, then 15 lines with random
+  // byte strobes to a page of raw lines, so its head waits for a refused zero-bit update while
+  // the lines behind it ask for their old lines. Reads take 150 cycles, so those reads are
+  // still in flight when the hold starts, and their answers must be thrown away. The write must
+  // finish within 300 cycles of the release. A line that asks for its old line takes at most 56 cycles (buffer read 3,
+  // old-line request and grant 6, latency 40, decode and merge 7). After the hold the tenant
+  // has its own pool entry only, until its first line is applied, and then five, so its 15
+  // lines take one round alone and three rounds of five, 224 cycles. The last line then needs
+  // about 25 cycles to its AW, 6 to its W beat, up to 30 to its B and 2 to the completion.
+  task automatic held_partial_test();
+    automatic longint hold_at;
+    automatic int in_flight = 0;
+    automatic int discards = old_discards[0];
+    automatic int took;
+    automatic bit ok;
+    wait_idle();
+    ready_pct = 100;
+    wdata_pct = 100;
+    mem_lat_min = 150;
+    mem_lat_max = 150;
+    first_refused[0] = -1;
+    @(negedge clk);
+    block_upd_mask = 4'b0001;
+    submit_locked(0, 1, 8, 23, 2, ok, 0, 6, 1);
+    if (!ok) fail("held_partial: write not submitted");
+    hold_tenant0("held_partial", hold_at);
+    while (hold_at >= 0 && cycle < hold_at) @(posedge clk);
+    in_flight = reads_in_flight(0);
+    mem_lat_min = 4;
+    mem_lat_max = 40;
+    repeat (400) @(posedge clk);
+    if (open_requests(0) != 1) fail("held_partial: tenant 0's write finished while held");
+    release_tenant0(took);
+    discards = old_discards[0] - discards;
+    $display("held_partial: %0d old-line reads of tenant 0 in flight as the hold started, %0d answers thrown away, write done %0d cycles after the release",
+             in_flight, discards, took);
+    check_case("held_partial", in_flight != 0 && discards != 0,
+               "held_partial: no old-line answer was thrown away, so the case proves nothing");
+    check_case("held_partial", took >= 0 && took <= 300,
+               $sformatf("held_partial: tenant 0's write took %0d cycles after the release", took));
+    ready_pct = 70;
+    wdata_pct = -1;
+    wait_idle();
+  endtask
+
+  // Tenant 0 writes a flipping first line and 15 raw lines, all full, so the lines behind its
+  // waiting head fill its commit credits and pool entries. Its update is let through a few cycles after the
+  // hold is due, one cycle later in each round, so the head is applied while those lines are
+  // still being given back. Each write must finish within 160 cycles of the release, the bound
+  // of backlog for a tenant with five credits.
+  task automatic held_apply_test();
+    automatic int worst = 0;
+    automatic int applied_before = applied_in_give_back;
+    wait_idle();
+    ready_pct = 100;
+    wdata_pct = 100;
+    for (int round = 0; round < 10; round++) begin
+      automatic longint hold_at;
+      automatic int took;
+      automatic bit ok;
+      first_refused[0] = -1;
+      @(negedge clk);
+      block_upd_mask = 4'b0001;
+      submit_locked(4 * (round % 6), 1, 16 + 2 * round, 31 + 2 * round, 0, ok, 0, 6, 1);
+      if (!ok) fail($sformatf("held_apply: write of round %0d not submitted", round));
+      hold_tenant0("held_apply", hold_at);
+      while (hold_at >= 0 && cycle < hold_at + round - 2) @(posedge clk);
+      release_tenant0(took);
+      if (took < 0 || took > worst) worst = (took < 0) ? 1 << 30 : took;
+    end
+    $display("held_apply: ten writes let go around their holds, %0d heads applied while lines were given back, the slowest done %0d cycles after its release",
+             applied_in_give_back - applied_before, worst);
+    check_case("held_apply", applied_in_give_back != applied_before,
+               "held_apply: no head was applied while its tenant gave lines back");
+    check_case("held_apply", worst <= 160,
+               $sformatf("held_apply: a write took %0d cycles after its release", worst));
+    ready_pct = 70;
+    wdata_pct = -1;
+    wait_idle();
+  endtask
+
+  // Tenant 0's page holds REP8 lines in 16 B slots with no room for an exception, and it writes
+  // 16 raw lines there. Its head waits for a refused exception claim, and the tenant is held.
+  // Once let go, the claim overflows, and the write must park at its first line within 120
+  // cycles of the release. The claim's answer takes up to 12 cycles. The tenant then has its own
+  // credit only, and the lines it gave back (nine at most) go through the commit stage again one
+  // per seven-cycle round trip, 63 cycles, to be dropped there as parked lines. The first needs
+  // about 4 cycles to its pick and the request's reload, stop and completion about 5, 84 in all.
+  // The completion checks then treat the parked lines.
+  task automatic held_overflow_test();
+    automatic longint hold_at;
+    automatic int took;
+    automatic int parks = park_count[PARK_OVERFLOW];
+    automatic int parked_before = parked_held;
+    automatic bit ok;
+    wait_idle();
+    for (int i = 0; i < 64; i++) page_lines[0][i] = gen_line(1);
+    build_page(0, 0);
+    if (entries[0].layout.hot.slot_size != SLOT_16 || entries[0].layout.hot.exc_cap != 0) begin
+      fail("held_overflow: page 0 is not in 16 B slots without exception room");
+      return;
+    end
+    ready_pct = 100;
+    wdata_pct = 100;
+    first_refused[0] = -1;
+    @(negedge clk);
+    block_upd_mask = 4'b0001;
+    submit_locked(0, 1, 8, 23, 0, ok, 0, 7);
+    if (!ok) fail("held_overflow: write not submitted");
+    hold_tenant0("held_overflow", hold_at);
+    while (hold_at >= 0 && cycle < hold_at + 100) @(posedge clk);
+    if (open_requests(0) != 1) fail("held_overflow: tenant 0's write finished while held");
+    release_tenant0(took);
+    $display("held_overflow: write parked %0d cycles after the release", took);
+    if (park_count[PARK_OVERFLOW] != parks + 1) fail("held_overflow: the write did not park");
+    check_case("held_overflow", parked_held != parked_before,
+               "held_overflow: the write did not overflow while its tenant was held");
+    check_case("held_overflow", took >= 0 && took <= 120,
+               $sformatf("held_overflow: tenant 0's write took %0d cycles after the release", took));
+    ready_pct = 70;
+    wdata_pct = -1;
+    wait_idle();
+  endtask
+
+  // Tenant 0's one write of a flipping line and 31 full lines stalls under sequencing behind its
+  // waiting head, with no other request waiting. Once held, the request must step aside and give
+  // its lines back, so a 16-line write of tenant 1 started then has five commit credits. It must
+  // finish within 120 cycles: its 16 lines at five per seven cycles take 23, and the last one
+  // about 63 from its issue to the completion (as in backlog). On its own credit it would need
+  // 112 cycles for the lines alone. After the release tenant 0's write must finish within 160
+  // cycles, because it resumes with five credits and 31 lines at most.
+  task automatic held_only_test();
+    automatic longint hold_at;
+    automatic longint start;
+    automatic int took;
+    automatic int other;
+    automatic int done_before = done_by_tenant[1];
+    automatic int alone_before = aside_alone;
+    automatic bit ok;
+    wait_idle();
+    ready_pct = 100;
+    wdata_pct = 100;
+    first_refused[0] = -1;
+    @(negedge clk);
+    block_upd_mask = 4'b0001;
+    submit_locked(0, 1, 16, 47, 0, ok, 0, 6, 1);
+    if (!ok) fail("held_only: write not submitted");
+    hold_tenant0("held_only", hold_at);
+    while (hold_at >= 0 && cycle < hold_at + 20) @(posedge clk);
+    start = cycle;
+    submit_locked(1, 1, 0, 15, 0, ok, 0, 6);
+    if (!ok) fail("held_only: tenant 1's write not submitted");
+    while (done_by_tenant[1] == done_before && cycle - start < 3000) @(posedge clk);
+    other = int'(cycle - start);
+    if (open_requests(0) != 1) fail("held_only: tenant 0's write finished while held");
+    release_tenant0(took);
+    $display("held_only: tenant 1's write done in %0d cycles beside the held write, which was done %0d cycles after its release",
+             other, took);
+    check_case("held_only", aside_alone != alone_before,
+               "held_only: the held request did not step aside while it was alone");
+    check_case("held_only", other <= 120,
+               $sformatf("held_only: tenant 1's write took %0d cycles", other));
+    check_case("held_only", took >= 0 && took <= 160,
+               $sformatf("held_only: tenant 0's write took %0d cycles after the release", took));
+    ready_pct = 70;
+    wdata_pct = -1;
+    wait_idle();
+  endtask
+
+  // The unit is reset in the cycle after tenant 0's hold starts, while it gives back the lines
+  // behind its head and tenant 1 streams full-line writes. After the reset, a write of each
+  // tenant must finish within 160 cycles and read back through the page model.
+  task automatic held_reset_test();
+    automatic longint hold_at;
+    automatic longint start;
+    automatic int resets_before = resets_done;
+    automatic int took[2] = '{0, 0};
+    automatic bit in_give_back;
+    automatic bit ok;
+    wait_idle();
+    ready_pct = 100;
+    wdata_pct = 100;
+    stream_write_pct = 100;
+    stream_write_lines = 16;
+    first_refused[0] = -1;
+    @(negedge clk);
+    block_upd_mask = 4'b0001;
+    for (int k = 0; k < 4; k++) submit_locked(4 * k, 1, 0, 15, 0, ok, 20, 6, 1);
+    start_streams(1, 1);
+    hold_tenant0("held_reset", hold_at);
+    start = cycle;
+    while (!u_dut.held[0] && cycle - start < 1000) @(posedge clk);
+    @(posedge clk);
+    in_give_back = giving_back(0);
+    stop_streams();
+    reset_unit();
+    check_case("held_reset", in_give_back,
+               "held_reset: tenant 0 was not giving lines back when the reset came");
+    if (resets_done != resets_before + 1) fail("held_reset: the reset did not finish");
+    stream_defaults();
+    for (int t = 0; t < 2; t++) begin
+      automatic int done_before = done_by_tenant[t];
+      submit_locked(t, 1, 32, 47, 0, ok, 0, 6, t == 0);
+      if (!ok) fail($sformatf("held_reset: write of tenant %0d not submitted", t));
+      start = cycle;
+      while (done_by_tenant[t] == done_before && cycle - start < 3000) @(posedge clk);
+      took[t] = int'(cycle - start);
+      check_case("held_reset", took[t] <= 160,
+                 $sformatf("held_reset: tenant %0d's write took %0d cycles after the reset", t,
+                           took[t]));
+    end
+    $display("held_reset: reset while tenant 0 gave lines back, then writes of tenants 0 and 1 done in %0d and %0d cycles",
+             took[0], took[1]);
+    ready_pct = 70;
+    wdata_pct = -1;
     wait_idle();
   endtask
 
@@ -2226,6 +2548,13 @@ module tb_hot;
     slots_test();
     backlog_test("backlog", 0);
     backlog_test("held_updates", 1);
+    backlog_test("held_two", 1, 4'b0101);
+    backlog_test("held_three", 1, 4'b1101);
+    held_partial_test();
+    held_apply_test();
+    held_overflow_test();
+    held_only_test();
+    held_reset_test();
 
     // Final sweep: every page read back
     for (int hpn = 0; hpn < NUM_PAGES; hpn++) submit(hpn, 0, 0, 63, 0, 0, 0, ok);
