@@ -199,6 +199,58 @@ tenant heads is made a cycle ahead into a register, which keeps the arbiter off 
 head through the write rules into the write burst entries. A head stays ready until it is applied,
 so the choice is still valid when it is used.
 
+A head whose update misses in the translation cache can wait for thousands of cycles, and the
+lines its tenant picked before would keep their commit credits and pool entries all that time,
+shared ones included. So a tenant whose head has waited for its field update (a zero-bit set or
+clear, or an exception claim) for ``UPD_HOLD_WAIT`` = 8 cycles in a row is *held*, and it gives
+back every line behind that head. The eight cycles cover the turns of the other tenants' updates
+at imc_xlat, and no entry refill is that short, so a refused update (a miss) always leads to a
+hold. A head that waits for a write burst entry does not hold its tenant. The hold is registered
+in the commit stage. While a tenant is held:
+
+- none of its requests is loaded, and a request of it under sequencing steps aside at once,
+  whether or not another request waits, and later resumes from the line it stopped at;
+- none of its lines is issued or picked, and no old-line read of it is handed over;
+- it counts as backed up for the request slots;
+- its head register takes nothing from its commit queue. The head itself can still be applied.
+
+Every line behind the head is dropped at exactly one point. A line that was already picked (in
+the pick register, the encoder or the commit queue) is dropped by the commit stage as it reaches
+or sits in the tenant's queue, one line per cycle over all tenants and oldest first. Its store
+entry is freed, and its commit credit returns to the sequencer as a second credit return beside
+the applied head's. Once the commit stage has given back every such line of the tenant, the
+sequencer drops the tenant's pool entries one per cycle, oldest first: those that hold their
+data, those waiting to ask for an old line and those whose old line was asked for. An entry
+waiting for write buffer data is dropped once the data has arrived. A tenant can have several
+old-line reads out, because its old-line register frees when its read enters the request stage,
+so the sequencer counts them. Every answer of a held tenant is thrown away, errors included, and
+the tenant asks for no old line until all its reads are back. The answer carries its tenant,
+because the pool entry it names may already serve another tenant.
+
+A dropped line's request and line go into the tenant's replay queue (ten lines, because a tenant
+has at most five pool entries and five credits). A drop changes no request state, so the line still
+counts as issued and not yet committed, and the request's flags and its restart line stay as they
+are. The pool and credit counts fall, so the backlog falls with them. The hold ends when the head
+has left its register (applied, or dropped because its request parked or the line is bad) and no
+line of the tenant is left in the pool, the pick register, the encoder or the commit queue. The
+replay queue then goes first, one line per cycle, ahead of the request under sequencing, and none
+of the tenant's requests is loaded until the queue is empty. A replayed line reads the write
+buffer at its request's buffer base plus its offset from the request's first line. A replayed
+line of a parked request is dropped at the commit stage as other parked lines are. From the start
+of a hold until one of its heads is applied without having waited for an update, or until it has
+no write left in the unit, the tenant takes only its own pool entry and commit credit, so a tenant
+whose updates keep missing gives back at most one line in each later hold.
+
+For example, tenant 0 writes lines 0 to 15 and its head, line 4, waits for a zero-bit clear that
+misses. Lines 5 to 8 wait behind it in the commit stage and lines 9 to 13 in the pool, and the
+request is under sequencing at line 14. Eight cycles later tenant 0 is held. The request steps
+aside at line 14, the commit stage gives back lines 5 to 8 in four cycles and the pool then gives
+back lines 9 to 13. Another tenant now finds five commit credits and five pool entries, as if
+tenant 0 were idle. When the clear is applied and line 4 has gone, tenant 0 issues lines 5 to 13
+again and then resumes its request at line 14. Full lines go again in the order they were issued,
+so they still reach the commit stage in address order. A partial line can come later, after its
+old line, and its gather then closes early.
+
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
 their strobes. There are sixteen entries, two for every tenant and eight shared, kept in a
 register file of 64 beats. A tenant takes at most three shared entries, so tenants whose bursts
@@ -214,7 +266,8 @@ gather when it belongs to the same request and lands in the last beat of the gat
 one. The gather closes when one of these happens:
 
 - it holds four beats and the top byte of the fourth one is written;
-- it holds the last line of its request;
+- it holds the last line of its request, or the last line of its request still to be committed
+  (a line that goes again after a hold can come after the request's last line);
 - the head of its tenant's commit queue does not land in it (another request, an exception
   line, a zero line, or a break in the slot addresses);
 - its tenant's commit queue and write path have both been empty for 256 cycles.
@@ -252,16 +305,20 @@ Resource                        Split between the tenants
 =============================== ==================================================================
 Request slots (32)              Four per tenant, 16 shared. A shared slot goes only to a tenant
                                 with no read waiting for its address generator and, while it is
-                                backed up, no write waiting for the sequencer.
+                                backed up or held, no write waiting for the sequencer.
 Write pool line entries (8)     One per tenant, the rest shared. A backed-up tenant takes only its
-                                own.
-Commit credits (8)              One per tenant, the rest shared. A backed-up tenant takes only its
-                                own.
-Write sequencer                 A backed-up tenant's requests are not loaded. A request steps
-                                aside while a request that can be loaded waits: at once when its
-                                tenant backs up or its old-line register is busy, after 16 cycles
-                                without a pool entry. It later resumes from the line it stopped
-                                at, ahead of new requests if its tenant had backed up.
+                                own, and so does a tenant from the start of a hold until one of
+                                its heads is applied without waiting. A held tenant gives back
+                                every entry.
+Commit credits (8)              One per tenant, the rest shared, under the same rules as the pool.
+                                A held tenant keeps only its head's credit.
+Write sequencer                 A backed-up or held tenant's requests are not loaded. A request
+                                steps aside while a request that can be loaded waits: at once when
+                                its tenant backs up or its old-line register is busy, after 16
+                                cycles without a pool entry. A held tenant's request steps aside
+                                at once. It later resumes from the line it stopped at, ahead of
+                                new requests if its tenant had backed up or was held. Lines given
+                                back go first, one per cycle.
 Beat buffer (256 beats)         16 beats per tenant, 192 shared
 Burst records (64)              One per tenant, 60 shared
 Write burst entries (16)        Two per tenant, eight shared, at most three shared per tenant
@@ -339,14 +396,41 @@ Case                What it does                                                
                     of latency and every read of tenant 0 in flight, it must get 20
                     slots.
 ``backlog``         Tenant 1 streams 16-line full-line writes, four open, with every   2,138 alone,
-                    path ready, alone and then beside up to eight writes of tenant 0   2,140 beside;
-                    held at its refused write path. It must keep 90 % of its lone W    worst 134 and
-                    beat rate, and each write must finish within 160 cycles (the 64    128 cycles
+                    path ready, alone and then beside up to eight writes of tenant 0   2,139 beside;
+                    held at its refused write path. It must keep 90 % of its lone W    worst 122 and
+                    beat rate, and each write must finish within 160 cycles (the 64    121 cycles
                     lines of four writes at five lines per seven cycles, then about
                     63 cycles from the last line's issue to its completion).
-``held_updates``    As ``backlog``, but tenant 0's writes are mostly zero lines and    428 beside, 479
-                    every field update of tenant 0 is refused. Listed as a known       cycles (fails)
-                    issue.
+``held_updates``    As ``backlog``, but each write of tenant 0 begins with a line that 2,134 alone,
+                    needs a zero-bit update and is mostly zero lines, and every field  2,138 beside;
+                    update of tenant 0 is refused, so tenant 0 is held and gives its   worst 139 and
+                    lines back. The same bounds. Once let go, every write of tenant 0  133 cycles
+                    must finish and read back correctly.
+``held_two``        As ``held_updates`` with tenants 0 and 2 held                      2,136 beside,
+                                                                                       worst 136
+``held_three``      As ``held_updates`` with tenants 0, 2 and 3 held                   2,135 beside,
+                                                                                       worst 127
+``held_partial``    Tenant 0 writes a line that needs a zero-bit update and 15 lines   1 read out, 2
+                    with random strobes, and its update is refused. Reads take 150     answers thrown
+                    cycles, so old-line reads are out when the hold starts, and at     away, done in
+                    least one answer must be thrown away. Let go 400 cycles later, the 151 cycles
+                    write must finish within 300 cycles.
+``held_apply``      Ten writes of tenant 0 with a refused zero-bit update, each let    9 heads applied
+                    go one cycle later than the last, from two cycles before its hold  while giving
+                    on. A head must be applied while its tenant still gives lines      back, slowest
+                    back, and each write must finish within 160 cycles.                89 cycles
+``held_overflow``   Tenant 0 writes 16 raw lines to a page of 16 B slots with no room  Parked after 86
+                    for an exception, and its claim is refused. Let go, the claim      cycles
+                    overflows while tenant 0 is held, and the write must park at its
+                    first line within 120 cycles.
+``held_only``       Tenant 0's one write stalls under sequencing behind its waiting    64 and 91
+                    head. Once held, the request must step aside with no other         cycles
+                    request waiting, and a 16-line write of tenant 1 must finish
+                    within 120 cycles. Let go, tenant 0's write must finish within
+                    160 cycles.
+``held_reset``      The unit is reset in the cycle after tenant 0's hold starts, with  52 and 62
+                    tenant 1 streaming. A write of each tenant must then finish        cycles
+                    within 160 cycles.
 =================== ================================================================== ===============
 
 The testbench also checks the encoder
@@ -367,12 +451,14 @@ Known limits
 - ``step_aside`` also passes with one shared read path, so it does not show the sequencer
   waiting on another tenant's turn at the memory port. That case needs the port's weights.
 
-- The lines that a tenant picks before the head of its commit queue starts to wait for a field
-  update keep the commit credits and pool entries they took, shared ones included, until
-  imc_xlat answers. Backing the tenant up stops it taking more but gives none back, so another
-  tenant's writes can be held to its own credit, one line per seven cycles (``held_updates``).
-  A larger commit store with a cap per tenant, or handing a waiting tenant's unpicked lines back
-  to the write buffer, would avoid that.
+- A head that waits less than ``UPD_HOLD_WAIT`` cycles for each update does not hold its tenant,
+  which then keeps the shared credits and pool entries it took for those few cycles. A claim
+  whose answer takes longer than that (imc_xlat busy with lookups) holds its tenant like a miss,
+  and up to nine lines go again.
+- After a hold the tenant asks for no old line until every old-line read it had out has come
+  back, which can take its turn at the memory port. Its partial lines wait that long.
+- Partial lines can go again out of address order, so their slot writes break into more bursts
+  than the same write without a hold.
 
 - A line that needs an exception claim holds the head of its tenant's commit queue until
   imc_xlat answers, and the claim is sent only when its request has no other entry update

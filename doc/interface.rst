@@ -890,7 +890,13 @@ read slot busy waits until one of *t*'s own fills returns, at most R.
 exception overflows and the miss registers of one tenant never hold up another tenant's writes in
 the translation cache or the hot unit. Each tenant has its own answer queue towards the hot unit,
 its own slots, its own share of the hot unit's write pool and commit credits, and its own commit
-queue, and updates of a tenant that imc_xlat cannot take yet are set aside for other tenants'.
+queue, and updates of a tenant that imc_xlat cannot take yet are set aside for other tenants'. A
+tenant whose commit head waits for its field update for more than a few cycles is held. It then
+gives back every line behind that head, with the pool entries and commit credits those lines
+took, and issues them again once the head has gone (``hot_codec.rst``, Use in the hot unit). From
+the start of a hold until one of its heads is applied without having waited, or until it has no
+write left in the block, it takes only its own pool entry and commit credit. So a tenant whose updates miss keeps one credit and no shared
+pool entry while it waits, and the others share the rest as if it were idle.
 
 Take a write of tenant *t* of up to 16 full lines (every strobe set) to a HOT page, where every
 line fits the page's slot size (so no exception claim is needed), accepted while *t* has no other
@@ -899,14 +905,16 @@ have the head of its commit queue wait for a field update that its own miss regi
 Its B follows the handshake that completes it (its AW or its last W beat, whichever is later)
 within
 
-  B\ :sub:`t` = 9,536 + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
+  B\ :sub:`t` = 41,615 + 363U + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
 
 cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before. With all weights at 1 and no zero line this is 56,171 + R + W cycles. The
+was a zero line before. With all weights at 1 and no zero line this is 88,250 + R + W cycles. The
 fills cover the lookup and each field update whose entry was evicted in between.
 
 The hot unit sends the slot data of 16 lines in at most four bursts on the write path of *t*,
-which carries no other tenant's bursts. Each burst can find one background grant cycle of its own
+which carries no other tenant's bursts. Lines of *t* that go again after a hold go in the order
+they were issued, and the head keeps its gather open while it waits, so the lines still reach the
+bursts in address order. Each burst can find one background grant cycle of its own
 tenant ahead of it, which is the factor of two. Once granted, its beats follow those of every write
 granted before it, and the memory port holds at most 31 other writes of up to L beats, so each
 burst adds at most 31L cycles of write data beyond the cycles counted in W. The hot unit keeps two
@@ -916,26 +924,43 @@ another tenant's burst that waits for its own turn never holds up the bursts of 
 The constant covers the stages that all tenants share one line per cycle (the write sequencer and
 the encoder) and the pipelines. The write sequencer works on one request at a time. A tenant whose
 commit head waits for a field update is backed up, so its requests are not loaded, and a request
-of it under sequencing steps aside as soon as the write of *t* can be loaded. Such a tenant issues
-no line while its head waits. Every other tenant has at most one request of up to 64 lines in the
-block, and each of its lines passes the sequencer once, whether the request runs through or steps
-aside and resumes later, ahead of new requests or among them. So at most 3 x 64 + 16 = 208 lines
+of it under sequencing steps aside as soon as the write of *t* can be loaded, or at once when the
+tenant is held. Such a tenant issues no line while its head waits, and the lines it gives back
+take no cycle of the sequencer until they go again. Every other tenant has at most one request of
+up to 64 lines in the block. Each of its lines passes the sequencer once, whether the request runs
+through or steps aside and resumes later, ahead of new requests or among them, and once more each
+time it is given back.
+
+A hold gives back at most 9 lines (four commit credits behind the head and five pool entries), or
+at most 1 if it starts while its tenant takes only its own pool entry and credit. Each hold needs
+a head of the tenant that waited, and each hold that starts while the tenant takes shared entries,
+after its first, needs a head applied without waiting before it, because the tenant's one request
+stays in the block. Each line of the request is a
+head once at most. With k holds of the first kind, the request is held at most 65 - k times, so
+at most 65 - 2k holds are of the second kind, k is at most 32, and the request gives back at most
+9k + (65 - 2k) = 7k + 65 lines, 289 at k = 32. So at most 3 x (64 + 289) + 16 = 1,075 lines
 pass the sequencer ahead of and including the last line of *t*. Until that line is issued, every
 cycle of the sequencer issues one of them, stalls for a pool entry, loads a request or steps one
 aside, unless *t* itself cannot be loaded. A line follows at most 16 stall cycles, a load and a
 step aside. A load that issues nothing (its tenant's pool filled in the cycle before) costs up to
-18 cycles and follows a load that issued a line. That gives at most 37 cycles per line, so 7,696
+18 cycles and follows a load that issued a line. That gives at most 37 cycles per line, so 39,775
 cycles on top of the 1,840 that cover the pipelines.
 
 The write of *t* never backs up on its backlog, because its 16 lines stay below the limit of 18
-(``hot_codec.rst``, Use in the hot unit). So *t* is kept from the sequencer only while its own
-commit head waits for a field update, which the term (1 + U)(F\ :sub:`t` + R) covers, or while its
-pool entries wait for the grants of its own bursts, which the port term covers. A request that stepped aside because its tenant backed up is loaded
-ahead of new ones once the tenant is clear, so after such a wait *t* is loaded as soon as the
-request under sequencing ends or steps aside. The old-line register of a tenant is busy only while
-that tenant's old-line read waits for its tenant's turn at the memory port, so no other tenant's
-turn enters the wait of *t* at the sequencer. A write that overflows its page and parks is not
-covered here, because it completes with its rewrite job, whose bound follows.
+(``hot_codec.rst``, Use in the hot unit). It needs no exception claim, so it is held at most once
+for each of its U field updates. Each such hold gives back at most 9 of its lines, which pass the
+sequencer again at up to 37 cycles each. The hold ends at most 30 cycles after its head has gone and
+its write buffer reads have returned, once the commit stage has dropped at most 16 lines of all
+tenants and the pool at most 5 of *t*, one per cycle. That is the term 363U. So *t* is kept from the
+sequencer only while its own commit head waits for a field update, which the term
+(1 + U)(F\ :sub:`t` + R) covers, while it is held, which the term 363U covers, or while its pool
+entries wait for the grants of its own bursts, which the port term covers. A request that stepped
+aside because its tenant backed up is loaded ahead of new ones once the tenant is clear, so after
+such a wait *t* is loaded as soon as the request under sequencing ends or steps aside. The old-line
+register of a tenant is busy only while that tenant's old-line read waits for its tenant's turn at
+the memory port, so no other tenant's turn enters the wait of *t* at the sequencer. A write that
+overflows its page and parks is not covered here, because it completes with its rewrite job, whose
+bound follows.
 
 **Background grants.** A tenant's background requests are held back neither by its own
 foreground traffic nor for long by other background traffic. Within a tenant the background turn
