@@ -81,6 +81,18 @@ package tb_dram_pkg;
     tb_dram_burst withheld_b[$];
     int unsigned withheld_writes;
 
+    // R data of reads that touch an address range answered a fixed number of cycles after their
+    // AR, one entry per range. A read's time is set at its AR, so clearing the ranges does not
+    // speed up a read already delayed.
+    longint unsigned delay_r_low[$];
+    longint unsigned delay_r_high[$];
+    int delay_r_cycles[$];
+    int unsigned delay_r_hits[$];
+    longint delay_r_first[$];
+
+    // W beats of each tenant in the measured window
+    longint unsigned w_beats_by_tenant[NUM_TENANTS];
+
     // Every answered write, with the cycle of its B, while the log is on
     bit log_b;
     tb_dram_burst b_log[$];
@@ -261,6 +273,35 @@ package tb_dram_pkg;
           reads[i].ready_at = tb_cycle + base_latency;
     endfunction
 
+    function void delay_reads(longint unsigned low, longint unsigned high, int cycles);
+      delay_r_low.push_back(low);
+      delay_r_high.push_back(high);
+      delay_r_cycles.push_back(cycles);
+      delay_r_hits.push_back(0);
+      delay_r_first.push_back(-1);
+    endfunction
+
+    function void clear_read_delays();
+      delay_r_low.delete();
+      delay_r_high.delete();
+      delay_r_cycles.delete();
+      delay_r_hits.delete();
+      delay_r_first.delete();
+    endfunction
+
+    // A delayed read of several ranges takes the longest delay
+    function void delay_read(tb_dram_burst burst);
+      foreach (delay_r_low[i]) begin
+        if (longint'(burst.addr) < delay_r_high[i] &&
+            longint'(burst.addr) + 64 * (int'(burst.len) + 1) > delay_r_low[i]) begin
+          if (burst.ready_at < burst.t_accept + delay_r_cycles[i])
+            burst.ready_at = burst.t_accept + delay_r_cycles[i];
+          if (delay_r_hits[i] == 0) delay_r_first[i] = burst.t_accept;
+          delay_r_hits[i]++;
+        end
+      end
+    endfunction
+
     function void allow_writes(longint unsigned low, longint unsigned high);
       allowed_low.push_back(low);
       allowed_high.push_back(high);
@@ -364,9 +405,13 @@ package tb_dram_pkg;
       join_none
     endtask
 
+    function bit measured(longint when);
+      return measure_from >= 0 && when >= measure_from && (measure_to < 0 || when < measure_to);
+    endfunction
+
     // A beat is counted in the cycle it crosses the port
     function void count_beat(tb_dram_burst burst, longint when);
-      if (measure_from >= 0 && when >= measure_from && (measure_to < 0 || when < measure_to)) begin
+      if (measured(when)) begin
         beats_by_tenant[burst.tenant()]++;
         beats_total++;
       end
@@ -418,6 +463,7 @@ package tb_dram_pkg;
             burst.ready_at = tb_cycle + base_latency + data_read_delays.pop_front();
           if (vif.aruser[4:3] == CLASS_MIGR) burst.ready_at += migr_read_extra;
           burst.ready_at += tenant_read_extra[burst.tenant()];
+          delay_read(burst);
           burst.error = inject(vif.araddr, int'(vif.arlen) + 1, 1'b0, vif.aruser);
           if (burst.error) errors_injected++;
           for (int k = 0; k <= int'(vif.arlen); k++)
@@ -489,6 +535,7 @@ package tb_dram_pkg;
       burst.w_cycles.push_back(when);
       if (watch_writes) check_stray(burst.addr + 64 * (burst.data.size() - 1), strb);
       count_beat(burst, when);
+      if (measured(when)) w_beats_by_tenant[burst.tenant()]++;
       if (burst.background()) begin
         if (bg_first_w < 0) bg_first_w = when;
         bg_last_w = when;
