@@ -88,6 +88,12 @@ DV_WEIGHTS_TESTS := \
   weighted_equal:1 \
   weighted_equal_mixed:1
 
+# One tenant's field updates held by a late entry fill, beside another tenant's writes
+DV_HELD_TESTS := \
+  held_updates_top:1 \
+  held_updates_two:1 \
+  held_updates_reset:1
+
 # Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
   $(DV_PROPS_TESTS) \
@@ -138,7 +144,8 @@ DV_REGRESSION := \
   $(DV_COLD_TESTS) \
   $(DV_RELEASE_TESTS) \
   $(DV_SCAN_TESTS) \
-  $(DV_FAULTS_TESTS)
+  $(DV_FAULTS_TESTS) \
+  $(DV_HELD_TESTS)
 
 DV_SIM_COMMAND = $(SIM) $(SIM_FLAGS) -f $(DV_FILES) $(call SIM_TOP,tb_top)
 
