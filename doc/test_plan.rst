@@ -33,7 +33,8 @@ Part                What it does
                     reordered across IDs and kept in order per ID, optional read interleaving,
                     AR, AW and W backpressure, write B delayed far beyond reads, error injection
                     by address range, rate or traffic class (the allocator's writes alone among
-                    them), random initial content, and an image
+                    them), reads of an address range answered a set number of cycles after their
+                    AR, random initial content, and an image
                     dump. Read data is taken at the AR handshake and write data is committed when
                     B is sent, so an access issued before an earlier write completed sees stale
                     data.
@@ -681,6 +682,87 @@ quota_race             Three rounds from INIT. Tenant 0 has a QUOTA of two frame
 fg_behind_bg checks the fill bound on tenants 1 to 3 only, because tenant 0 has job writes
 waiting at the memory port, which the bound excludes. Its share is checked all the same.
 
+Held field updates
+------------------
+
+These tests live in ``dv/tests/tb_tests_held.sv``. They check that one tenant's field updates,
+waiting for a fill of its own, never hold up another tenant's writes (interface specification,
+Tenant isolation, Writes under another tenant's updates). The partitions have 256 pages each from
+HPN 0x1000, so tenant 0's pages 5 and 133 (HPN 0x1005 and 0x1085) fall in one set of the
+translation cache. A held tenant may allocate into one way only (WAY_MASK 1 for tenant 0, 2 for
+tenant 2). It writes both pages whole, lines 0 to 7 random and the rest zero, so the chooser gives
+each page S = 0 in 512 B with all eight exceptions taken. Tenant 1 writes its pages 64 to 79 whole
+with random data (S = 64 in 4 KB). Once STATUS.IDLE is set, the held tenant reads line 0 of page 5,
+which brings that entry into its way.
+
+The DRAM model then answers reads and writes in 24 to 40 cycles, with every READY high. For
+3,000 cycles tenant 1 keeps four 16-line writes of random data in flight, each on line 0 of a
+random page of the sixteen. We count its W beats at the memory port in the window and take its
+slowest write from AW handshake to B, after the writes have drained.
+
+Next, the DRAM model answers every read of the held tenant's page 5 entry 6,000 cycles after its
+AR. The address follows from the DRAM layout, ``MAP_BASE * 4096 + 32 * HPN``, which is 0x200A0 for
+tenant 0 with MAP_BASE at 0. The held tenant reads line 0 of page 133, and once that AR is taken it
+writes random data over page 5's lines 8 to 63 in seven 8-line writes. The read's fill evicts page
+5's entry, so the exception claims of those zero lines (each also clears the line's zero bit)
+wait for the late fill. When the fill returns, no exception is free, so the writes overflow and a
+relayout lays page 5 out raw.
+
+Four hundred cycles after the writes are issued, none of them may have finished and the DRAM model
+must have seen a read of the entry. Otherwise no update waited for the fill, and the test fails
+with a message saying that it does not test the rule. Tenant 1 then streams as before for another
+3,000 cycles. It must keep at least 90 % of its earlier W beats, which allows for the spread of the
+DRAM model's latency, and none of its writes may take more than twice its earlier slowest plus 100
+cycles. The specification gives no figure for this case, because its bound B\ :sub:`t` applies to
+a write accepted while its tenant has no other request in the block, so both limits are the
+test's. At equal weights B\ :sub:`t` is over 56,000 cycles and would not catch the fault.
+
+====================== ============================================================ ==========
+Test                   Stimulus and checks                                          Covers
+====================== ============================================================ ==========
+held_updates_top       Tenant 0 is held as above while tenant 1 streams. After the  Isolation
+                       second window the late fill returns, and tenant 0's read
+                       and its seven writes must complete OKAY. Every page used is
+                       then read back, and the usual end checks run. The image
+                       checker must find page 5 raw (S = 64 in 4 KB) and the
+                       other pages in the layouts they were written with.
+held_updates_two       The same with tenants 0 and 2 both held, each on its own     Isolation
+                       pages 5 and 133, in its own way (tenant 2 in way 1) and
+                       with its own late entry read, while tenant 1 streams.
+                       Tenant 2's pages share the set of tenant 0's.
+held_updates_reset     As held_updates_top up to 1,500 cycles into the second       Reset
+                       window, then a reset of the block and the DRAM model for
+                       8 cycles, with a one-line read of tenant 1's page 64 valid
+                       in the first cycle after it. Every tenant is disabled after
+                       reset, so the read must get SLVERR with zero data, no burst
+                       may reach the memory port, STATUS must read 0x100 (IDLE
+                       alone, its reset value), tenant 1's HOST_RD and
+                       ERR_DISABLED must read 1 and every HOST_WR 0. Then INIT,
+                       read-backs of the pages as zeros, new whole-page writes,
+                       read-backs and the usual end checks. The half window is
+                       printed and not checked.
+====================== ============================================================ ==========
+
+On the tree of commit 6854f95 held_updates_top and held_updates_two fail and are listed as known
+issues, and held_updates_reset passes. The figures of tenant 1 are these:
+
+================== ========== ================== ===================== ========================
+Run                Seed       W beats alone      W beats beside the    Slowest write alone and
+                                                 held updates          beside (cycles)
+================== ========== ================== ===================== ========================
+held_updates_top   1          1,400              420                   211 and 674
+held_updates_top   2          1,442              408                   222 and 778
+held_updates_two   1          1,385              420                   236 and 671
+held_updates_two   2          1,360              420                   235 and 666
+================== ========== ================== ===================== ========================
+
+They come from ``make test-top DV_REGRESSION="held_updates_top:1 held_updates_top:2
+held_updates_two:1 held_updates_two:2 held_updates_reset:1 held_updates_reset:2"``. In
+held_updates_reset tenant 1 moved 208 W beats in the 1,500 cycles before the reset on both seeds,
+and the read after reset was taken in the first cycle after it. ``make test-top-verilator
+DV_REGRESSION="held_updates_top:1 held_updates_two:1 held_updates_reset:1"`` gave the same figures
+as the simulator on seed 1, with the same outcomes.
+
 Job progress and the allocator fence
 ------------------------------------
 
@@ -1245,7 +1327,7 @@ Not covered yet
   scanner's read and clear of a region would be masked by the marks after it. From the ports we
   cannot place the last mark in that gap.
 * SHARED_TRK_CAP other than its reset value, weights other than 1 outside the weight tests and
-  grant_waits, and WAY_MASK other than in update_hol.
+  grant_waits, and WAY_MASK other than in update_hol and the held_updates tests.
 * The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
   QUOTA_REFUSALS.
 
@@ -1317,6 +1399,10 @@ Known weaknesses
   100 to 3,000 cycles each once the ports had gone quiet. An earlier form of the test, with
   requests spread evenly, held the first page for 88,000 cycles, until one port went quiet. No
   bound is specified for a release, so the test allows it 200,000 cycles and does not fail.
+* The held_updates tests rely on pages 5 and 133 sharing a set of the translation cache. The
+  interface specification does not say which pages share a set (the translation cache's design
+  document gives HPN bits 6:0), so the eviction is checked only through its effect: the writes
+  still wait after 400 cycles and the late entry read is seen.
 * grant_waits sees fills and B responses, not the memory port's grants. Its bounds lie far above
   the waits it sees, so it catches only a gross starvation. Tenants 1 to 3 keep many requests in
   the block, which the conditions of B\ :sub:`t` on the other tenants do not allow, so a write
