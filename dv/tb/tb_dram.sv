@@ -14,7 +14,9 @@ package tb_dram_pkg;
     bit error;
     bit held;
     bit withheld;
+    int delayed_by;
     longint b_at = -1;
+    longint r_done = -1;
     bit [DATA_W-1:0] data[$];
     bit [STRB_W-1:0] strb[$];
     longint w_cycles[$];
@@ -56,6 +58,14 @@ package tb_dram_pkg;
     int data_read_delays[$];
     int migr_read_extra;
     int tenant_read_extra[NUM_TENANTS];
+
+    // Reads that touch an address range answer that many cycles later, and each one so slowed is
+    // logged while the log is on
+    longint unsigned delay_low[$];
+    longint unsigned delay_high[$];
+    int delay_cycles[$];
+    bit log_delayed;
+    tb_dram_burst delayed_log[$];
 
     // One armed error on the n-th background metadata access (AR or AW) inside an address range
     int armed_index = -1;
@@ -238,6 +248,27 @@ package tb_dram_pkg;
       return rate > 0 && int'(rng.next() % 10000) < rate;
     endfunction
 
+    function void delay_reads(longint unsigned low, longint unsigned high, int cycles);
+      delay_low.push_back(low);
+      delay_high.push_back(high);
+      delay_cycles.push_back(cycles);
+    endfunction
+
+    function void clear_read_delays();
+      delay_low.delete();
+      delay_high.delete();
+      delay_cycles.delete();
+    endfunction
+
+    // The longest delay of the ranges a burst touches
+    function int read_delay(longint unsigned addr, int beats);
+      int cycles = 0;
+      foreach (delay_low[i])
+        if (addr < delay_high[i] && addr + 64 * beats > delay_low[i] && delay_cycles[i] > cycles)
+          cycles = delay_cycles[i];
+      return cycles;
+    endfunction
+
     function void add_error_range(longint unsigned low, longint unsigned high, bit on_read,
                                   bit on_write);
       error_low.push_back(low);
@@ -418,6 +449,9 @@ package tb_dram_pkg;
             burst.ready_at = tb_cycle + base_latency + data_read_delays.pop_front();
           if (vif.aruser[4:3] == CLASS_MIGR) burst.ready_at += migr_read_extra;
           burst.ready_at += tenant_read_extra[burst.tenant()];
+          burst.delayed_by = read_delay(vif.araddr, int'(vif.arlen) + 1);
+          burst.ready_at += burst.delayed_by;
+          if (burst.delayed_by > 0 && log_delayed) delayed_log.push_back(burst);
           burst.error = inject(vif.araddr, int'(vif.arlen) + 1, 1'b0, vif.aruser);
           if (burst.error) errors_injected++;
           for (int k = 0; k <= int'(vif.arlen); k++)
@@ -626,6 +660,7 @@ package tb_dram_pkg;
           if (r_current.background()) bg_r_beats++;
           r_current.beat++;
           if (r_current.beat > int'(r_current.len)) begin
+            r_current.r_done = tb_cycle;
             if (tb_cycle - r_current.t_accept > max_read_latency[r_current.tenant()])
               max_read_latency[r_current.tenant()] = tb_cycle - r_current.t_accept;
             foreach (reads[i]) begin
