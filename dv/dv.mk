@@ -88,11 +88,17 @@ DV_WEIGHTS_TESTS := \
   weighted_equal:1 \
   weighted_equal_mixed:1
 
+# Hot-page writes whose lookups and field updates wait on late entry fills, and a reset among them
+DV_HELD_TESTS := \
+  held_stress:1 \
+  held_stress_reset:1
+
 # Regression list, NAME:SEED, with :random for a random start state. The longest tests go first.
 DV_REGRESSION := \
   $(DV_PROPS_TESTS) \
   $(DV_JOBS_TESTS) \
   $(DV_WEIGHTS_TESTS) \
+  $(DV_HELD_TESTS) \
   smoke:1 \
   partition:1 \
   fixed_exclusive:1 \

@@ -17,6 +17,7 @@ dv/tests/tb_tests_jobs.sv
 dv/tests/tb_tests_scan.sv
 dv/tests/tb_tests_faults.sv
 dv/tests/tb_tests_weights.sv
+dv/tests/tb_tests_held.sv
 dv/tests/tb_tests.sv
 dv/tb/tb_top.sv
 -f formal/sva/props.f

@@ -1101,6 +1101,7 @@ package tb_tests_pkg;
         if (!found) tb_tests_scan_pkg::run_scan_test(env, found);
         if (!found) tb_tests_faults_pkg::run_faults_test(env, found);
         if (!found) tb_tests_weights_pkg::run_weights_test(env, found);
+        if (!found) tb_tests_held_pkg::run_held_test(env, found);
         if (!found) tb_error($sformatf("unknown test %s", env.test_name));
       end
     endcase
