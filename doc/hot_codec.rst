@@ -227,19 +227,19 @@ so the sequencer counts them. Every answer of a held tenant is thrown away, erro
 the tenant asks for no old line until all its reads are back. The answer carries its tenant,
 because the pool entry it names may already serve another tenant.
 
-A dropped line's request and line go into the tenant's replay queue (ten lines, because a tenant
-has at most five pool entries and five credits). A drop changes no request state, so the line still
+A dropped line's request and line go into the tenant's replay queue (ten lines, because a tenant has
+at most five pool entries and five credits). A drop changes no request state, so the line still
 counts as issued and not yet committed, and the request's flags and its restart line stay as they
 are. The pool and credit counts fall, so the backlog falls with them. The hold ends when the head
 has left its register (applied, or dropped because its request parked or the line is bad) and no
 line of the tenant is left in the pool, the pick register, the encoder or the commit queue. The
-replay queue then goes first, one line per cycle, ahead of the request under sequencing, and none
-of the tenant's requests is loaded until the queue is empty. A replayed line reads the write
-buffer at its request's buffer base plus its offset from the request's first line. A replayed
-line of a parked request is dropped at the commit stage as other parked lines are. From the start
-of a hold until one of its heads is applied without having waited for an update, or until it has
-no write left in the unit, the tenant takes only its own pool entry and commit credit, so a tenant
-whose updates keep missing gives back at most one line in each later hold.
+replay queue then goes first, one line per cycle, ahead of the request under sequencing, and none of
+the tenant's requests is loaded until the queue is empty. A replayed line reads the write buffer at
+its request's buffer base plus its offset from the request's first line. A replayed line of a parked
+request is dropped at the commit stage as other parked lines are. From the start of a hold until one
+of its heads is applied without having waited for an update, or until it has no write left in the
+unit, the tenant takes only its own pool entry and commit credit, so a tenant whose updates keep
+missing gives back at most one line in each later hold.
 
 For example, tenant 0 writes lines 0 to 15 and its head, line 4, waits for a zero-bit clear that
 misses. Lines 5 to 8 wait behind it in the commit stage and lines 9 to 13 in the pool, and the
