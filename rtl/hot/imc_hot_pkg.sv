@@ -3,8 +3,8 @@ package imc_hot_pkg;
   import imc_pkg::*;
 
   // Sizes
-  localparam int NUM_SLOTS = 32;
-  localparam int SLOT_W = 5;
+  localparam int NUM_SLOTS = 64;
+  localparam int SLOT_W = 6;
   localparam int OWN_SLOTS = 4;
   localparam int SHARED_SLOTS = NUM_SLOTS - NUM_TENANTS * OWN_SLOTS;
   localparam int NUM_LINE_ENTRIES = 8;

@@ -77,7 +77,7 @@ module imc_hot_reqs
   logic      [NUM_SLOTS-1:0][LINE_COUNT_W-1:0] lines_left_r;
 
   // Free slot
-  // Slots 4t to 4t + 3 are tenant t's own, and the upper 16 are shared. A tenant takes its own
+  // Slots 4t to 4t + 3 are tenant t's own, and the upper 48 are shared. A tenant takes its own
   // slots first, and a shared one only while no read of it waits for its address generator and
   // no write of it waits for the write sequencer while it is backed up. Such requests wait for
   // the tenant's turn at the memory port, and more slots would not bring that turn sooner, so

@@ -1901,13 +1901,13 @@ module tb_hot;
     mem_lat_max = 40;
   endtask
 
-  // Request slots. Each tenant has four of its own, and takes one of the 16 shared only while
+  // Request slots. Each tenant has four of its own, and takes one of the 48 shared only while
   // none of its requests waits for the address generator or the write sequencer.
   // First tenant 0's read path is refused, so its first two one-line reads wait in the read
   // path's request stage, the third in the address generator and the fourth in the table. Its
   // fifth read must be refused while a read of tenant 1 is taken.
   // Then tenant 0 reads alone with 300 cycles of memory latency, so every read it has is in
-  // flight. It must get 20 slots, its own four and the 16 shared, and a read of tenant 1 must
+  // flight. It must get 52 slots, its own four and the 48 shared, and a read of tenant 1 must
   // still be taken.
   task automatic slots_test();
     automatic int taken;
@@ -1924,12 +1924,12 @@ module tb_hot;
 
     mem_lat_min = 300;
     mem_lat_max = 300;
-    offer_reads(0, 24, taken);
+    offer_reads(0, 60, taken);
     $display("slots: tenant 0 with its reads in flight got %0d slots", taken);
-    check_case("slots", taken == 20,
-               $sformatf("slots: tenant 0 got %0d slots with its reads in flight, want 20", taken));
+    check_case("slots", taken == 52,
+               $sformatf("slots: tenant 0 got %0d slots with its reads in flight, want 52", taken));
     offer_reads(1, 1, taken);
-    if (taken != 1) fail("slots: a read of tenant 1 was refused while tenant 0 held 20 slots");
+    if (taken != 1) fail("slots: a read of tenant 1 was refused while tenant 0 held 52 slots");
     wait_idle();
     mem_lat_min = 4;
     mem_lat_max = 40;
