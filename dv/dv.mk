@@ -78,6 +78,8 @@ DV_FAULTS_TESTS := \
 
 # Shares of the memory port's beats at the tenant weights
 DV_WEIGHTS_TESTS := \
+  weighted_lines_port:1 \
+  weighted_lines_port70:1 \
   weighted_reads:1 \
   weighted_reads:2 \
   weighted_reads:3 \

@@ -8,6 +8,8 @@ package tb_tests_weights_pkg;
 
   // Loads of the weight tests. A scattered load reads random lines of random pages of the tenant's
   // own, aligned so that a request stays in its page. The others take line 0 of the next page.
+  // A load with a nonzero taken_percent proves the port the bottleneck by the AR channel alone:
+  // an address must be taken in at least that share of the cycles with ARREADY high.
   typedef struct packed {
     int pages;
     int outstanding;
@@ -17,6 +19,7 @@ package tb_tests_weights_pkg;
     int ready_percent;
     int warm_cycles;
     int window_cycles;
+    int taken_percent;
   } weight_load_t;
 
   localparam weight_load_t READ_LOAD = '{
@@ -27,7 +30,8 @@ package tb_tests_weights_pkg;
       scattered: 1'b0,
       ready_percent: 3,
       warm_cycles: 4000,
-      window_cycles: 26000
+      window_cycles: 26000,
+      taken_percent: 0
   };
   localparam weight_load_t MIXED_LOAD = '{
       pages: 16,
@@ -37,7 +41,8 @@ package tb_tests_weights_pkg;
       scattered: 1'b0,
       ready_percent: 12,
       warm_cycles: 4000,
-      window_cycles: 40000
+      window_cycles: 40000,
+      taken_percent: 0
   };
   localparam weight_load_t LINE_LOAD = '{
       pages: 64,
@@ -47,7 +52,8 @@ package tb_tests_weights_pkg;
       scattered: 1'b1,
       ready_percent: 20,
       warm_cycles: 5000,
-      window_cycles: 30000
+      window_cycles: 30000,
+      taken_percent: 0
   };
   localparam weight_load_t SHORT_LOAD = '{
       pages: 64,
@@ -57,7 +63,33 @@ package tb_tests_weights_pkg;
       scattered: 1'b1,
       ready_percent: 10,
       warm_cycles: 5000,
-      window_cycles: 30000
+      window_cycles: 30000,
+      taken_percent: 0
+  };
+
+  // One-line reads with ARREADY high in most cycles, where few address waits are left to show
+  // that the port is the bottleneck
+  localparam weight_load_t LINE_PORT_LOAD = '{
+      pages: 64,
+      outstanding: 40,
+      lines: 1,
+      mixed: 1'b0,
+      scattered: 1'b1,
+      ready_percent: 55,
+      warm_cycles: 5000,
+      window_cycles: 60000,
+      taken_percent: 95
+  };
+  localparam weight_load_t LINE_PORT70_LOAD = '{
+      pages: 64,
+      outstanding: 40,
+      lines: 1,
+      mixed: 1'b0,
+      scattered: 1'b1,
+      ready_percent: 70,
+      warm_cycles: 5000,
+      window_cycles: 60000,
+      taken_percent: 95
   };
 
   localparam int READ_LATENCY = 24;
@@ -82,6 +114,8 @@ package tb_tests_weights_pkg;
     longint ar_wait;
     longint aw_wait;
     longint any_wait;
+    longint ar_ready;
+    longint ar_taken;
     longint r_beats;
     longint w_beats;
   } port_load_t;
@@ -180,6 +214,8 @@ package tb_tests_weights_pkg;
         if (env.dram.vif.arvalid && !env.dram.vif.arready ||
             env.dram.vif.awvalid && !env.dram.vif.awready)
           load.any_wait++;
+        if (env.dram.vif.arready) load.ar_ready++;
+        if (env.dram.vif.arvalid && env.dram.vif.arready) load.ar_taken++;
         if (env.dram.vif.rvalid && env.dram.vif.rready) load.r_beats++;
         if (env.dram.vif.wvalid && env.dram.vif.wready) load.w_beats++;
       end
@@ -195,6 +231,7 @@ package tb_tests_weights_pkg;
     port_load_t load = '{default: 0};
     int weight_sum = 0;
     bit pass = 1'b1;
+    bit port_bound;
     longint start;
 
     restore_pages(env, traffic.pages);
@@ -262,10 +299,17 @@ package tb_tests_weights_pkg;
         name, percent_of(load.ar_wait, load.cycles), percent_of(load.aw_wait, load.cycles),
         percent_of(load.any_wait, load.cycles), load.cycles,
         real'(load.r_beats) / real'(load.cycles), real'(load.w_beats) / real'(load.cycles));
-    if (percent_of(
-            load.any_wait, load.cycles
-        ) < WAIT_PERCENT && real'(load.r_beats) < BEATS_PER_CYCLE * real'(load.cycles) &&
-            real'(load.w_beats) < BEATS_PER_CYCLE * real'(load.cycles)) begin
+    $display(
+        "measure-weights: %s AR taken in %0d of %0d cycles with ARREADY high (%.2f%%), ARVALID waited in %0d cycles",
+        name, load.ar_taken, load.ar_ready, percent_of(load.ar_taken, load.ar_ready), load.ar_wait);
+    if (traffic.taken_percent > 0) begin
+      port_bound = percent_of(load.ar_taken, load.ar_ready) >= real'(traffic.taken_percent);
+    end else begin
+      port_bound = percent_of(load.any_wait, load.cycles) >= WAIT_PERCENT ||
+          real'(load.r_beats) >= BEATS_PER_CYCLE * real'(load.cycles) ||
+          real'(load.w_beats) >= BEATS_PER_CYCLE * real'(load.cycles);
+    end
+    if (!port_bound) begin
       pass = 1'b0;
       tb_error($sformatf(
                "%s: the memory port was not the bottleneck, so the shares show nothing", name));
@@ -283,6 +327,8 @@ package tb_tests_weights_pkg;
       "weighted_mixed": measure_weights(env, env.test_name, '{1, 2, 3, 4}, MIXED_LOAD);
       "weighted_lines": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_LOAD);
       "weighted_short": measure_weights(env, env.test_name, '{1, 2, 3, 4}, SHORT_LOAD);
+      "weighted_lines_port": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_PORT_LOAD);
+      "weighted_lines_port70": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_PORT70_LOAD);
       "weighted_equal": measure_weights(env, env.test_name, '{1, 1, 1, 1}, READ_LOAD);
       "weighted_equal_mixed": measure_weights(env, env.test_name, '{1, 1, 1, 1}, MIXED_LOAD);
       default: found = 1'b0;
