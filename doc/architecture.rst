@@ -69,7 +69,7 @@ Units
        buffer, the table initialization
      - All features
    * - ``imc_hot``
-     - A 32-slot request table, a read address generator per tenant, a 256-beat buffer, the line
+     - A 64-slot request table, a read address generator per tenant, a 256-beat buffer, the line
        encoder and decoder, the write sequencer and the commit stage
      - All features
    * - ``imc_migrate``

@@ -102,18 +102,25 @@ share. A new read that finds its tenant's generator idle and its stage empty is 
 acceptance cycle and written straight into the request register, so an idle read reaches the
 memory port no later than with one generator.
 
-Every request that imc_xlat looks up holds one of 32 request slots until it is answered. Slots
-4\ *t* to 4\ *t* + 3 are tenant *t*'s own, and the other 16 are shared. A tenant takes its own slots
+Every request that imc_xlat looks up holds one of 64 request slots until it is answered. Slots
+4\ *t* to 4\ *t* + 3 are tenant *t*'s own, and the other 48 are shared. A tenant takes its own slots
 first, and a shared one only while no read of it waits for its address generator and, while the
 tenant is backed up (see below), no write of it waits for the write sequencer. Such requests wait
 for the tenant's turn at the memory port, and more slots would not bring that turn sooner, so the
 shared slots go to the tenants whose requests are in flight. Those are the tenants that the port
-serves, the weight-4 tenant above all when reads are short. A lone reader can hold 20 slots. Every
+serves, the weight-4 tenant above all when reads are short. A lone reader can hold 52 slots. Every
 write waits for the sequencer for a while, because it serves one request at a time, so the writes
 of a tenant that is not backed up do not count. The rule reads a registered flag per tenant, so a
 request accepted in the cycle before is not yet counted. The ready of the request input depends on
 the offered tenant, and imc_xlat offers another tenant's answer when one is refused. A rewrite job
 of imc_migrate takes no slot, because it reads and writes its page through its own paths.
+
+The table is sized for one-line reads. A tenant that waits for its turn at the memory port holds
+at most about five reads that are not in flight (two in its request stage, one in its generator
+and one or two waiting for it), so even with every tenant waiting at least 44 slots are left for
+reads in flight, as many as the memory port's 44 shared read slots, which carry all tenant data.
+The rate up to which one-line reads then keep their weights is derived in ``memport.rst`` (Tenant
+arbitration).
 
 An old line for a partial write waits in its tenant's old-line register and goes into that tenant's
 request stage ahead of the tenant's next host burst. The write sequencer asks for an old line only
@@ -250,7 +257,7 @@ shared ones are split:
 =============================== ==================================================================
 Resource                        Split between the tenants
 =============================== ==================================================================
-Request slots (32)              Four per tenant, 16 shared. A shared slot goes only to a tenant
+Request slots (64)              Four per tenant, 48 shared. A shared slot goes only to a tenant
                                 with no read waiting for its address generator and, while it is
                                 backed up, no write waiting for the sequencer.
 Write pool line entries (8)     One per tenant, the rest shared. A backed-up tenant takes only its
@@ -333,10 +340,10 @@ Case                What it does                                                
                     of cycles. Shares of the beats of both channels, the same bound.   (37.8 % for
                     Listed as a known issue, because the Verilator run of seed 1       tenant 3 in
                     misses it.                                                         Verilator)
-``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 20 slots
+``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 52 slots
                     request stage and one in the generator, so its fifth read must be
                     refused while a read of tenant 1 is taken. Then, with 300 cycles
-                    of latency and every read of tenant 0 in flight, it must get 20
+                    of latency and every read of tenant 0 in flight, it must get 52
                     slots.
 ``backlog``         Tenant 1 streams 16-line full-line writes, four open, with every   2,138 alone,
                     path ready, alone and then beside up to eight writes of tenant 0   2,140 beside;

@@ -47,7 +47,7 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   parking, with per-tenant commit queues so one tenant's held updates never stop another's
   writes. Each tenant has its own address generator, read and write path to the memory port,
   beat reservation and write gather, so a burst that waits for its tenant's turn holds up no
-  other tenant's. Each tenant has four request slots of its own, and the 16 shared ones go to
+  other tenant's. Each tenant has four request slots of its own, and the 48 shared ones go to
   tenants whose requests are all in flight. The write sequencer skips a tenant whose writes
   already wait for its turn at the port or whose field updates are held, so the other tenants'
   write paths stay filled.
