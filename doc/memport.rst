@@ -180,16 +180,42 @@ beats fewer than the others while it repays the debt. Reads in flight already al
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
-That needs each tenant to keep its paths valid while the port is busy. With one-line reads the
-hot unit's 32 request slots bound what the tenants can offer. Each read holds a slot for about
-R + 8 cycles, and each tenant needs two more for the reads waiting in its read path, so the slots
-keep the weights up to about 24 / (R + 8) beats per cycle (0.5 at R = 40). The hot unit lends its
-16 shared slots only to tenants whose requests are in flight, so the weight-4 tenant gets the
-slots it needs below that rate. At weights 1 to 4 with forty one-line reads per tenant and
-ARREADY in 20 % of cycles (``weighted_lines``) the tenants get 10.31, 20.13, 29.50 and 40.07 %
-of the beats, and with 4-line reads at ARREADY 10 % (``weighted_short``) 10.09, 19.54, 30.04
-and 40.33 % (``make measure-weights``). Above that rate the slots rather than the port limit the
-reads, and the weights no longer set the shares.
+That needs each tenant to keep its paths valid while the port is busy, and with one-line reads two
+stages in front of the port bound what a tenant can offer.
+
+The hot unit's 64 request slots are one. A tenant that waits for its turn holds about five slots
+with reads that are not yet in flight, so even with every tenant waiting at least 44 slots are
+left for reads in flight, as many as this port's 44 shared read slots. Each one-line read holds
+its request slot for about R + 8 cycles, so the slots carry up to about 44 / (R + 8) beats per
+cycle (0.92 at R = 40). The hot unit lends its 48 shared slots only to tenants whose requests are
+in flight, so the weight-4 tenant gets the slots it needs below that rate.
+
+The translation cache's hand-over to the hot unit is the other, and it limits first. The cache
+offers one answer per cycle with the tenants in turn, and an answer that the hot unit refuses
+still uses that cycle. While every tenant has answers queued, each tenant is therefore handed at
+most one request in four cycles. A tenant with a share *s* of the weights keeps that share of
+one-line reads only while the port carries at most 1 / (4\ *s*) beats per cycle, which is 0.625
+for the weight-4 tenant at weights 1 to 4. Above that rate the hand-over rather than the port
+limits the reads, and the weights no longer set the shares.
+
+At weights 1 to 4 with forty reads outstanding per tenant, read latency 24 to 40 cycles and every
+page HOT, ``make measure-weights`` (seed 1) gave these shares of the beats:
+
+========================= ================= ========= ===================================
+Test                      Reads, ARREADY    Beats per Shares of tenants 0 to 3
+                          high              cycle
+========================= ================= ========= ===================================
+``weighted_lines``        One line, 20 %    0.20      9.35, 19.16, 29.55 and 41.95 %
+``weighted_short``        Four lines, 10 %  0.40      10.18, 19.38, 30.04 and 40.39 %
+``weighted_lines_port``   One line, 55 %    0.55      10.80, 19.80, 29.81 and 39.59 %
+``weighted_lines_port70`` One line, 70 %    0.70      11.41, 21.81, 32.90 and 33.87 %
+                                                      (not met)
+========================= ================= ========= ===================================
+
+Seeds 2 and 3 of ``weighted_lines_port`` give the weight-4 tenant 39.39 and 39.67 %
+(``make test-top DV_REGRESSION="weighted_lines_port:2 weighted_lines_port:3"``). In
+``weighted_lines_port70`` the port takes an address in every cycle in which ARREADY is high, yet
+the weight-4 tenant falls short, because the cache hands it at most one request in four cycles.
 
 The weights give their shares only while the tenants keep requests waiting at the port. Tenants
 that are limited by their own requests in flight get shares in proportion to what they keep in
