@@ -5,6 +5,10 @@ DV_FILES := dv/tb/files.f
 DV_RUN := python3 dv/scripts/run_tests.py --out $(DV_BUILD) --known dv/tests/known_issues.txt \
   --cover dv/tests/cover_points.txt
 
+# Writes of one tenant beside another tenant's field updates that miss in the translation cache
+DV_CHURN_TESTS := \
+  held_updates_churn:1
+
 # Cold pages, demotion, promotion and the epoch scanner
 DV_COLD_TESTS := \
   cold_read:1 \
@@ -132,6 +136,7 @@ DV_REGRESSION := \
   class_empty:1 \
   fg_behind_bg:1 \
   update_hol:1 \
+  $(DV_CHURN_TESTS) \
   err_memory_two_paths:1 \
   alloc_error_exact:1 \
   quota_race:1 \

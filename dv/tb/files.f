@@ -9,6 +9,7 @@ dv/tb/tb_axi_master.sv
 dv/tb/tb_apb.sv
 dv/tb/tb_dram.sv
 dv/tb/tb_env.sv
+dv/tests/tb_tests_churn_updates.sv
 dv/tests/tb_tests_cold.sv
 dv/tests/tb_tests_isolation.sv
 dv/tests/tb_tests_release.sv

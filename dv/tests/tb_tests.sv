@@ -1094,7 +1094,8 @@ package tb_tests_pkg;
       "class_empty": test_class_empty(env);
       default: begin
         bit found;
-        tb_tests_cold_pkg::run_cold_test(env, found);
+        tb_tests_churn_pkg::run_churn_test(env, found);
+        if (!found) tb_tests_cold_pkg::run_cold_test(env, found);
         if (!found) tb_tests_release_pkg::run_release_test(env, found);
         if (!found) tb_tests_props_pkg::run_props_test(env, found);
         if (!found) tb_tests_jobs_pkg::run_jobs_test(env, found);
