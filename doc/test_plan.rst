@@ -1138,6 +1138,69 @@ An earlier form of the 16-line load chose pages, IDs and directions at random. A
 its mixed load gave shares from 21.86 to 28.16 %, because requests on one page and a mix that
 differs by tenant stall the tenants unevenly.
 
+Writes beside another tenant's field updates
+--------------------------------------------
+
+held_updates_churn lives in ``dv/tests/tb_tests_churn_updates.sv``. It takes the rule that the
+field updates, exception overflows and miss registers of one tenant never hold up another
+tenant's writes (interface specification, Tenant isolation, Writes under another tenant's
+updates). The specification bounds one such write by B\ :sub:`t` but gives no rate, so we compare
+tenant 1 with itself, first alone and then beside tenant 0's churn.
+
+The set-up starts from INIT with four partitions of 256 pages. Tenant 0 writes its pages 5 and
+133 whole, lines 0 to 7 random and the rest zero. The two share a set of the translation cache,
+because HPN bits 6:0 select the set (architecture document, Translation cache) and the partitions
+start on a multiple of 128 pages. Tenant 1 writes its pages 64 to 79 whole with random data. Such
+a page of tenant 0 has S = 0 and all eight exceptions taken, so its first random line would
+overflow it. Tenant 0 therefore writes random data and then zeros over lines 8 to 15 of both
+pages, and one relayout takes each page to 64-byte slots with lines 8 to 63 zero again. The jobs
+of these writes leave both entries of tenant 0 in the set, and while both are there its lookups
+hit. We flush, reset and RESTORE, which empties the cache, set tenant 0's WAY_MASK to 1, read
+tenant 1's pages once so that their entries are cached, and wait for STATUS.IDLE.
+
+The DRAM model then answers reads and writes after 24 to 40 cycles, with every READY high. For
+3,000 cycles tenant 1 keeps four 16-line full-strobe writes of random data in flight, each on
+line 0 of a random page of 64 to 79. Each of the four has an ID of its own and a page that no
+other has in flight, so none waits behind another. For the next 3,000 cycles tenant 1 goes on,
+while tenant 0 keeps four 8-line full-strobe writes in flight over the groups of lines 8 to 63 of
+its two pages, taking the pages in turn. Its lookups alternate between two entries in its one
+way, so a zero-bit update often finds its entry evicted. A round of writes covers every group of
+both pages with random data, and the next writes zeros over them, because a zero bit changes only
+when its line turns zero or nonzero. W beats are counted at the memory port by the tenant field
+of AWUSER, and a write counts in the phase in which it was issued.
+
+Beside the churn tenant 1 must keep at least 90 % of the W beats it moved alone. Its slowest
+write must take at most twice its slowest alone plus 100 cycles, measured from the handshake that
+completes it (AW or last W) to B and also from issue to B. The test prints tenant 0's W beats,
+writes, XLAT_MISS and entry fills for information. After the streams drain it reads back every
+page, and the usual end-of-test checks follow.
+
+Results of ``make test-top DV_REGRESSION="held_updates_churn:N"`` in the simulator for seeds 1 to
+3, and of ``make test-top-verilator DV_REGRESSION="held_updates_churn:1"``. The slowest writes are
+from the completing handshake to B. Tenant 0's figures are those of the 3,000 cycles beside.
+
+=============== ========== ========== ======= ============== ======== ====== ======= =======
+Run             T1 beats   T1 beats   Kept    T1 slowest     T0       T0 W   T0      T0
+                alone      beside             (limit)        writes   beats  misses  fills
+=============== ========== ========== ======= ============== ======== ====== ======= =======
+Simulator, 1    1,567      1,065      68.0 %  111, 274 (322) 50       254    18      36
+Simulator, 2    1,564      1,181      75.5 %  111, 228 (322) 46       245    20      35
+Simulator, 3    1,571      1,009      64.2 %  105, 254 (310) 46       252    28      37
+Verilator, 1    1,567      1,065      68.0 %  111, 274 (322) 50       254    18      36
+=============== ========== ========== ======= ============== ======== ====== ======= =======
+
+The test fails on every run for the beats and passes for the slowest write, and it is listed in
+``dv/tests/known_issues.txt``. On seed 1 the memory port carried 1,319 W beats of all tenants in
+the 3,000 cycles beside the churn, against 1,567 alone, so the port was not the limit. Tenant 1's
+mean time from issue to B rose from 121 to 180 cycles. Tenant 0's writes all ended OKAY, the read
+back matched the model, and the image checker passed.
+
+A first form of the test had no relayout, flush or reset before the measurement. Its first write
+to each page of tenant 0 overflowed, and in ``make test-top`` on seed 1 tenant 0 then made only 3
+entry fills for 55 writes, since the entries of both pages stayed in the set. The specification says only that
+WAY_MASK names the ways a tenant may allocate into, and not whether the lookups and commits of its
+jobs keep to it. Tenant 1 kept 79.0 % of its beats there.
+
 Cover points
 ------------
 
