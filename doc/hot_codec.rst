@@ -328,11 +328,11 @@ Case                What it does                                                
                     beats must be within two points of 10, 20, 30 and 40 %.
 ``weights_lines``   One-line reads, eight open per tenant, read addresses taken in     10.0, 20.0,
                     20 % of cycles, the same latency and bound.                        30.0 and 39.9 %
-``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.6, 20.7,
-                    writes, read addresses taken in 3 % and write addresses in 12 %    30.4 and 38.4 %
-                    of cycles. Shares of the beats of both channels, the same bound.   (37.8 % for
-                    Listed as a known issue, because the Verilator run of seed 1       tenant 3 in
-                    misses it.                                                         Verilator)
+``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.3, 20.7,
+                    writes, read addresses taken in 3 % and write addresses in 12 %    30.5 and 38.4 %
+                    of cycles. Shares of the beats of both channels, the same bound.   (38.3 % for
+                                                                                       tenant 3 in
+                                                                                       Verilator)
 ``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 20 slots
                     request stage and one in the generator, so its fifth read must be
                     refused while a read of tenant 1 is taken. Then, with 300 cycles
