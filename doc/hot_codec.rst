@@ -201,12 +201,24 @@ so the choice is still valid when it is used.
 
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
 their strobes. There are sixteen entries, two for every tenant and eight shared, kept in a
-register file of 64 beats. A tenant takes at most three shared entries, so tenants whose bursts
-wait for their turns at the port leave shared entries to the others. The entries still limit the
-weight-4 tenant of ``weights_mixed``, whose write path is valid in 91 % of cycles (seed 1). In a
-probe run with an instrumented copy of the testbench it found no entry free for it in about a
-third of the cycles. At most two shared entries per tenant cost a lone writer 7 % of its rate and
-gave the weight-4 tenant 37.6 % at a backlog limit of 16, against 37.9 % with three.
+register file of 64 beats. Entries are counted, not owned, so a tenant's first two entries in use
+are its own whichever they are, and it takes at most three shared entries.
+
+A tenant whose bursts wait for its turn at the port may still take shared entries, because the
+lines behind its waiting bursts have to wait somewhere. In a burst entry they hold no commit
+credit or pool entry that another tenant needs. We measured this with ``make test-hot`` (the
+simulator runs of seeds 1 to 4) on copies with other rules:
+
+- Taking a shared entry only while fewer than two of the tenant's closed bursts wait for their
+  grant gave the weight-4 tenant of ``weights_mixed`` 27.1 to 27.9 % of the beats. It cut a lone
+  writer from 2,135 to 2,000 W beats in 3,000 cycles, and left tenant 1 of ``backlog`` 428 W beats
+  beside the stuck writes of tenant 0. In the top-level ``weighted_mixed`` (``make test-top``,
+  seed 1) the weight-4 tenant got 19.16 %.
+- The same rule at four waiting bursts gave 38.1 to 38.8 %, against 38.2 to 38.9 % with the rule
+  above, and 2,000 W beats to tenant 1 of ``backlog``, against 2,134.
+- Twice the entries, with up to eight shared per tenant, gave 38.8 % in seed 1, against 38.4 %.
+
+So the entries are not what keeps the weight-4 tenant below 40 %.
 
 Every tenant has its own open gather, so the commit stage can take the tenants' lines in turn and
 each tenant's lines still build up its own burst. A line is appended to its tenant's
@@ -264,7 +276,8 @@ Write sequencer                 A backed-up tenant's requests are not loaded. A 
                                 at, ahead of new requests if its tenant had backed up.
 Beat buffer (256 beats)         16 beats per tenant, 192 shared
 Burst records (64)              One per tenant, 60 shared
-Write burst entries (16)        Two per tenant, eight shared, at most three shared per tenant
+Write burst entries (16)        Two per tenant, eight shared, at most three shared per tenant. A
+                                tenant's first two entries in use count as its own.
 =============================== ==================================================================
 
 A tenant with one entry or credit in use takes another only while more are free than the tenants
