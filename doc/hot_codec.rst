@@ -260,12 +260,15 @@ old line, and its gather then closes early.
 
 Slot writes are gathered straight into a write burst entry, which holds up to four beats with
 their strobes. There are sixteen entries, two for every tenant and eight shared, kept in a
-register file of 64 beats. A tenant takes at most three shared entries, so tenants whose bursts
-wait for their turns at the port leave shared entries to the others. The entries still limit the
-weight-4 tenant of ``weights_mixed``, whose write path is valid in 91 % of cycles (seed 1). In a
-probe run with an instrumented copy of the testbench it found no entry free for it in about a
-third of the cycles. At most two shared entries per tenant cost a lone writer 7 % of its rate and
-gave the weight-4 tenant 37.6 % at a backlog limit of 16, against 37.9 % with three.
+register file of 64 beats. Entries are counted, not owned, so a tenant's first two entries in use
+are its own whichever they are, and it takes at most three shared entries.
+
+A tenant whose bursts wait for its turn at the port still takes shared entries, because the lines
+behind its waiting bursts have to wait somewhere, and in a burst entry they hold no commit credit
+or pool entry that another tenant needs. The entries are not what keeps the weight-4 tenant of
+``weights_mixed`` below 40 %. Its write path is empty mostly while its next burst is still on its
+way through the write sequencer, which serves one request at a time, and seldom because its head
+waits for an entry.
 
 Every tenant has its own open gather, so the commit stage can take the tenants' lines in turn and
 each tenant's lines still build up its own burst. A line is appended to its tenant's
@@ -328,7 +331,8 @@ Write sequencer                 A backed-up or held tenant's requests are not lo
                                 back go first, one per cycle.
 Beat buffer (256 beats)         16 beats per tenant, 192 shared
 Burst records (64)              One per tenant, 60 shared
-Write burst entries (16)        Two per tenant, eight shared, at most three shared per tenant
+Write burst entries (16)        Two per tenant, eight shared, at most three shared per tenant. A
+                                tenant's first two entries in use count as its own.
 =============================== ==================================================================
 
 A tenant with one entry or credit in use takes another only while more are free than the tenants
@@ -392,12 +396,12 @@ Case                What it does                                                
                     beats must be within two points of 10, 20, 30 and 40 %.
 ``weights_lines``   One-line reads, eight open per tenant, read addresses taken in     10.0, 20.0,
                     20 % of cycles, the same latency and bound.                        30.0 and 39.9 %
-``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.6, 20.7,
-                    writes, read addresses taken in 3 % and write addresses in 12 %    30.4 and 38.4 %
-                    of cycles. Shares of the beats of both channels, the same bound.   (37.8 % for
-                    Listed as a known issue, because the Verilator run of seed 1       tenant 3 in
-                    misses it.                                                         Verilator)
-``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 52 slots
+``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.3, 20.7,
+                    writes, read addresses taken in 3 % and write addresses in 12 %    30.5 and 38.4 %
+                    of cycles. Shares of the beats of both channels, the same bound.   (38.3 % for
+                                                                                       tenant 3 in
+                                                                                       Verilator)
+``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 20 slots
                     request stage and one in the generator, so its fifth read must be
                     refused while a read of tenant 1 is taken. Then, with 300 cycles
                     of latency and every read of tenant 0 in flight, it must get 52
