@@ -1,6 +1,7 @@
 -f rtl/macros.f
 rtl/imc_pkg.sv
 dv/tb/tb_pkg.sv
+dv/tb/tb_bounds.sv
 dv/tb/tb_ctl_if.sv
 dv/tb/tb_host_if.sv
 dv/tb/tb_mem_if.sv

@@ -5,50 +5,9 @@ package tb_tests_isolation_pkg;
   import tb_axi_master_pkg::*;
   import tb_dram_pkg::*;
   import tb_env_pkg::*;
+  import tb_bounds_pkg::*;
 
   localparam longint unsigned MAP_TABLE_BYTES = longint'(32) << HPN_W;
-
-  // Service bounds of the interface specification (Tenant isolation), in cycles
-  localparam longint BURST_BEATS_MAX = 16;
-  localparam longint DEBT_LIMIT = 512;
-
-  function automatic longint quantum(int weight);
-    return 64 * longint'(weight == 0 ? 1 : weight);
-  endfunction
-
-  function automatic longint grant_bound(int weights[NUM_TENANTS], int t);
-    longint slack = DEBT_LIMIT - 1 + 4 * BURST_BEATS_MAX;
-    longint turns = slack / quantum(weights[t]) + 1;
-    longint bound = 1 + 2 * (4 * turns + 1);
-    for (int v = 0; v < NUM_TENANTS; v++)
-      if (v != t) bound += (turns + 1) * quantum(weights[v]) + slack;
-    return bound;
-  endfunction
-
-  function automatic longint fill_bound(int weights[NUM_TENANTS], int t);
-    return 4 * (grant_bound(weights, t) + 1) + 3;
-  endfunction
-
-  // Write of up to 16 full lines to a HOT page with no exception claim
-  localparam longint WRITE_STAGES = 5376;
-  localparam longint WRITE_BURSTS = 4;
-  localparam longint WRITES_AHEAD = 31;
-
-  function automatic longint write_bound(int weights[NUM_TENANTS], int t, int updates,
-                                         longint read_latency, longint write_latency);
-    longint fills = (1 + updates) * (fill_bound(weights, t) + read_latency);
-    longint bursts = WRITE_BURSTS * (2 * grant_bound(weights, t) + 1 + WRITES_AHEAD * BURST_BEATS_MAX);
-    return WRITE_STAGES + fills + bursts + write_latency;
-  endfunction
-
-  function automatic string write_bound_terms(int weights[NUM_TENANTS], int t, int updates,
-                                              longint read_latency, longint write_latency);
-    return $sformatf(
-        "B %0d = %0d + (1 + U %0d)(F %0d + R %0d) + 4(2 N %0d + 1 + 31 L %0d) + W %0d",
-        write_bound(weights, t, updates, read_latency, write_latency), WRITE_STAGES, updates,
-        fill_bound(weights, t), read_latency, grant_bound(weights, t), BURST_BEATS_MAX,
-        write_latency);
-  endfunction
 
   // Stimulus helpers
   function automatic bit [DATA_W-1:0] rep8_line(bit [63:0] word);

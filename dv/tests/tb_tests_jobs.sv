@@ -5,43 +5,10 @@ package tb_tests_jobs_pkg;
   import tb_axi_master_pkg::*;
   import tb_dram_pkg::*;
   import tb_env_pkg::*;
-
-  // Bounds of the interface specification (Tenant isolation), in cycles
-  localparam longint BG_TURN = 4;
-  localparam longint BG_DRAIN = 17 * 256;
-  localparam longint BG_PATHS = 5;
-  localparam longint JOB_ONCHIP = 2048;
-  localparam longint RELAYOUT_ACCESSES = 196;
-  localparam longint PROMOTION_ACCESSES = 460;
-  localparam longint PARKED_JOBS = 19;
+  import tb_bounds_pkg::*;
 
   function automatic longint larger(longint a, longint b);
     return a > b ? a : b;
-  endfunction
-
-  // Background grants: G with C the longest claim of any tenant
-  function automatic longint background_bound(int weights[NUM_TENANTS], int t, longint read_latency,
-                                              longint write_latency);
-    longint claim = 0;
-    for (int v = 0; v < NUM_TENANTS; v++)
-      claim = larger(claim, larger(read_latency, write_latency) + BG_DRAIN +
-                     (BG_TURN + 1) * tb_tests_isolation_pkg::grant_bound(weights, v) + 2);
-    return (BG_TURN + 1) * tb_tests_isolation_pkg::grant_bound(weights, t) + 1 + BG_PATHS * claim;
-  endfunction
-
-  function automatic longint access_bound(int weights[NUM_TENANTS], int t, longint read_latency,
-                                          longint write_latency);
-    return BG_PATHS * background_bound(weights, t, read_latency, write_latency) +
-        larger(read_latency, write_latency);
-  endfunction
-
-  // Job duration and parked requests
-  function automatic longint job_bound(longint accesses, longint access);
-    return accesses * access + JOB_ONCHIP;
-  endfunction
-
-  function automatic longint parked_bound(longint longest_job);
-    return PARKED_JOBS * longest_job;
   endfunction
 
   // Within a tenant's jobs, the background turn gives a ready background request a grant cycle

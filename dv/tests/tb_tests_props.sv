@@ -566,17 +566,15 @@ package tb_tests_props_pkg;
              monitor.fills[0] == 0 ? 0.0 : real'(monitor.total_wait[0]) / real'(monitor.fills[0]),
              monitor.worst_stall[0]);
     begin
-      longint fill = tb_tests_isolation_pkg::fill_bound(weights, 0) + env.dram.max_read_latency[0];
-      longint write = tb_tests_isolation_pkg::write_bound(weights, 0, 0,
-                                                          env.dram.max_read_latency[0],
-                                                          env.dram.max_write_latency[0]);
+      longint fill = tb_bounds_pkg::fill_bound(weights, 0) + env.dram.max_read_latency[0];
+      longint write = tb_bounds_pkg::write_bound(weights, 0, 0, env.dram.max_read_latency[0],
+                                                 env.dram.max_write_latency[0]);
       longint worst = 0;
       $display("%s: tenant 0 N %0d, fill bound F + R = %0d", name,
-               tb_tests_isolation_pkg::grant_bound(weights, 0), fill);
+               tb_bounds_pkg::grant_bound(weights, 0), fill);
       $display("%s: tenant 0 %s", name,
-               tb_tests_isolation_pkg::write_bound_terms(weights, 0, 0,
-                                                         env.dram.max_read_latency[0],
-                                                         env.dram.max_write_latency[0]));
+               tb_bounds_pkg::write_bound_terms(weights, 0, 0, env.dram.max_read_latency[0],
+                                                env.dram.max_write_latency[0]));
       if (monitor.fills[0] < 20)
         tb_error($sformatf("%s: tenant 0 made only %0d fills", name, monitor.fills[0]));
       if (monitor.worst_wait[0] > fill)

@@ -668,42 +668,28 @@ module tb_memport;
     end
   end
 
-  // Background bounds of the interface specification (Tenant isolation). R is taken as the
-  // slave's longest latency plus a margin for its random B and ready delays.
-  localparam int BG_EVERY = imc_memport_pkg::BG_EVERY;
-  localparam int DRAIN = 17 * BG_SUBWINDOW;
+  // Grant and background bounds of the interface specification (Tenant isolation). R is taken
+  // as the slave's longest latency plus a margin for its random B and ready delays.
+  localparam int BG_EVERY = int'(tb_bounds_pkg::BG_TURN);
+  localparam int DRAIN = int'(tb_bounds_pkg::BG_DRAIN);
 
   function automatic longint quantum_of(logic [WEIGHT_W-1:0] value);
-    return longint'((value == '0) ? 1 : int'(value)) * 64;
+    return tb_bounds_pkg::quantum(int'(value));
+  endfunction
+
+  function automatic tb_bounds_pkg::weights_t weights_now();
+    tb_bounds_pkg::weights_t weights;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) weights[tenant] = int'(weight[tenant]);
+    return weights;
   endfunction
 
   function automatic longint grant_bound(int tenant);
-    longint floor;
-    longint turns;
-    longint bound;
-    floor = imc_memport_pkg::DEBT_MAX - 1 + 4 * MEM_BURST_MAX;
-    turns = floor / quantum_of(weight[tenant]) + 1;
-    bound = 1 + 2 * (4 * turns + 1);
-    for (int other = 0; other < NUM_TENANTS; other++) begin
-      if (other != tenant) bound += (turns + 1) * quantum_of(weight[other]) + floor;
-    end
-    return bound;
-  endfunction
-
-  function automatic longint claim_bound();
-    longint longest;
-    longest = 0;
-    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
-      longint value;
-      value = longint'(cfg_lat_max + cfg_bg_lat_max + 200) + DRAIN +
-          (BG_EVERY + 1) * grant_bound(tenant) + 2;
-      if (value > longest) longest = value;
-    end
-    return longest;
+    return tb_bounds_pkg::grant_bound(weights_now(), tenant);
   endfunction
 
   function automatic longint bg_bound(int tenant);
-    return (BG_EVERY + 1) * grant_bound(tenant) + 1 + 5 * claim_bound();
+    longint latency = longint'(cfg_lat_max + cfg_bg_lat_max + 200);
+    return tb_bounds_pkg::background_bound(weights_now(), tenant, latency, latency);
   endfunction
 
   // Each background request's wait from valid to grant, and the foreground grant cycles of its
