@@ -234,8 +234,10 @@ test-dv-selftest:
 	! $(SIM) $(SIM_FLAGS) -f dv/tb/selftest.f $(call SIM_TOP,tb_selftest) +test=loop +seed=3 \
 	  +corrupt=50 +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/corrupt.log 2>&1
 	grep -q "RESULT: FAIL" $(DV_SELFTEST_DIR)/corrupt.log
+	$(SIM) $(SIM_FLAGS) -f dv/tb/selftest.f $(call SIM_TOP,tb_selftest) +test=bounds +seed=1 \
+	  +out=$(DV_SELFTEST_DIR) > $(DV_SELFTEST_DIR)/bounds.log 2>&1
 	cd dv/scripts && python3 test_check_image.py
-	@echo "dv self-test simulations: 3 passed, 0 failed"
+	@echo "dv self-test simulations: 4 passed, 0 failed"
 
 # Lint of the testbench with the whole design, each waiver with its reason in its file
 DV_LINT_WAIVERS := rtl/lint_waivers.vlt dv/tb/lint_waivers.vlt

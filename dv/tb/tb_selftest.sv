@@ -231,6 +231,12 @@ module tb_selftest;
             "selftest: DRAM model served %0d reads and %0d writes, %0d reads at most in flight",
             env.dram.read_bursts, env.dram.write_bursts, env.dram.max_reads_in_flight);
       end
+      "bounds": begin
+        automatic int wrong = tb_bounds_pkg::check_examples();
+        if (wrong != 0)
+          tb_error($sformatf("bounds: %0d figures differ from the specification's", wrong));
+        else $display("selftest: the bounds give the specification's figures");
+      end
       default: tb_error($sformatf("unknown self-test %s", test));
     endcase
     env.wait_idle();
