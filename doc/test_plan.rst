@@ -41,6 +41,10 @@ Part                What it does
 ``tb_model``        The flat image per tenant and the outcome of each request (OKAY, or SLVERR
                     for a disabled tenant, a FIXED burst, a byte outside the partition or at or
                     above 64 GiB).
+``tb_bounds``       The service bounds of the interface specification (Tenant isolation) as
+                    functions of the weights, R, W and U: N\ :sub:`t`, F\ :sub:`t`,
+                    B\ :sub:`t`, G\ :sub:`t`, P\ :sub:`t` and the job bounds. Every test that
+                    checks one of them calls these, and so does ``tb_memport``.
 Interfaces          Concurrent assertions on every handshake: VALID held and payload stable until
                     READY on both sides, no READY or VALID in reset (from its second edge), no
                     EXOKAY, memory-port bursts 64 B aligned INCR inside 4 KB, AWID below 32,
@@ -56,10 +60,11 @@ Stimulus uses a xorshift generator seeded from ``+seed``, so a seed repeats a ru
 simulator. The simulator and Verilator order concurrent threads differently, so the same seed
 gives different traffic in the two. The testbench checks itself with ``make test-dv-selftest``: port 0
 against an in-order memory with its own burst arithmetic, port 1 straight into the DRAM model,
-one run with a corrupted read beat that must fail, and cases of the image checker built by hand
-(``dv/scripts/test_check_image.py``). ``make lint-dv`` lints the testbench together with the
-design in Verilator and slang. Its waivers are in ``dv/tb/lint_waivers.vlt``, each with its
-reason.
+one run with a corrupted read beat that must fail, a run that compares ``tb_bounds`` with the
+figures that the specification gives at equal weights (with R = W = 64 where they need them),
+and cases of the image checker built by hand (``dv/scripts/test_check_image.py``).
+``make lint-dv`` lints the testbench together with the design in Verilator and slang. Its waivers
+are in ``dv/tb/lint_waivers.vlt``, each with its reason.
 
 DRAM image checker
 ------------------
@@ -606,12 +611,15 @@ Isolation, error and quota tests
 --------------------------------
 
 The service bounds F\ :sub:`t` (fill of a translation miss) and B\ :sub:`t` (B of a write to a
-HOT page) come from the interface specification (Tenant isolation). The testbench computes them
-from the weights, with R and W taken as the longest read and write latency of the tenant's own
-accesses that the DRAM model gave in the run. At equal weights F\ :sub:`t` is 14,887 cycles, and
-B\ :sub:`t` is 52,011 + R + W for a write with no field update (U = 0) and 66,898 + 2R + W for
-one with a single field update (U = 1). Each test prints B\ :sub:`t` term by term with the
-figures it used.
+HOT page) come from the interface specification (Tenant isolation), where
+
+  B\ :sub:`t` = 41,615 + 363U + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W.
+
+``tb_bounds`` computes them from the weights, with R and W taken as the longest read and write
+latency of the tenant's own accesses that the DRAM model gave in the run. At equal weights
+F\ :sub:`t` is 14,887 cycles, and B\ :sub:`t` is 88,250 + R + W for a write with no field update
+(U = 0) and 103,500 + 2R + W for one with a single field update (U = 1). Each test prints
+B\ :sub:`t` term by term with the figures it used.
 
 ====================== ============================================================ ==========
 Test                   Stimulus and checks                                          Covers
@@ -814,7 +822,7 @@ job_starve_other       64 pages per tenant at weight 1, pages 0 to 15 of tenants
 job_starve_own         The same load. Tenant 0's second write on its relayout's     Isolation
                        page waits for the hold and must complete under the reads
                        within the watchdog and within the relayout's bound
-                       (196 P + 2,048), with the same run check.
+                       (197 P + 2,048), with the same run check.
 alloc_write_error      DATA_LIMIT 160 frames above DATA_BASE, pages 0 to 15 of      Allocator
                        every tenant COLD by RESTORE and five 1 KB pages each. A     fence
                        round of 60 requests per tenant (overflowing lines, first
@@ -842,19 +850,22 @@ job_starve_own:1 alloc_write_error:1"``) on the tree that has neither the backgr
 fence. The two starvation tests ran on seed 1 in the simulator (``make test-top
 DV_REGRESSION="job_starve_other:1 job_starve_own:1"``) on the tree without the background turn
 and again on the same tree with the background turn merged in, and gave the same figures on both.
-None of the three has run in Verilator.
+With the job bounds of the present specification (197 P + 2,048 for the relayout, 461 P + 2,048
+for the promotion) the two ran again on seed 1 in the simulator (``make test-top
+DV_REGRESSION="job_starve_other:1 job_starve_own:1"``) and passed, and their rows below are from
+that run. None of the three has run in Verilator.
 
 =================== ======= ==================================================================
 Test                Result  Figures
 =================== ======= ==================================================================
-job_starve_other    PASS    Tenant 0 read 0.46 lines per cycle (0.59 port beats per cycle).
-                            Tenant 1's COLD read took 542 cycles and its overflowing write 605
-                            (19 T = 5,845,621,852 with R = 23 and W = 76). Tenant 0's longest
+job_starve_other    PASS    Tenant 0 read 0.45 lines per cycle (0.59 port beats per cycle).
+                            Tenant 1's COLD read took 493 cycles and its overflowing write 556
+                            (19 T = 5,858,329,641 with R = 30 and W = 76). Tenant 0's longest
                             run of foreground grant cycles while its jobs held the buffers was
-                            52 (limit 4,252). The watchdog did not fire.
-job_starve_own      PASS    Tenant 0 read 0.42 lines per cycle. Its write on its relayout's
-                            page took 154 cycles (relayout bound 131,092,924), and the relayout
-                            itself 379. The watchdog did not fire.
+                            53 (limit 4,252). The watchdog did not fire.
+job_starve_own      PASS    Tenant 0 read 0.43 lines per cycle. Its write on its relayout's
+                            page took 123 cycles (relayout bound 131,761,755), and the relayout
+                            itself 386. The watchdog did not fire.
 alloc_write_error   FAIL    13 allocator writes failed from cycle 39,973. ALLOC_FENCED and IRQ
                             ALLOC_FENCE stayed clear, the FLUSH wrote the magic word, two pages
                             of tenant 1 held one 256 B chunk and two more had entries with
@@ -1075,8 +1086,8 @@ grant_waits   4,096 pages per tenant and BG_SHARE written as 0x1FFF.       Grant
 The bounds of grant_waits come from the testbench's own computation of the interface
 specification's formulas, with R and W the longest latencies of tenant 0's own accesses in the
 run. At weights 1, 15, 15, 15 tenant 0 has N\ :sub:`t` = 30,600, F\ :sub:`t` = 122,407 and
-B\ :sub:`t` = 372,571 + R + W, and at equal weights N\ :sub:`t` = 3,720, F\ :sub:`t` = 14,887 and
-B\ :sub:`t` = 52,011 + R + W. The grant bound itself is checked
+B\ :sub:`t` = 410,810 + R + W, and at equal weights N\ :sub:`t` = 3,720, F\ :sub:`t` = 14,887 and
+B\ :sub:`t` = 88,250 + R + W. The grant bound itself is checked
 inside the memory port by ``a_grant_bound`` at the live weights, since the port's ready flags
 cannot be seen from outside.
 
@@ -1084,7 +1095,8 @@ The four tests are not yet in the regression list of ``dv/dv.mk``, so they run b
 ``dv/scripts/run_tests.py``. Each passed in the simulator on the seeds below. The wall clocks were
 taken on a shared machine with a load average of 60 to 80 on 8 cores, at which ``smoke`` took
 20 s against 4 s on a quieter one. The grant_waits row is a later run with the present bounds
-(``make test-top DV_REGRESSION="grant_waits:1"``) at a load average of about 3.
+(``make test-top DV_REGRESSION="grant_waits:1"``, with B\ :sub:`t` as derived now) at a load
+average of about 4.
 
 ============= ===== ========= ========== =======================================================
 Test          Seed  Cycles    Wall clock Figures
@@ -1100,10 +1112,10 @@ jobs_hammer   2     117,857   161 s
 alloc_churn   1     213,377   290 s      USAGE and CHUNK_BYTES 0 and 131,072 free bytes (the
                                          whole area) after the final release
 alloc_churn   2     216,380   287 s      The same
-grant_waits   1     130,767   43 s       Worst fill wait of tenant 0 108, 100 and 120 cycles
-                                         (bounds 122,544, 15,048 and 122,557), worst write
-                                         199, 196 and 263 cycles (bounds 374,729, 52,194 and
-                                         374,745) in the three phases
+grant_waits   1     194,943   62 s       Worst fill wait of tenant 0 123, 119 and 110 cycles
+                                         (bounds 122,549, 15,068 and 122,535), worst write
+                                         77, 146 and 151 cycles (bounds 410,973, 88,452 and
+                                         410,960) in the three phases
 ============= ===== ========= ========== =======================================================
 
 The same five runs passed in Verilator. Its build for them had the options of ``make
@@ -1113,7 +1125,11 @@ finished after 30 minutes at that load (two compile jobs). The runs took 164 s (
 of wall clock three at a time. grant_waits ran 150,676 cycles there, with worst fill waits of 110,
 106 and 103 cycles and worst writes of 75, 158 and 94 cycles, and jobs_hammer ran 123,702
 cycles with the release taking 56,631. same_id_full and alloc_churn ran the same number of cycles
-as in the simulator.
+as in the simulator. Those Verilator runs checked the B\ :sub:`t` of the earlier derivation. With
+the present one, grant_waits and update_hol passed on seed 1 in Verilator
+(``make test-top-verilator DV_REGRESSION="update_hol:1 grant_waits:1"``). grant_waits ran 120,077
+cycles there, with worst fill waits of 102, 105 and 118 cycles and worst writes of 77, 154 and 174
+cycles.
 
 To see whether the tests find the faults the proofs look for, the deliberate test bugs F1 to F4
 of the formal proofs document were applied by hand, each to its own copy of ``rtl/`` under
@@ -1359,8 +1375,8 @@ of tenants 1 to 3 waited about 80,000 cycles for their B (bound about 69,250 by 
 time), err_memory_two_paths because ERR_MEMORY missed 9 of 5,005 errors, and alloc_error_exact
 because failed allocator writes failed the job and a failed read lost a chunk. With the present
 B\ :sub:`t` and the stimulus in the table above, update_hol passes on seed 1 (``make test-top
-DV_REGRESSION="update_hol:1"``, 2,449 to 2,458 writes per tenant): the worst write of tenants 1 to
-3 took 49 to 50 cycles to its B against bounds of 67,126 to 67,132.
+DV_REGRESSION="update_hol:1"``, 2,446 to 2,454 writes per tenant): the worst write of tenants 1 to
+3 took 50 to 52 cycles to its B against bounds of 103,728 to 103,734.
 fg_behind_bg passes here because no job's fill waited at the limiter in its run (every fill of
 tenants 1 to 3 reached AR within 184 cycles), so the old head-of-line block of the translation
 cache's requester never formed. It guards the bound and the shares, but it does not show that
@@ -1466,6 +1482,14 @@ Known weaknesses
   interface specification does not say which pages share a set (the translation cache's design
   document gives HPN bits 6:0), so the eviction is checked only through its effect: the writes
   still wait after 400 cycles and the late entry read is seen.
+* The bounds take R and W as the longest latencies from the AR or AW handshake that the DRAM model
+  gave, without the cycles in which it held ARREADY, AWREADY or WREADY low, which the
+  specification counts in R and W. Where the model holds READY low, the checks are stricter than
+  the specification.
+* The specification gives the most debt a tenant can leave a hold with as D + 4L = 575, which
+  with D = 512 and L = 16 is 576. ``tb_bounds`` follows the formulas of k\ :sub:`t` and
+  N\ :sub:`t`, which use D - 1 + 4L = 575, and no test checks that figure. We found this by
+  reasoning.
 * grant_waits sees fills and B responses, not the memory port's grants. Its bounds lie far above
   the waits it sees, so it catches only a gross starvation. Tenants 1 to 3 keep many requests in
   the block, which the conditions of B\ :sub:`t` on the other tenants do not allow, so a write

@@ -149,7 +149,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | --- | --- |
 | The chunk-ownership proof in `make formal` is bounded at 26 cycles from reset, which holds the closing write of the saved image and one allocation, and its deliberate test bug F5 (a merge of a held buddy) is not caught there | The step tasks that carry the proof over allocations and frees at one frame take about 50 minutes each, so they ran by hand only and have not run since the closing write was added, and their induction misses an operation that starts before the previous one's last B; `step_free` caught F5 by hand (doc/formal.rst) |
 | The responses and page-lock proofs run on port 0 with two IDs, two pages and three trackers; the grant bound is proved for weights that stay unchanged during a wait | The sizes at which the inductions close in minutes (`make formal`) |
-| The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 120 cycles against 122,557, worst write 263 against 374,745), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
+| The top-level test `grant_waits` checks fill and write waits against the specification's F_t and B_t only, which are far above what it sees | The bounds are loose (worst fill wait 123 cycles against 122,549, worst write 151 against 410,960 on seed 1), and its other tenants keep more requests in the block than B_t's conditions allow (doc/test_plan.rst) |
 | The bound checkers add about 20 to 30 % to each top-level test in the simulator | Measured by hand over ten tests (doc/formal.rst, Cost); not yet tuned |
 | The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
 | The cold codec at one lane does not route | After three attempts: 620 router DRC violations on M4 and M5 in the last (23 shorts), after which the final report refused 25 touching nets and wrote no slack; the first left 478 on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, and a second with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
