@@ -9,9 +9,10 @@ module imc_hot
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic     i_req_valid,
-    output logic     o_req_ready,
-    input  hot_req_t i_req,
+    input  logic                   i_req_valid,
+    output logic                   o_req_ready,
+    input  hot_req_t               i_req,
+    output logic [NUM_TENANTS-1:0] o_req_room,  // registered, a tenant's request would be admitted
 
     // Completions and parks to imc_ingress (no ready)
     output logic      o_done_valid,
@@ -106,6 +107,7 @@ module imc_hot
       .i_req_valid     (i_req_valid),
       .o_req_ready     (o_req_ready),
       .i_req           (i_req),
+      .o_req_room      (o_req_room),
       .o_info          (info),
       .o_valid         (slot_valid),
       .o_rd_pending    (rd_pending),

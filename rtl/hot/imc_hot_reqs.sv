@@ -9,9 +9,10 @@ module imc_hot_reqs
     input logic i_rst_n,
 
     // Looked-up requests
-    input  logic     i_req_valid,
-    output logic     o_req_ready,
-    input  hot_req_t i_req,
+    input  logic                   i_req_valid,
+    output logic                   o_req_ready,
+    input  hot_req_t               i_req,
+    output logic [NUM_TENANTS-1:0] o_req_room,
 
     // Context and pending work
     output req_info_t [NUM_SLOTS-1:0] o_info,
@@ -85,8 +86,8 @@ module imc_hot_reqs
   // the shared ones go to tenants whose requests are in flight. Every write waits for the
   // sequencer for a while, which serves one request at a time, so a write of a tenant that is
   // not backed up does not count. The flag is registered, so a request accepted in the cycle
-  // before is not seen yet. The ready depends on the offered tenant, and imc_xlat offers
-  // another tenant's answer when one is refused.
+  // before is not seen yet. The ready depends on the offered tenant. imc_xlat offers only the
+  // tenants whose room flag (below) is set, and another tenant's answer when one is refused.
   logic [NUM_TENANTS-1:0]              own_found;
   logic [NUM_TENANTS-1:0][SLOT_W-1:0]  own_slot;
   logic                                shared_found;
@@ -145,6 +146,23 @@ module imc_hot_reqs
   // Reset gates the ready directly, so no request is taken while the table is held in reset.
   assign o_req_ready = admit && i_rst_n;
   assign accept      = i_req_valid && admit;
+
+  // Room per tenant, for the hand-over in imc_xlat
+  // The flag is the admission test of the cycle before, so it leaves a flop. A slot that is
+  // taken or freed in that cycle is seen a cycle late, and the ready above stays exact.
+  logic [NUM_TENANTS-1:0] room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        room_r[t] <= own_found[t] || (shared_found && !waiting_r[t]);
+      end
+    end
+  end
+
+  assign o_req_room = room_r;
 
   // Events of this cycle. A read finishes in the cycle its last line is written to the
   // read buffer, so the error flags of that line are folded in here.

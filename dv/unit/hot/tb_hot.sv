@@ -233,6 +233,7 @@ module tb_hot;
   logic                   req_valid = 1'b0;
   logic                   req_ready;
   hot_req_t               req;
+  logic       [      3:0] req_room;
   logic                   done_valid;
   req_done_t              done;
   logic                   upd_valid;
@@ -290,12 +291,38 @@ module tb_hot;
     end
   end
 
+  // A tenant's room flag is the admission test of the cycle before, so an offer of a tenant that
+  // is taken or refused in one cycle shows as that tenant's flag in the next. The flags are
+  // clear in the first cycle after reset.
+  bit       room_offer_seen = 0;
+  int       room_offer_tenant;
+  bit       room_offer_taken;
+  int       room_checks = 0;
+  int       room_refusals = 0;
+  bit       room_rst_prev = 0;
+  always @(posedge clk) begin
+    if (rst_n && room_offer_seen) begin
+      room_checks++;
+      if (!room_offer_taken) room_refusals++;
+      if (req_room[room_offer_tenant] != room_offer_taken)
+        fail($sformatf("room flag of tenant %0d is %0d after an offer that was %0s",
+                       room_offer_tenant, req_room[room_offer_tenant],
+                       room_offer_taken ? "taken" : "refused"));
+    end
+    if (!rst_n && !room_rst_prev && req_room != '0) fail("room flags set in reset");
+    room_rst_prev     = rst_n;
+    room_offer_seen   = rst_n && req_valid;
+    room_offer_tenant = int'(req.req.tenant);
+    room_offer_taken  = req_ready;
+  end
+
   imc_hot u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_req_valid       (req_valid),
       .o_req_ready       (req_ready),
       .i_req             (req),
+      .o_req_room        (req_room),
       .o_done_valid      (done_valid),
       .o_done            (done),
       .o_upd_valid       (upd_valid),
@@ -2570,6 +2597,9 @@ module tb_hot;
     if (park_count[1] == 0) fail("no overflow park seen");
     if (shared_page_starts == 0) fail("no two requests ran on one page");
     if (upd_count[2] == 0) fail("no exception claim seen");
+    $display("room flags checked after %0d offers, %0d of them refused", room_checks,
+             room_refusals);
+    if (room_refusals == 0) fail("no offer was refused, so the room flags were never clear");
     if (errors == 0) $display("tb_hot PASSED");
     else $error("tb_hot FAILED with %0d errors", errors);
     $finish;
