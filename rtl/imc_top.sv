@@ -173,6 +173,7 @@ module imc_top
   entry_upd_t     hot_upd;
   logic           hot_upd_rsp_valid;
   entry_upd_rsp_t hot_upd_rsp;
+  logic [NUM_TENANTS-1:0] hot_room;
 
   // Jobs
   logic                job_done_valid;
@@ -373,6 +374,7 @@ module imc_top
     .o_hot_valid        (hot_req_valid),
     .i_hot_ready        (hot_req_ready),
     .o_hot              (hot_req),
+    .i_hot_room         (hot_room),
     .i_job_lookup_valid (job_lookup_valid),
     .o_job_lookup_ready (job_lookup_ready),
     .i_job_lookup       (job_lookup),
@@ -422,6 +424,7 @@ module imc_top
     .i_req_valid       (hot_req_valid),
     .o_req_ready       (hot_req_ready),
     .i_req             (hot_req),
+    .o_req_room        (hot_room),
     .o_done_valid      (hot_done_valid),
     .o_done            (hot_done),
     .o_upd_valid       (hot_upd_valid),

@@ -11,14 +11,16 @@ module imc_xlat
     input logic i_rst_n,
 
     // Host lookups from imc_ingress
-    input  logic      i_host_valid,
-    output logic      o_host_ready,
-    input  host_req_t i_host,
+    input  logic                   i_host_valid,
+    output logic                   o_host_ready,
+    input  host_req_t              i_host,
+    output logic [NUM_TENANTS-1:0] o_host_room,  // registered, below HOST_CAP lookups
 
     // Looked-up host requests to imc_hot
-    output logic     o_hot_valid,
-    input  logic     i_hot_ready,
-    output hot_req_t o_hot,
+    output logic                   o_hot_valid,
+    input  logic                   i_hot_ready,
+    output hot_req_t               o_hot,
+    input  logic [NUM_TENANTS-1:0] i_hot_room,  // registered, imc_hot would admit the tenant
 
     // Job and scanner lookups from imc_migrate; answers come back in any order
     input  logic        i_job_lookup_valid,
@@ -221,6 +223,7 @@ module imc_xlat
       .i_host_valid        (i_host_valid),
       .o_host_ready        (o_host_ready),
       .i_host              (i_host),
+      .o_host_room         (o_host_room),
       .i_hot_upd_valid     (i_hot_upd_valid),
       .o_hot_upd_ready     (o_hot_upd_ready),
       .i_hot_upd           (i_hot_upd),
@@ -633,12 +636,13 @@ module imc_xlat
   end
 
   // Answer queues, one per tenant
-  // A tenant has at most HOST_CAP lookups outstanding, so its queue never fills. The heads take
-  // turns at the hot unit, which admits each tenant on its own, and a refused answer is
-  // withdrawn for the next tenant's. One tenant whose requests fill its share of the hot
-  // unit therefore never holds up another tenant's answers.
+  // A tenant has at most HOST_CAP lookups outstanding, so its queue never fills. The heads of
+  // the tenants with room in the hot unit take turns, and a tenant without room is passed over,
+  // so its turn goes to the others. The room flags are a cycle old, so an answer can still be
+  // refused, and it is then withdrawn for the next tenant's.
   logic [NUM_TENANTS-1:0] out_in_ready;
   logic [NUM_TENANTS-1:0] out_valid;
+  logic [NUM_TENANTS-1:0] out_req;
   hot_req_t [NUM_TENANTS-1:0] out_data;
   logic [NUM_TENANTS-1:0] out_grant;
   logic [TENANT_W-1:0] out_pick;
@@ -664,12 +668,14 @@ module imc_xlat
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign out_req = out_valid & i_hot_room;
+
   imc_rr_arb #(
       .N(NUM_TENANTS)
   ) u_out_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (out_valid),
+      .i_req      (out_req),
       .i_take     (out_any),
       .o_valid    (out_any),
       .o_grant    (out_grant),

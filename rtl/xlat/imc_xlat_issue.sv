@@ -13,6 +13,7 @@ module imc_xlat_issue
     input  logic        i_host_valid,
     output logic        o_host_ready,
     input  host_req_t   i_host,
+    output logic [NUM_TENANTS-1:0] o_host_room,
     input  logic        i_hot_upd_valid,
     output logic        o_hot_upd_ready,
     // verilator lint_off UNUSEDSIGNAL
@@ -289,6 +290,30 @@ module imc_xlat_issue
     end
   end
 
+  // Room for another host lookup, per tenant, after this cycle's changes
+  // The ready is late, so both counts it can leave are compared first and the ready picks one.
+  logic [NUM_TENANTS-1:0] host_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_room_r <= '0;
+    end else begin
+      for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+        logic answered;
+        logic taken;
+        logic room_taken;
+        logic room_kept;
+        answered = i_host_answer && i_host_answer_tenant == TENANT_W'(tenant);
+        taken = i_host_valid && o_host_ready && i_host.tenant == TENANT_W'(tenant);
+        room_taken = host_count_r[tenant] + 1'b1 < CAP_W'(HOST_CAP) + CAP_W'(answered);
+        room_kept = host_count_r[tenant] < CAP_W'(HOST_CAP) + CAP_W'(answered);
+        host_room_r[tenant] <= taken ? room_taken : room_kept;
+      end
+    end
+  end
+
+  assign o_host_room = host_room_r;
+
   // Flush and initialization
   assign o_invalidate_all = (mode_r == MODE_INIT_DRAIN) && i_pipe_empty && !i_mshr_busy &&
       i_wb_empty && hold_r == HOLD_EMPTY;
@@ -358,6 +383,9 @@ module imc_xlat_issue
     a_host_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       host_count_r[tenant] <= CAP_W'(HOST_CAP) && upd_count_r[tenant] <= CAP_W'(UPD_CAP));
+    a_host_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> host_room_r[tenant] == (host_count_r[tenant] < CAP_W'(HOST_CAP)));
   end
   a_job_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_count_r <= CAP_W'(JOB_CAP));

@@ -23,7 +23,10 @@ module tb_xlat;
   host_req_t                                        host_req;
   logic                                             hot_valid;
   logic                                             hot_ready;
+  logic                                             hot_take;
   hot_req_t                                         hot_req;
+  logic           [   NUM_TENANTS-1:0]              hot_room;
+  logic           [   NUM_TENANTS-1:0]              host_room;
   logic                                             job_lookup_valid;
   logic                                             job_lookup_ready;
   job_lookup_t                                      job_lookup;
@@ -70,9 +73,11 @@ module tb_xlat;
       .i_host_valid       (host_valid),
       .o_host_ready       (host_ready),
       .i_host             (host_req),
+      .o_host_room        (host_room),
       .o_hot_valid        (hot_valid),
-      .i_hot_ready        (hot_ready),
+      .i_hot_ready        (hot_take),
       .o_hot              (hot_req),
+      .i_hot_room         (hot_room),
       .i_job_lookup_valid (job_lookup_valid),
       .o_job_lookup_ready (job_lookup_ready),
       .i_job_lookup       (job_lookup),
@@ -569,7 +574,7 @@ module tb_xlat;
       end
 
       // Answers
-      if (hot_valid && hot_ready) begin
+      if (hot_valid && hot_take) begin
         int tag;
         tag = int'(hot_req.req.tag);
         if (!host_out[tag].pending) begin
@@ -603,6 +608,68 @@ module tb_xlat;
         end
       end
       hot_ready <= chance(hot_ready_percent);
+    end
+  end
+
+  // Room in the hot unit, modelled as imc_hot reports it: the flag a tenant gets is its room of
+  // the cycle before, and the ready refuses a tenant with no room now. The room draws come from
+  // their own generator, so the other draws keep their order in every simulator.
+  int unsigned room_rng_state = 32'h2545_F491;
+  int hot_room_percent = 100;
+  logic [NUM_TENANTS-1:0] room_now = '1;
+  logic [NUM_TENANTS-1:0] room_block = '0;
+  int refused_for_room = 0;
+
+  assign hot_take = hot_ready && room_now[hot_req.req.tenant];
+
+  always @(posedge clk) begin
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      bit draw;
+      draw = 1'b1;
+      if (hot_room_percent < 100) begin
+        room_rng_state = room_rng_state ^ (room_rng_state << 13);
+        room_rng_state = room_rng_state ^ (room_rng_state >> 17);
+        room_rng_state = room_rng_state ^ (room_rng_state << 5);
+        draw = (room_rng_state % 100) < hot_room_percent;
+      end
+      room_now[tenant] <= draw && !room_block[tenant];
+    end
+    hot_room <= rst_n ? room_now : '0;
+    if (rst_n && hot_valid) begin
+      if (!hot_room[hot_req.req.tenant]) begin
+        fail($sformatf("answer of tenant %0d offered without room", hot_req.req.tenant));
+      end
+      if (hot_ready && !room_now[hot_req.req.tenant]) begin
+        refused_for_room++;
+      end
+    end
+  end
+
+  // Host lookups outstanding per tenant, counted from the handshakes, against the room flags.
+  // The flags leave reset clear, so the first cycle out of reset is not checked.
+  int host_outstanding[NUM_TENANTS];
+  bit host_room_armed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_outstanding = '{default: 0};
+      host_room_armed  = 0;
+    end else begin
+      if (host_room_armed) begin
+        for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+          if (host_room[tenant] != (host_outstanding[tenant] < imc_xlat_pkg::HOST_CAP)) begin
+            fail($sformatf("host room of tenant %0d is %0d with %0d lookups outstanding", tenant,
+                           host_room[tenant], host_outstanding[tenant]));
+          end
+        end
+      end
+      if (host_valid && host_ready) begin
+        host_outstanding[host_req.tenant]++;
+      end
+      if (hot_valid && hot_take) begin
+        host_outstanding[hot_req.req.tenant]--;
+      end
+      host_room_armed = 1;
     end
   end
 
@@ -1320,6 +1387,56 @@ module tb_xlat;
     $display("isolation: tenant 1 misses done in %0d cycles worst", host_max_latency[1]);
   endtask
 
+  // Tenant 0 has no room in the hot unit for up to 2,000 cycles while every tenant looks up hits.
+  // Its answers must wait in its queue without being offered, and the other tenants' must flow.
+  task automatic test_hot_room();
+    int hpns[NUM_TENANTS][4];
+    int start;
+    int others;
+    way_mask = '0;
+    hot_ready_percent = 100;
+    for (int tenant = 0; tenant < NUM_TENANTS; tenant++) begin
+      for (int k = 0; k < 4; k++) begin
+        hpns[tenant][k] = int'(part_base[tenant]) + 128 * 40 + 50 + 4 * tenant + k -
+            int'(part_base[tenant] % 128);
+        host_push(tenant, hpns[tenant][k]);
+      end
+    end
+    wait_quiet("hot room warm-up");
+    clear_stats();
+    room_block[0] <= 1'b1;
+    @(posedge clk);
+    for (int k = 0; k < 6; k++) begin
+      host_push(0, hpns[0][k%4]);
+    end
+    for (int k = 0; k < 48; k++) begin
+      for (int tenant = 1; tenant < NUM_TENANTS; tenant++) begin
+        host_push(tenant, hpns[tenant][k%4]);
+      end
+    end
+    start  = int'(cycle);
+    others = 0;
+    while (others < 144 && int'(cycle) - start < 2000) begin
+      @(posedge clk);
+      others = host_done[1] + host_done[2] + host_done[3];
+    end
+    if (others < 144) begin
+      fail($sformatf("hot room: tenants 1 to 3 finished %0d of 144 hits", others));
+    end
+    if (host_done[0] != 0) begin
+      fail($sformatf("hot room: tenant 0 got %0d answers without room", host_done[0]));
+    end
+    if (host_sent[0] != imc_xlat_pkg::HOST_CAP) begin
+      fail($sformatf("hot room: tenant 0 had %0d lookups taken, expected %0d", host_sent[0],
+                     imc_xlat_pkg::HOST_CAP));
+    end
+    $display("hot room: tenants 1 to 3 finished 144 hits in %0d cycles, tenant 0 held %0d",
+             int'(cycle) - start, host_sent[0]);
+    room_block[0] <= 1'b0;
+    wait_quiet("hot room");
+    hot_ready_percent = 80;
+  endtask
+
   // The jobs' fills are held at the memory port, as the background limiter does at a small
   // share, while tenant 1 misses. Tenant 1's fills must still reach the port at once.
   task automatic test_job_fill_held();
@@ -1640,6 +1757,7 @@ module tb_xlat;
     test_fill_after_write_back();
     test_update_beats_fill();
     test_tenant_isolation();
+    test_hot_room();
     test_job_fill_held();
     test_scan_busy();
     run_flush("flush after directed cases");
@@ -1650,9 +1768,16 @@ module tb_xlat;
     write_delay_span = 200;
     ready_percent = 40;
     hot_ready_percent = 40;
+    hot_room_percent = 70;
     way_mask[2] = 8'h81;
     random_traffic(3000, 40, 10, 3);
     wait_quiet("random slow writes");
+    $display("random slow writes: %0d answers refused for a room flag a cycle old",
+             refused_for_room);
+    if (refused_for_room == 0) begin
+      fail("random slow writes: no answer was refused for a room flag a cycle old");
+    end
+    hot_room_percent = 100;
     run_flush("flush slow writes");
     check_dram_image("flush slow writes");
     write_delay_min = 4;
