@@ -33,6 +33,7 @@ module imc_formal_ingress (
 
     // Downstream units
     input wire       disp_ready,
+    input wire       host_room,
     input wire       hot_done_valid,
     input wire [2:0] hot_done_tag,
     input wire       hot_done_err,
@@ -202,6 +203,7 @@ module imc_formal_ingress (
       .i_shared_trk_cap    ({18'd0, 4'd0, shared_cap}),
       .o_disp_valid        (disp_valid),
       .i_disp_ready        (disp_ready),
+      .i_host_room         ({3'd0, host_room}),
       .o_disp_tag          (disp_tag),
       .o_disp_tenant       (disp_tenant),
       .o_disp_write        (disp_write),

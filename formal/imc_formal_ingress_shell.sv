@@ -44,6 +44,7 @@ module imc_formal_ingress_shell
     // Dispatch
     output logic                o_disp_valid,
     input  logic                i_disp_ready,
+    input  logic [NUM_TENANTS-1:0] i_host_room,
     output logic [   TRK_W-1:0] o_disp_tag,
     output logic [TENANT_W-1:0] o_disp_tenant,
     output logic                o_disp_write,
@@ -321,6 +322,7 @@ module imc_formal_ingress_shell
       .o_disp_valid       (o_disp_valid),
       .i_disp_ready       (i_disp_ready),
       .o_disp             (disp),
+      .i_host_room        (i_host_room),
       .i_hot_done_valid   (i_hot_done_valid),
       .i_hot_done         (hot_done),
       .i_job_done_valid   (i_job_done_valid),

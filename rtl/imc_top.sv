@@ -173,6 +173,7 @@ module imc_top
   entry_upd_t     hot_upd;
   logic           hot_upd_rsp_valid;
   entry_upd_rsp_t hot_upd_rsp;
+  logic [NUM_TENANTS-1:0] host_room;
   logic [NUM_TENANTS-1:0] hot_room;
 
   // Jobs
@@ -323,6 +324,7 @@ module imc_top
     .o_disp_valid       (disp_valid),
     .i_disp_ready       (disp_ready),
     .o_disp             (disp),
+    .i_host_room        (host_room),
     .i_hot_done_valid   (hot_done_valid),
     .i_hot_done         (hot_done),
     .i_job_done_valid   (job_done_valid),
@@ -371,6 +373,7 @@ module imc_top
     .i_host_valid       (disp_valid),
     .o_host_ready       (disp_ready),
     .i_host             (disp),
+    .o_host_room        (host_room),
     .o_hot_valid        (hot_req_valid),
     .i_hot_ready        (hot_req_ready),
     .o_hot              (hot_req),

@@ -51,9 +51,10 @@ module imc_ingress
     input logic [NUM_TENANTS-1:0][      5:0] i_shared_trk_cap, // 0..32
 
     // Dispatch of ACTIVE requests to imc_xlat, one per cycle
-    output logic      o_disp_valid,
-    input  logic      i_disp_ready,
-    output host_req_t o_disp,
+    output logic                        o_disp_valid,
+    input  logic                        i_disp_ready,
+    output host_req_t                   o_disp,
+    input  logic      [NUM_TENANTS-1:0] i_host_room,   // registered in imc_xlat
 
     // Completions from imc_hot (no ready)
     input logic      i_hot_done_valid,
@@ -265,6 +266,7 @@ module imc_ingress
       .o_disp_valid     (o_disp_valid),
       .i_disp_ready     (i_disp_ready),
       .o_disp           (o_disp),
+      .i_host_room      (i_host_room),
       .i_hot_done_valid (i_hot_done_valid),
       .i_hot_done       (i_hot_done),
       .i_job_done_valid (i_job_done_valid),

@@ -31,9 +31,10 @@ module imc_ingress_trackers
     output logic [TRACKERS-1:0] o_finish,
 
     // Dispatch
-    output logic      o_disp_valid,
-    input  logic      i_disp_ready,
-    output host_req_t o_disp,
+    output logic                        o_disp_valid,
+    input  logic                        i_disp_ready,
+    output host_req_t                   o_disp,
+    input  logic      [NUM_TENANTS-1:0] i_host_room,
 
     // Completions
     input  logic      i_hot_done_valid,
@@ -132,6 +133,7 @@ module imc_ingress_trackers
 
   // Dispatch selection
   logic [NUM_TENANTS-1:0] tenant_pend;
+  logic [NUM_TENANTS-1:0] disp_keep_req;
   logic [NUM_TENANTS-1:0][TRK_W-1:0] tenant_pick;
   logic disp_arb_valid;
   logic [TENANT_W-1:0] disp_arb_idx;
@@ -347,7 +349,9 @@ module imc_ingress_trackers
   end
 
   // The translation cache may refuse one tenant while it takes others, so an offer that is not
-  // taken goes back to the table and another tenant gets the next cycle.
+  // taken goes back to the table and another tenant gets the next cycle. Only tenants with room
+  // for another lookup in the cache take turns. The room flags come from the cache's registers
+  // and are a cycle old, so an offer can still be refused.
   // The ready comes late from the miss issue pick of the cache. We read the next offer both
   // ways from registers (the refused tenant kept or skipped) and let the ready pick one of the
   // two last, so it does not pass through the tenant arbiter and the 96-way read.
@@ -375,12 +379,14 @@ module imc_ingress_trackers
     $error("NUM_TENANTS must be 2 ** TENANT_W");
   end
 
+  assign disp_keep_req = tenant_pend & i_host_room;
+
   always_comb begin
-    disp_skip_req                = tenant_pend;
+    disp_skip_req                = disp_keep_req;
     disp_skip_req[disp_r.tenant] = 1'b0;
   end
 
-  assign disp_keep      = tenant_after(tenant_pend, disp_last_r);
+  assign disp_keep      = tenant_after(disp_keep_req, disp_last_r);
   assign disp_skip      = tenant_after(disp_skip_req, disp_last_r);
   assign disp_keep_tag  = tenant_pick[disp_keep[TENANT_W-1:0]];
   assign disp_skip_tag  = tenant_pick[disp_skip[TENANT_W-1:0]];
@@ -618,7 +624,8 @@ module imc_ingress_trackers
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_q_count <= $countones(valid_r));
   a_disp_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    disp_arb_valid |-> tenant_pend[disp_arb_idx] && !(disp_refused && disp_arb_idx == disp_r.tenant));
+    disp_arb_valid |-> tenant_pend[disp_arb_idx] && i_host_room[disp_arb_idx] &&
+        !(disp_refused && disp_arb_idx == disp_r.tenant));
   a_single_link :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && !s2_bypass_r |-> $onehot0(
       s2_match_r

@@ -70,7 +70,9 @@ module tb_ingress;
 
   logic disp_valid;
   logic disp_ready = 1'b0;
+  logic disp_take;
   host_req_t disp;
+  logic [NUM_TENANTS-1:0] host_room = '1;
   logic hot_done_valid = 1'b0;
   req_done_t hot_done = '0;
   logic job_done_valid = 1'b0;
@@ -170,8 +172,9 @@ module tb_ingress;
       .i_part_limit       (part_limit),
       .i_shared_trk_cap   (shared_cap),
       .o_disp_valid       (disp_valid),
-      .i_disp_ready       (disp_ready),
+      .i_disp_ready       (disp_take),
       .o_disp             (disp),
+      .i_host_room        (host_room),
       .i_hot_done_valid   (hot_done_valid),
       .i_hot_done         (hot_done),
       .i_job_done_valid   (job_done_valid),
@@ -249,6 +252,7 @@ module tb_ingress;
   byte_write_t history[longint][$];
   int seq_next = 0;
   int outstanding = 0;
+  int port_outstanding[NUM_TENANTS];
   int rready_pct = 80;
   int bready_pct = 80;
   int err_expected[NUM_TENANTS][3];
@@ -388,6 +392,7 @@ module tb_ingress;
     c.accepted_at = 0;
     c.tag = data_seed;
     outstanding++;
+    port_outstanding[port]++;
     if (write) begin
       aw_q[port].push_back(c);
       for (int n = 0; n <= len; n++) begin
@@ -506,6 +511,7 @@ module tb_ingress;
           end
           b_at[c.seq] = cycle;
           outstanding--;
+          port_outstanding[p]--;
         end
       end
       if (s_rvalid[p] && s_rready[p]) begin
@@ -558,6 +564,7 @@ module tb_ingress;
           if (r_beat[p] == c.len) begin
             r_busy[p] = 0;
             outstanding--;
+            port_outstanding[p]--;
           end else begin
             r_beat[p]++;
           end
@@ -593,6 +600,9 @@ module tb_ingress;
   int slow_delay = 0;
   int hot_delay_max = 12;
   int disp_ready_pct = 80;
+  int host_room_pct = 100;
+  logic [NUM_TENANTS-1:0] room_block = '0;
+  int stat_room_refused = 0;
   int replay_pct = 0;
   int hot_replay_pct = 0;
   int stat_hot_replays = 0;
@@ -646,6 +656,10 @@ module tb_ingress;
     end
   endfunction
 
+  // The translation cache's room flags, as it registers them: clear in reset and in the first
+  // cycle after it, then room of the current cycle. Its ready refuses a tenant without room.
+  assign disp_take = disp_ready && host_room[disp.tenant];
+
   always @(posedge clk) begin
     hot_done_valid <= 1'b0;
     hot_rbuf_valid <= 1'b0;
@@ -654,9 +668,13 @@ module tb_ingress;
       active_q.delete();
       hot_state = 0;
       hot_wbuf_valid <= 1'b0;
+      host_room <= '0;
     end else begin
       // Dispatch
-      if (disp_valid && disp_ready) begin
+      if (disp_valid && disp_ready && !disp_take) begin
+        stat_room_refused++;
+      end
+      if (disp_valid && disp_take) begin
         hot_job_t j;
         foreach (active_q[i]) begin
           if (overlaps(active_q[i], disp)) begin
@@ -682,6 +700,10 @@ module tb_ingress;
         hot_pend.push_back(j);
       end
       disp_ready <= ($urandom_range(0, 99) < disp_ready_pct);
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        host_room[t] <= !room_block[t] &&
+            (host_room_pct >= 100 || $urandom_range(0, 99) < host_room_pct);
+      end
 
       // One request at a time, any due one
       case (hot_state)
@@ -977,6 +999,7 @@ module tb_ingress;
       r_busy[p] = 0;
       accepted_count[p] = 0;
       tracked_count[p] = 0;
+      port_outstanding[p] = 0;
       for (int d = 0; d < 2; d++) begin
         for (int i = 0; i < 256; i++) begin
           order_q[p][d][i].delete();
@@ -1050,6 +1073,9 @@ module tb_ingress;
     hot_delay_max = 12;
     hot_delay_min = 0;
     disp_ready_pct = 80;
+    host_room_pct = 100;
+    room_block = '0;
+    stat_room_refused = 0;
     max_active = 0;
     configure(8);
     tenant_en <= '1;
@@ -1209,11 +1235,13 @@ module tb_ingress;
   endtask
 
   task automatic test_random(input int per_port, input int span, input int cold_pct,
-                             input int ready_pct = 80);
-    reset_dut($sformatf("random_span%0d_ready%0d", span, ready_pct));
+                             input int ready_pct = 80, input int room_pct = 100);
+    reset_dut($sformatf("random_span%0d_ready%0d%s", span, ready_pct,
+                        (room_pct < 100) ? $sformatf("_room%0d", room_pct) : ""));
     rready_pct = ready_pct;
     bready_pct = ready_pct;
     disp_ready_pct = ready_pct;
+    host_room_pct = room_pct;
     demote_pct = cold_pct;
     replay_pct = 30;
     hot_replay_pct = 5;
@@ -1230,6 +1258,68 @@ module tb_ingress;
       end
     end
     drain(100000);
+    if (room_pct < 100) begin
+      $display("%s: %0d offers refused for want of room", test_name, stat_room_refused);
+      if (stat_room_refused == 0) begin
+        fail("no offer was refused for want of room, so the case shows nothing");
+      end
+    end
+  endtask
+
+  // Tenant 0 has no room in the translation cache for up to 1,000 cycles while all four ports
+  // read. An offer of tenant 0 that is refused goes back to the table and must not be offered
+  // again while the room stays clear, and the other tenants' reads must all finish meanwhile.
+  int room_offers[int];
+  int room_repeats = 0;
+  bit room_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && room_watch && disp_valid && room_block[disp.tenant]) begin
+      if (room_offers.exists(int'(disp.tag))) begin
+        room_repeats++;
+        room_offers[int'(disp.tag)]++;
+      end else begin
+        room_offers[int'(disp.tag)] = 1;
+      end
+    end
+  end
+
+  task automatic test_host_room();
+    longint start;
+    int others;
+    reset_dut("host_room");
+    disp_ready_pct = 100;
+    room_block[0] = 1'b1;
+    repeat (4) @(posedge clk);
+    room_offers.delete();
+    room_repeats = 0;
+    room_watch = 1;
+    for (int p = 0; p < NUM_TENANTS; p++) begin
+      for (int i = 0; i < 24; i++) begin
+        send(p, 0, i % 4, page_addr(p, 0, i), 0, 6, BURST_INCR, cycle, 0, i);
+      end
+    end
+    start  = cycle;
+    others = 72;
+    while (others > 0 && cycle - start < 1000) begin
+      @(posedge clk);
+      others = port_outstanding[1] + port_outstanding[2] + port_outstanding[3];
+    end
+    room_watch = 0;
+    $display("host_room: tenants 1 to 3 done in %0d cycles, tenant 0 offered %0d times",
+             cycle - start, room_offers.size() + room_repeats);
+    if (others != 0) begin
+      fail($sformatf("host_room: %0d reads of tenants 1 to 3 unanswered after 1000 cycles", others));
+    end
+    if (port_outstanding[0] != 24) begin
+      fail($sformatf("host_room: %0d reads of tenant 0 finished without room",
+                     24 - port_outstanding[0]));
+    end
+    if (room_repeats != 0) begin
+      fail($sformatf("host_room: %0d offers of tenant 0 repeated without room", room_repeats));
+    end
+    room_block[0] = 1'b0;
+    drain(20000);
   endtask
 
   // Model case 1: a read right behind a write to the same line, W held back
@@ -1578,7 +1668,7 @@ module tb_ingress;
             hold_req_ready
         );
       if (hold_release != 0) $display("[%0d] release %b", cycle, hold_release);
-      if (disp_valid && disp_ready)
+      if (disp_valid && disp_take)
         $display(
             "[%0d] disp tag %0d t%0d w%0d hpn %h lines %0d-%0d",
             cycle,
@@ -1631,6 +1721,7 @@ module tb_ingress;
         "errors": test_errors();
         "illegal_bursts": test_illegal_bursts();
         "tracker_caps": test_tracker_caps();
+        "host_room": test_host_room();
         "random": test_random(200, 16, 20);
         "reset_traffic": test_reset_traffic();
         default: fail($sformatf("no test named %s", only));
@@ -1652,10 +1743,12 @@ module tb_ingress;
     test_errors();
     test_illegal_bursts();
     test_tracker_caps();
+    test_host_room();
     test_random(200, 4, 0);
     test_random(200, 16, 20);
     test_random(150, 64, 10);
     test_random(200, 8, 10, 25);
+    test_random(200, 16, 10, 80, 60);
     test_reset_traffic();
     if (errors == 0) begin
       $display("tb_ingress PASSED (%0d cycles)", cycle);
