@@ -124,11 +124,15 @@ Struct                                 Path             Carries
 Answers that their receiver has room for by construction come without a ready: the completions of
 ``imc_hot``, job entries, update responses, allocator and reservation answers, read beats and write
 responses of the memory port. A requester of the memory port asks for a read only when it can take
-all its beats, and for a write only when all its beats can follow at once. Two conventions are less
-usual. ``imc_xlat`` computes its host ready from the offered tenant, so ``imc_ingress`` may
-withdraw a refused request and offer another tenant's in the next cycle. The memory port also
-expects a requester to hold its valid high back to back while it has work, because a tenant with
-nothing pending and no burst in flight loses its turn.
+all its beats, and for a write only when all its beats can follow at once. Three conventions are
+less usual. ``imc_xlat`` computes its host ready from the offered tenant, so ``imc_ingress`` may
+withdraw a refused request and offer another tenant's in the next cycle, and ``imc_hot`` treats
+the answers of ``imc_xlat`` the same way. On both of these paths the receiver also reports from a
+register which tenants it has room for (``o_host_room`` of ``imc_xlat``, ``o_req_room`` of
+``imc_hot``), and the sender offers only those tenants. The flags are a cycle old, so an offer can
+still be refused, and the ready decides. The memory port also expects a requester to hold its
+valid high back to back while it has work, because a tenant with nothing pending and no burst in
+flight loses its turn.
 
 Request flows
 -------------
@@ -232,9 +236,9 @@ tracker and joins its ID chain but takes no buffer line and no lock.
 
 Each tracker links to the youngest older tracker with the same port, direction and ID, and a
 response leaves only after its predecessor has been freed. Read beats of a burst leave back to back
-from the read buffer. Dispatch to ``imc_xlat`` is round robin over the tenants, and within a tenant
-over its ACTIVE trackers. The unit's pipeline, its tracker states and its buffer port rules are in
-the Host ingress document.
+from the read buffer. Dispatch to ``imc_xlat`` is round robin over the tenants that have room for
+another lookup there, and within a tenant over its ACTIVE trackers. The unit's pipeline, its
+tracker states and its buffer port rules are in the Host ingress document.
 
 Page lock protocol
 ------------------

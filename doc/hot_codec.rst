@@ -112,8 +112,12 @@ serves, the weight-4 tenant above all when reads are short. A lone reader can ho
 write waits for the sequencer for a while, because it serves one request at a time, so the writes
 of a tenant that is not backed up do not count. The rule reads a registered flag per tenant, so a
 request accepted in the cycle before is not yet counted. The ready of the request input depends on
-the offered tenant, and imc_xlat offers another tenant's answer when one is refused. A rewrite job
-of imc_migrate takes no slot, because it reads and writes its page through its own paths.
+the offered tenant. The unit also reports per tenant whether a request of that tenant would have
+been admitted in the cycle before (``o_req_room``, a register that is clear in reset), and imc_xlat
+offers only the answers of tenants with room. A slot taken or freed shows in the flag a cycle
+late, so the flag is a hint and the ready stays exact. When imc_xlat offers an answer on a stale
+flag and it is refused, imc_xlat offers another tenant's in the next cycle. A rewrite job of
+imc_migrate takes no slot, because it reads and writes its page through its own paths.
 
 The table is sized for one-line reads. A tenant that waits for its turn at the memory port holds
 at most about five reads that are not in flight (two in its request stage, one in its generator
@@ -444,13 +448,15 @@ Case                What it does                                                
                     within 160 cycles.
 =================== ================================================================== ===============
 
-The testbench also checks the encoder
-against a reference model written from the interface specification, flag by flag and byte by byte,
-for random lines of every encoding and for lines with a delta exactly at each width limit (127 and
--128, 32,767 and -32,768, 2\ :sup:`23` - 1 and -2\ :sup:`23`) or one past it. Every encoded line is
-decoded again in the next stage, one line per cycle, with the unused bytes of a 16 B or 32 B slot
-filled with noise, and must come back unchanged. The decoder also sees every header below 8 and a
-spread of others in 0 B, 16 B and 32 B slots, against the same model.
+After every request offer the testbench checks that the offered tenant's room flag in the next
+cycle equals the ready of the offer (``make test-hot``, simulator seed 1: 24,420 offers, 13,098 of
+them refused). The testbench also checks the encoder against a reference model written from the
+interface specification, flag by flag and byte by byte, for random lines of every encoding and for
+lines with a delta exactly at each width limit (127 and -128, 32,767 and -32,768, 2\ :sup:`23` - 1
+and -2\ :sup:`23`) or one past it. Every encoded line is decoded again in the next stage, one line
+per cycle, with the unused bytes of a 16 B or 32 B slot filled with noise, and must come back
+unchanged. The decoder also sees every header below 8 and a spread of others in 0 B, 16 B and
+32 B slots, against the same model.
 
 Known limits
 ------------

@@ -196,16 +196,25 @@ Each channel takes a new burst or B from these sources, in this order:
 2. the successor of the burst or B that it finished in the previous cycle,
 3. the request that the hot path completes in this cycle.
 
-Dispatch is round robin over the tenants, and within a tenant over its ACTIVE trackers. The
-translation cache can refuse one tenant (all its miss registers busy) while it takes the others,
-so the dispatch register is an offer for one cycle. An offer that is not taken goes back to the table, and the next cycle's
-offer comes from another tenant. One tenant's misses therefore never hold up another tenant's
-dispatch.
+Dispatch is round robin over the tenants that have room in the translation cache, and within a
+tenant over its ACTIVE trackers. The cache takes at most three lookups of a tenant until their
+answers leave it, and it reports from a register which tenants are below that limit
+(``i_host_room``). A tenant without room is passed over, so its turns go to the tenants that can
+use them. The flag is a cycle old, and the cache can also refuse a tenant whose miss registers are
+all busy, so the dispatch register is an offer for one cycle. An offer that is not taken goes back
+to the table, and the next cycle's offer comes from another tenant. One tenant's misses therefore
+never hold up another tenant's dispatch.
+
+A request that goes ACTIVE in the search stage while no dispatch is pending in the table is offered
+in the next cycle without a look at its room flag. We leave that path as it is, because a refused
+offer goes back to the table like any other, and with nothing else pending no other tenant loses a
+cycle to it.
 
 The ready of the translation cache arrives late in the cycle. The next offer is therefore worked
-out twice from registers, once with the tenant of the current offer and once without it, and
-each is read from the tracker table. The ready then picks between the two finished offers, so it
-drives only the last 2:1 select of the dispatch register and the table updates.
+out twice from registers (the pending trackers and the room flags), once with the tenant of the
+current offer and once without it, and each is read from the tracker table. The ready then picks
+between the two finished offers, so it drives only the last 2:1 select of the dispatch register
+and the table updates.
 
 Reset
 -----
@@ -219,11 +228,12 @@ Verification
 ``make test-ingress`` runs ``tb_ingress`` (``dv/unit/ingress``) on seeds 1 to 4 in the simulator
 and in Verilator, and on seeds 5 and 6 in the simulator from a random start state of
 ``imc_ingress``. The testbench drives the four ports with random bursts (INCR, narrow, WRAP,
-FIXED, out of partition) and random ready and W delays. It models the hot path (random delays,
-reads from a memory image, writes merged from the write buffer) and the migration engine (parks
-on cold pages, holds, answers from a job, replays, demotion-like holds on job 1). Every read byte
-is checked against the last write accepted before it, and after each test every written byte
-against the memory image.
+FIXED, out of partition) and random ready and W delays. Its translation cache refuses offers at
+random and always those of a tenant whose room flag is clear. It models the hot path (random
+delays, reads from a memory image, writes merged from the write buffer) and the migration engine
+(parks on cold pages, holds, answers from a job, replays, demotion-like holds on job 1). Every
+read byte is checked against the last write accepted before it, and after each test every written
+byte against the memory image.
 
 ====================== ===================================================================
 Test                   Checks
@@ -245,7 +255,12 @@ errors                 SLVERR causes on their own port only, the error counters,
                        tenant
 illegal_bursts         AxSIZE above 64 bytes, a page crossing, illegal wraps, burst type 3
 tracker_caps           Reserved trackers and the shared cap of each tenant
-random_*               Random traffic, parks, replays and holds
+host_room              Tenant 0 has no room in the translation cache while all four ports send
+                       24 one-line reads. No tracker of tenant 0 may be offered twice meanwhile,
+                       and the reads of tenants 1 to 3 must finish within 1,000 cycles
+random_*               Random traffic, parks, replays and holds. In
+                       ``random_span16_ready80_room60`` the room flags are drawn at random
+                       (60 %), and at least one offer must be refused for want of room
 reset_traffic          Reset in mid-traffic, then an access in the first cycle after it
 ====================== ===================================================================
 
@@ -262,26 +277,29 @@ doc/formal.rst). No make target measures coverage of this unit yet.
 Timing
 ------
 
-``make synth-unit UNIT=ingress`` synthesizes the unit at the ASAP7 slow corner with the clock of
-3,125 ps, and every input and output gets a third of the period. Its latest run gave these
-figures. The rows below the first two are taken with wire loads, and the unit has 199,196 cells.
+``make synth-unit UNIT=ingress SYNTH_THREADS=2`` synthesizes the unit at the ASAP7 slow corner
+with the clock of 3,125 ps, and every input and output gets a third of the period. Its latest run
+gave these figures. The rows below the first two are taken with wire loads, and the unit has
+199,774 cells.
 
 ============================================== ====================================
 Endpoints                                      Worst setup slack
 ============================================== ====================================
-Whole unit, with wire loads                    -120.5 ps, 46 endpoints failing
-Whole unit, without wire loads                 +442.9 ps, none failing
-Port queues (``u_front``)                      -120.5 ps
-W channel (``imc_ingress_wdata``)              +16.2 ps
-Responses (``imc_ingress_rsp``)                +59.7 ps
-Buffers (``u_bufs``)                           +125.6 ps
-Trackers (``u_trackers``)                      +163.8 ps
-Page locks (``u_lock``)                        +297.3 ps
-Acceptance (``u_accept``)                      +485.6 ps
+Whole unit, with wire loads                    +139.1 ps, none failing
+Whole unit, without wire loads                 +483.8 ps, none failing
+Port queues (``u_front``)                      +139.1 ps
+W channel (``imc_ingress_wdata``)              +489.9 ps
+Responses (``imc_ingress_rsp``)                +300.3 ps
+Buffers (``u_bufs``)                           +264.3 ps
+Trackers (``u_trackers``)                      +277.1 ps
+Page locks (``u_lock``)                        +254.5 ps
+Acceptance (``u_accept``)                      +485.3 ps
 ============================================== ====================================
 
-Every failing endpoint lies on one path, from ``i_shared_trk_cap`` through the acceptance round
-robin into the port queues, and that input is a register at the top.
+The closest paths run from the port inputs into the port queues (``i_s_arsize`` to
+``u_front``). The layout estimate meets the clock with 32 ps to spare. The worst path into the
+dispatch register starts at ``i_host_room``, with a third of the cycle taken in front of it, and
+has +523.0 ps. In the design the room flags leave registers of imc_xlat.
 
 The W channel keeps the burst at the head of its queue in a register, with the burst's size,
 length, wrap flag and first address copied from the tracker as it becomes the head. A burst
@@ -299,5 +317,4 @@ Known weaknesses
 
 * The conflict matrix is 9,216 flops.
 * A ring hands back one line per cycle, so a burst of 64 lines takes 64 cycles to free.
-* The path named under Timing still fails with wire loads at unit level.
 * Port 1 of a buffer can wait as long as port 0 keeps using the same tenant.

@@ -840,16 +840,16 @@ leave that hold with up to D + 4L = 575 beats of debt, which it repays out of it
 For example, at weights 1, 1, 1, 1, tenant 1 sends one 16-line read every 100 cycles while tenant
 0 holds the turn with four writes whose B is delayed for 5,000 cycles. Tenant 1 is served at once
 but reaches the debt limit after 32 reads, and once the port is the bottleneck again it gets
-about 512 beats fewer than the others. Three stages in front of the
-port bound what the tenants can offer it. The translation cache hands the hot unit one request per
-cycle with the tenants in turn, so while every tenant has requests there each is handed at most
-one in four cycles. A tenant with a share *s* of the weights then keeps its share of one-line reads
-only while the port carries at most 1 / (4\ *s*) beats per cycle (0.625 for the weight-4 tenant at
-weights 1 to 4). The hot unit's 64 request slots would limit one-line reads next, at about
-44 / (R + 8) beats per cycle (``memport.rst``, Tenant arbitration). The hot unit's write sequencer
-moves one line per cycle, and with 16 B or 32 B slots a beat carries four or two lines, so writes
-to such pages can be limited by the sequencer rather than by the port. Their shares then follow
-the sequencer's order, not the weights. The bounds below hold in every case.
+about 512 beats fewer than the others. Stages in front of the port bound what the tenants can
+offer it. The ingress and the translation cache each pass one request per cycle to the next unit,
+and only tenants that the next unit has room for take turns there, so one-line reads are bounded
+at one beat per cycle and each tenant at 0.6 reads per cycle by its three lookups in the
+translation cache. The hot unit's 64 request slots limit one-line reads first, at about
+44 / (R + 8) beats per cycle for a read latency of R cycles (``memport.rst``, Tenant
+arbitration). The hot unit's write sequencer moves one line per cycle, and with 16 B or 32 B slots
+a beat carries four or two lines, so writes to such pages can be limited by the sequencer rather
+than by the port. Their shares then follow the sequencer's order, not the weights. The bounds
+below hold in every case.
 
 **Grant bound.** A request of tenant *t* is *ready* at the memory port when a read or write slot of
 its class or a shared slot is free, a background request also fits the background share and finds no

@@ -137,7 +137,7 @@ buffer lines only when the write completes. Counted only to its last W beat, a t
 16-line writes had nothing in flight while its next writes were on their way, and at weights 1
 to 4 with half the requests writes (``weighted_mixed``) the turn moved on that way at the end of
 nearly every turn. The tenants then got 19.08, 24.76, 24.39 and 31.78 % of the beats, and get
-9.91, 20.13, 30.28 and 39.68 % with the B (``make measure-weights``). The wflight phase of
+10.24, 20.03, 29.65 and 40.08 % with the B (``make measure-weights``). The wflight phase of
 ``tb_memport`` shows the same with writes alone (Verification). The write slot table keeps each
 write's tenant, and the B releases that tenant's count. Because the DRAM controller must be reset
 with the block (interface specification, Reset), no B of a write issued before a reset can arrive
@@ -180,7 +180,7 @@ beats fewer than the others while it repays the debt. Reads in flight already al
 
 Weights give shares of all beats, reads and writes together. With weights 1, 2, 3 and 4 and
 every tenant saturating both channels, the tenants get 10 %, 20 %, 30 % and 40 % of the beats.
-That needs each tenant to keep its paths valid while the port is busy, and with one-line reads two
+That needs each tenant to keep its paths valid while the port is busy, and with one-line reads the
 stages in front of the port bound what a tenant can offer.
 
 The hot unit's 64 request slots are one. A tenant that waits for its turn holds about five slots
@@ -190,13 +190,17 @@ its request slot for about R + 8 cycles, so the slots carry up to about 44 / (R 
 cycle (0.92 at R = 40). The hot unit lends its 48 shared slots only to tenants whose requests are
 in flight, so the weight-4 tenant gets the slots it needs below that rate.
 
-The translation cache's hand-over to the hot unit is the other, and it limits first. The cache
-offers one answer per cycle with the tenants in turn, and an answer that the hot unit refuses
-still uses that cycle. While every tenant has answers queued, each tenant is therefore handed at
-most one request in four cycles. A tenant with a share *s* of the weights keeps that share of
-one-line reads only while the port carries at most 1 / (4\ *s*) beats per cycle, which is 0.625
-for the weight-4 tenant at weights 1 to 4. Above that rate the hand-over rather than the port
-limits the reads, and the weights no longer set the shares.
+The ingress dispatch and the translation cache's hand-over to the hot unit are the others. Each
+passes one request per cycle, and only tenants with room in the next unit take turns there. The
+cache offers an answer only for a tenant that the hot unit would have admitted in the cycle
+before, and the ingress offers a dispatch only to a tenant with fewer than three lookups in the
+cache. A tenant whose reads wait for its turn here fills its four own slots, its answers then
+wait in the cache and its dispatches stop, so the turns at both stages go to the tenants that the
+port serves. Together the two stages carry one one-line read per cycle. Each tenant is also held
+to three lookups in the cache, and a lookup takes at least five cycles from its dispatch to the
+next dispatch of its tenant (three to the answer, one for the room flag and one for the dispatch
+register), which allows 0.6 reads per cycle. That is 1.5 beats per cycle for the weight-4 tenant
+at weights 1 to 4, so the slots limit first.
 
 At weights 1 to 4 with forty reads outstanding per tenant, read latency 24 to 40 cycles and every
 page HOT, ``make measure-weights`` (seed 1) gave these shares of the beats:
@@ -205,17 +209,20 @@ page HOT, ``make measure-weights`` (seed 1) gave these shares of the beats:
 Test                      Reads, ARREADY    Beats per Shares of tenants 0 to 3
                           high              cycle
 ========================= ================= ========= ===================================
-``weighted_lines``        One line, 20 %    0.20      9.35, 19.16, 29.55 and 41.95 %
-``weighted_short``        Four lines, 10 %  0.40      10.18, 19.38, 30.04 and 40.39 %
-``weighted_lines_port``   One line, 55 %    0.55      10.80, 19.80, 29.81 and 39.59 %
-``weighted_lines_port70`` One line, 70 %    0.70      11.41, 21.81, 32.90 and 33.87 %
-                                                      (not met)
+``weighted_lines``        One line, 20 %    0.20      9.68, 19.09, 29.18 and 42.05 %
+``weighted_short``        Four lines, 10 %  0.40      9.82, 19.53, 30.30 and 40.35 %
+``weighted_lines_port``   One line, 55 %    0.55      9.98, 19.96, 30.26 and 39.80 %
+``weighted_lines_port70`` One line, 70 %    0.70      10.70, 19.85, 29.91 and 39.53 %
 ========================= ================= ========= ===================================
 
-Seeds 2 and 3 of ``weighted_lines_port`` give the weight-4 tenant 39.39 and 39.67 %
-(``make test-top DV_REGRESSION="weighted_lines_port:2 weighted_lines_port:3"``). In
-``weighted_lines_port70`` the port takes an address in every cycle in which ARREADY is high, yet
-the weight-4 tenant falls short, because the cache hands it at most one request in four cycles.
+Seeds 2 and 3 give the weight-4 tenant 40.17 and 40.12 % in ``weighted_lines_port`` and 39.64
+and 39.70 % in ``weighted_lines_port70`` (``make test-top DV_REGRESSION="weighted_lines_port:2
+weighted_lines_port:3 weighted_lines_port70:2 weighted_lines_port70:3"``). In both tests the port
+takes an address in every cycle in which ARREADY is high. We also ran ``weighted_lines_port70:1``
+by hand on copies of the testbench with ARREADY high in 85, 90 and 95 % of the cycles. The
+weight-4 tenant got 39.85, 38.56 and 32.24 % at 0.85, 0.90 and 0.95 beats per cycle, so one-line
+reads keep their weights up to about 0.9 beats per cycle, near the slots' bound. We have not
+probed which stage limits at 0.95.
 
 The weights give their shares only while the tenants keep requests waiting at the port. Tenants
 that are limited by their own requests in flight get shares in proportion to what they keep in

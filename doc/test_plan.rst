@@ -1168,6 +1168,11 @@ weighted_lines        Scattered one-line reads, the same weights, ARREADY in 20 
                       cycles. Shares of 10, 20, 30 and 40 %.
 weighted_short        Scattered 4-line reads, the same weights, ARREADY in 10 % of     Weights
                       cycles. Shares of 10, 20, 30 and 40 %.
+weighted_lines_port   Scattered one-line reads, the same weights, ARREADY in 55 % of   Weights
+                      cycles, a window of 60,000 cycles. Shares of 10, 20, 30 and
+                      40 %, and an address taken in at least 95 % of the cycles with
+                      ARREADY high.
+weighted_lines_port70 The same with ARREADY in 70 % of cycles.                         Weights
 weighted_equal        The load of weighted_reads at equal weights. Shares of 25 %.     Weights
 weighted_equal_mixed  The load of weighted_mixed at equal weights. Shares of 25 %.     Weights
 ===================== ================================================================ ==========
@@ -1186,31 +1191,32 @@ and one request per tenant in flight, and the check failed as it should, with R 
 per cycle and no address wait.
 
 In the mixed load the write address channel limits the port. A 16-line host write reaches the
-port as about four bursts of four beats (5,398 write bursts for 1,346 host writes in the run
-below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 24 % and the R and W
-channels each carry about 0.48 beats per cycle. The tenants therefore do not saturate both
+port as about four bursts of four beats (5,340 write bursts for 1,332 host writes in the run
+below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 22 % and the R and W
+channels each carry about 0.47 beats per cycle. The tenants therefore do not saturate both
 channels, as the specification's example of the shares assumes. Each tenant's reads follow its
 writes, because it has only ten requests in flight, so we expect the weighted shares of all beats
 here as well. In the scattered loads the read address channel limits the port, and ARVALID waits
 in 80 % (one-line reads) and 90 % (4-line reads) of the cycles.
 
-Results on this tree, from one run of ``make measure-weights`` in the simulator. The clean-clone
-CI run of ``make test-top`` gave the same figures, and its ``make test-top-verilator`` passed every
-one of these tests.
+Results on this tree, from one run of ``make measure-weights`` in the simulator. These tests
+were not run in Verilator on this tree.
 
-====================== ======== ======== ======== ======== ====== ====================
-Test and seed          Tenant 0 Tenant 1 Tenant 2 Tenant 3 Beats  Address wait
-====================== ======== ======== ======== ======== ====== ====================
-weighted_reads:1       10.03 %  19.98 %  30.64 %  39.34 %  12,810 AR 96.9 %
-weighted_reads:2       10.69 %  20.62 %  31.41 %  37.28 %  11,716 AR 97.2 %
-weighted_reads:3       10.24 %  20.22 %  30.01 %  39.52 %  12,104 AR 97.1 %
-weighted_reads:4       10.39 %  20.59 %  30.40 %  38.62 %  12,368 AR 97.0 %
-weighted_mixed:1        9.91 %  20.13 %  30.28 %  39.68 %  38,338 AR 23.5 %, AW 88.0 %
-weighted_lines:1       10.31 %  20.13 %  29.50 %  40.07 %  6,045  AR 79.9 %
-weighted_short:1       10.09 %  19.54 %  30.04 %  40.33 %  12,047 AR 89.8 %
-weighted_equal:1       25.00 %  25.21 %  25.08 %  24.71 %  12,886 AR 96.9 %
-weighted_equal_mixed:1 24.89 %  25.01 %  25.02 %  25.09 %  38,312 AR 22.9 %, AW 88.0 %
-====================== ======== ======== ======== ======== ====== ====================
+======================= ======== ======== ======== ======== ====== ====================
+Test and seed           Tenant 0 Tenant 1 Tenant 2 Tenant 3 Beats  Address wait
+======================= ======== ======== ======== ======== ====== ====================
+weighted_reads:1        10.03 %  19.98 %  30.64 %  39.34 %  12,810 AR 96.9 %
+weighted_reads:2        10.69 %  20.62 %  31.41 %  37.28 %  11,716 AR 97.2 %
+weighted_reads:3        10.24 %  20.22 %  30.01 %  39.52 %  12,104 AR 97.1 %
+weighted_reads:4        10.39 %  20.59 %  30.40 %  38.62 %  12,368 AR 97.0 %
+weighted_mixed:1        10.24 %  20.03 %  29.65 %  40.08 %  37,870 AR 22.4 %, AW 88.2 %
+weighted_lines:1         9.68 %  19.09 %  29.18 %  42.05 %  6,045  AR 79.9 %
+weighted_short:1         9.82 %  19.53 %  30.30 %  40.35 %  12,051 AR 89.8 %
+weighted_equal:1        25.00 %  25.21 %  25.08 %  24.71 %  12,886 AR 96.9 %
+weighted_equal_mixed:1  24.86 %  25.07 %  25.04 %  25.02 %  37,809 AR 22.7 %, AW 88.2 %
+weighted_lines_port:1    9.98 %  19.96 %  30.26 %  39.80 %  32,863 AR 45.2 %
+weighted_lines_port70:1 10.70 %  19.85 %  29.91 %  39.53 %  41,993 AR 30.0 %
+======================= ======== ======== ======== ======== ====== ====================
 
 weighted_reads passes on its four seeds, but tenant 3 stays below its 40 % on every one. We also
 ran seeds 5 to 10 once with ``dv/scripts/run_tests.py``, outside any make target, and tenant 3 got

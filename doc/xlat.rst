@@ -166,12 +166,26 @@ Job commits         1            The answer on ``o_job_upd_rsp``
 =================== ============ ==============================================================
 
 Answers towards imc_hot wait in one queue per tenant of three entries, one per possible host
-lookup of that tenant, so replays never wait for imc_hot. The queue heads take turns at
-``o_hot``, and a head that imc_hot refuses is withdrawn for the next tenant's in the next cycle,
-because imc_hot admits each tenant on its own. Note that ``o_host_ready`` depends on
-``i_host.tenant`` and ``o_hot_upd_ready`` on ``i_hot_upd.tenant`` in the same way: a request that is
-refused may be withdrawn and another tenant's offered in the next cycle, and that is how one
-tenant's misses and busy miss registers stay out of another tenant's way.
+lookup of that tenant, so replays never wait for imc_hot. imc_hot admits each tenant on its own and
+reports in ``i_hot_room`` which tenants it would have admitted in the cycle before. Only the heads
+of tenants with room take turns at ``o_hot``, and a tenant without room is passed over, so its
+turns go to the others. Because the flag is a cycle old, imc_hot can still refuse a head, which is
+then withdrawn for the next tenant's in the next cycle. With no tenant that has both a head and
+room, nothing is offered.
+
+The unit reports room to imc_ingress in the same way. ``o_host_room[t]`` is a register that is set
+while tenant *t* has fewer than three host lookups outstanding, counted after the handshakes and
+answers of the cycle, and the ingress offers dispatches only to tenants with room. Both flags are
+hints, and every ready stays exact. Note that ``o_host_ready`` depends on ``i_host.tenant`` and
+``o_hot_upd_ready`` on ``i_hot_upd.tenant``: a request that is refused (for a busy miss register,
+say) may be withdrawn and another tenant's offered in the next cycle, and that is how one tenant's
+misses and busy miss registers stay out of another tenant's way.
+
+For example, take weights 1 to 4 at the memory port and one-line reads from every tenant. The
+reads of tenants 0 to 2 mostly wait for their turn at the port, so imc_hot lends them no shared
+slot and they fill their own four. While those are full their room flags are clear, so their heads
+no longer take turns that imc_hot would refuse, and tenant 3, which needs about 0.28 answers per
+cycle at 0.7 beats per cycle, gets those cycles.
 
 Flush stops taking new requests, sweeps the 128 sets and writes back every dirty entry, keeping
 it cached and clean, then pulses ``o_flush_done`` once the buffer is empty and every write has its
@@ -192,7 +206,7 @@ Case                                                   Result
 ====================================================== ==========================================
 Idle hit, request handshake to answer handshake        3 cycles
 One tenant, back-to-back hits                          64 hits in 88 cycles
-Four tenants, back-to-back hits                        256 hits in 270 cycles
+Four tenants, back-to-back hits                        256 hits in 265 cycles
 ====================================================== ==========================================
 
 The pipeline takes one op per cycle. An idle hit is issued in the cycle of its handshake, looks
@@ -206,25 +220,30 @@ class and the DRAM latency.
 Timing
 ------
 
-``make synth-unit UNIT=xlat`` synthesizes the unit at the slow corner with the 3,125 ps clock
-and a third of the cycle taken at every port.
+``make synth-unit UNIT=xlat SYNTH_THREADS=2`` synthesizes the unit at the slow corner with the
+3,125 ps clock and a third of the cycle taken at every port. The unit has 136,922 cells with 34,882
+registers and four ``fakeram7_256x256`` macros.
 
 ====================================================== ==========================================
 Figure                                                 Result
 ====================================================== ==========================================
-Worst setup slack, wires estimated by fan-out          +11.6 ps, no endpoint failing
-Worst setup slack, without wires                       +312.5 ps
-Estimate with layout wires, clock tree and buffers     met, 14 ps to spare
+Worst setup slack, wires estimated by fan-out          +201.9 ps, no endpoint failing
+Worst setup slack, without wires                       +476.3 ps
+Estimate with layout wires, clock tree and buffers     met, 22 ps to spare
 ====================================================== ==========================================
 
-The closest path sizes the initialization bursts (+11.6 ps, from the next beat through the
-remaining length and the 1 KB boundary back to the next beat). With the per-tenant answer queues
-it had reached -9.5 ps through the mux that picks the end of the partition being initialized, so
-that end is now copied into a register when a partition starts. The next paths run from S1 into
-the tags (+45.0 ps). A miss register's pop is taken from the issue arbiter's one-hot grant and the
-register's own state, not from the issue index, so the arbiter stays off the waiting-list update.
-The end beat and the empty flag of every partition are registered, so the initialization adders
-start from flops.
+The closest paths run from S1 into the dirty bits of the tags (+201.9 ps) and size the
+initialization bursts (+238.3 ps, from the next beat through the remaining length and the 1 KB
+boundary back to the next beat). The end of the partition being initialized is copied into a
+register when a partition starts, and the end beat and the empty flag of every partition are
+registered, so the initialization adders start from flops. A miss register's pop is taken from
+the issue arbiter's one-hot grant and the register's own state, not from the issue index, so the
+arbiter stays off the waiting-list update.
+
+At unit level ``o_hot`` depends on the input ``i_hot_room``, so synthesis times it as a path from
+an input to an output, with a third of the cycle for it (+346.6 ps). In the design the flag leaves
+a register of imc_hot, so the hand-over starts from flops. The host room flags are registers that
+the late host ready reaches through one 2:1 select, and their worst path has +1,186.9 ps.
 
 Verification
 ------------
@@ -248,13 +267,19 @@ kept by the testbench, with field updates applied as they are accepted. It runs:
   evicted again while the old write-back is still in flight,
 * tenant isolation: tenant 0 floods misses on a slow DRAM while tenant 1 hits and misses within
   a bound (design review, finding 9),
+* room in the hot unit: tenant 0 has none while tenants 1 to 3 look up 144 hits, which must
+  finish within 2,000 cycles (seed 1: 214) while tenant 0 has exactly three lookups taken and no
+  answer. In the slow-writes run the room flags are drawn at random (70 %) and lag the ready by a
+  cycle, as imc_hot's do, so answers are refused for a stale flag (489 in seed 1),
 * job fills held at the memory port (as the limiter holds them at a small share) while tenant 1
   misses six times, which must finish within 200 cycles with no job lookup answered,
 * fill errors (30 % of fills) and write-back errors during a flush,
 * a reset in mid-traffic, requests offered during reset and in the first cycle after it,
 * initialization with odd partition bounds, checked in DRAM.
 
-Hit and miss counter pulses are checked against the lookups sent. The testbench does not check
-``o_idle`` beyond waiting for it. It does not reach a commit that finds every way pinned, nor a
-fill op that finds its entry already installed by a commit in the same cycle as its issue (a line
-coverage run in Verilator by hand showed that branch at zero).
+In every cycle the testbench checks that no answer is offered for a tenant whose room flag is
+clear, and that ``o_host_room`` agrees with its own count of each tenant's outstanding host
+lookups. Hit and miss counter pulses are checked against the lookups sent. The testbench does not
+check ``o_idle`` beyond waiting for it. It does not reach a commit that finds every way pinned,
+nor a fill op that finds its entry already installed by a commit in the same cycle as its issue
+(a line coverage run in Verilator by hand showed that branch at zero).
