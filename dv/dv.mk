@@ -84,6 +84,7 @@ DV_FAULTS_TESTS := \
 DV_WEIGHTS_TESTS := \
   weighted_lines_port:1 \
   weighted_lines_port70:1 \
+  weighted_lines_port90:1 \
   weighted_reads:1 \
   weighted_reads:2 \
   weighted_reads:3 \
