@@ -15,7 +15,10 @@ The hot unit's request slots and write sequencer, changed so that the weights gi
 with writes and short reads, were reviewed before their RTL was written (findings 61 to 70).
 The memory port's rule that keeps a write in flight until its B was reviewed after its RTL was
 written (findings 71 to 74), and the close of the control block before a job's commit before its
-RTL (findings 75 to 80).
+RTL (findings 75 to 80). The hot unit's 64 request slots and the give-back of a held tenant's write
+lines were reviewed before their RTL (findings 81 to 91), and so were the offers made only to
+tenants with room at the translation cache and the ingress, with the rules that the give-back
+gained while it was written reviewed after their RTL (findings 92 to 98).
 Each row names the test or run that would fail without its fix. A row whose
 test does not exist yet says so.
 
@@ -669,3 +672,144 @@ test does not exist yet says so.
        with RELEASE_ERR, as for any failed page job, and the specification (Page release,
        Errors) states that every RELEASE stops so until INIT or reset.
      - ``release error 2`` in ``tb_migrate`` (unit)
+   * - 81
+     - A held tenant's hold ends when its head is applied while its later lines are still being
+       dropped, so a line that was never dropped is applied and later issued again, and an
+       exception claim can be made twice.
+     - H
+     - A dropped line is replayed, never rewound, so no request restarts below an applied line.
+       The hold ends only when the head has left and no line of the tenant is left in the pool,
+       the pick register, the encoder or the commit queue, and a held tenant's head register
+       loads nothing from its queue.
+     - ``held_apply`` in ``tb_hot`` (the head is applied while its later lines are given back), the
+       assertion ``a_replay_issued`` and ``held_stress`` (top level)
+   * - 82
+     - The old-line answer of a dropped partial line comes back after the tenant resumed and
+       rewinds its request, so lines are applied twice and the write response can precede a line.
+     - H
+     - The entry is freed at the hold, and the tenant's old-line register marks the read for
+       discard. Its answer, which carries its tenant, is thrown away with any error.
+     - ``held_partial`` in ``tb_hot`` (partial lines with old-line reads out when the hold starts)
+   * - 83
+     - A line picked in the hold's first cycle is also freed from the pool, or an entry handed to
+       the old-line register in that cycle is freed and reused by another tenant, which then gets
+       the first tenant's old line merged into its data.
+     - H
+     - Each line has one drop point: the sequencer drops unpicked lines, the commit stage picked
+       ones. From the first held cycle nothing of the tenant is picked or handed over.
+     - ``held_partial`` in ``tb_hot``, with the assertions ``a_held_no_pick``, ``a_held_no_old``,
+       ``a_pool_drop_owner`` and ``a_old_expected``
+   * - 84
+     - A held head whose request overflows is never applied, so its tenant stays held for good.
+     - H
+     - The hold ends when the head leaves its register, applied or dropped as parked. Replayed
+       lines of a parked request are dropped at the commit stage as parked lines are.
+     - ``held_overflow`` in ``tb_hot``
+   * - 85
+     - Dropped lines never leave the backlog, so a tenant held twice stays backed up for good.
+     - H
+     - The backlog is computed from the pool and credit counts, which a drop lowers.
+     - ``held_two`` and ``held_three`` in ``tb_hot`` and ``held_updates_churn`` (top level), in
+       which tenants are held again and again
+   * - 86
+     - The constant of B_t assumed that every line passes the write sequencer once. Dropped lines
+       of other tenants pass it again, and the tenant under the bound can be held itself.
+     - H
+     - B_t derived again with the replays counted (interface specification, Writes under
+       another tenant's updates).
+     - The ``bounds`` case of ``make test-dv-selftest`` checks the testbench's bounds against the
+       specification's figures, and ``update_hol`` checks against the new B_t
+   * - 87
+     - Pool entries whose old-line reads wait for their tenant's turn stay with a held tenant for
+       up to N_t + R cycles, so a moving tenant is left with its own entry.
+     - M
+     - As finding 82: the entry is freed at once and the answer discarded.
+     - ``held_partial`` in ``tb_hot``
+   * - 88
+     - With a hold only after 64 cycles, a tenant whose zero-bit updates each wait for a refill of
+       35 to 60 cycles never gives anything back, and another tenant's writes drop to one line
+       per round trip.
+     - H
+     - A head that waits 8 cycles for its update holds its tenant, which is above the update
+       arbitration and below any refill. A tenant that was held takes only its own pool entry and
+       credit until one of its heads is applied without waiting.
+     - ``held_updates_churn`` (top level, every zero-bit update of tenant 0 waiting for a refill of
+       normal length), and ``held_updates_top``
+   * - 89
+     - A tenant that waits for its turn can hold nine reads that are not in flight (its own four
+       slots are outside the lending rule), so 64 slots fall short of one-line reads at ARREADY
+       70 % and R = 40.
+     - M
+     - A read is admitted, to an own or a shared slot, only while fewer than two reads of its
+       tenant wait for its address generator, counting one admitted in the cycle before.
+     - ``weighted_lines_port70`` and ``weighted_lines_port90`` (top level). No rule was changed:
+       with the room flags of finding 92 the tenants held 46 of the 64 slots on average at 0.95
+       beats per cycle in a probe, so the slots were not the limit
+   * - 90
+     - With shared write burst entries tied to entries, a tenant waiting for its turn keeps two
+       shared ones once its own free, so three such tenants again hold six of the eight.
+     - L
+     - A tenant's entries are counted, its first two in use being its own, and it takes more only
+       while fewer than two of its closed bursts wait for their grant.
+     - ``weights_mixed`` in ``tb_hot``. The design already counted the entries, and only the
+       document said otherwise
+   * - 91
+     - Passages on the request slots, the rate of one-line reads, B_t and the known limits no
+       longer held after the changes.
+     - L
+     - The documents were brought into line.
+     - None (documents)
+   * - 92
+     - With answers offered to the tenants in turn at the hot unit and a refused answer using its
+       cycle, each tenant is handed at most one request in four cycles, so at ARREADY 70 % the
+       weight-4 tenant, which needs 0.28 one-line reads per cycle, gets 33.87 % of the beats.
+     - H
+     - The hot unit gives a registered room flag per tenant, and the translation cache offers
+       answers only to tenants with room.
+     - ``weighted_lines_port70`` (top level, failed with 33.87 % for the weight-4 tenant before),
+       and the room checks of ``tb_xlat``
+   * - 93
+     - The ingress dispatch takes the tenants in turn in the same way, and the translation cache
+       refuses a tenant with three host lookups out, so the weight-4 tenant would again get one
+       dispatch in four cycles.
+     - M
+     - The translation cache gives a registered room flag per tenant (fewer than three host
+       lookups out), and the dispatch takes turns only among tenants with room.
+     - ``host_room`` in ``tb_ingress``, and ``weighted_lines_port70``
+   * - 94
+     - The discard of a held tenant's old-line answers keyed on the hold alone would keep an
+       answer that arrives after the hold ended, and merge it into a line that reuses the entry.
+     - H
+     - Answers are discarded while the tenant is held or has reads out from before its hold,
+       and it asks for no old line until they are all back. An assertion checks that a kept
+       answer lands in a waiting entry of its own tenant.
+     - ``held_partial`` in ``tb_hot`` and the assertion ``a_old_expected``. No test forces an answer
+       to arrive after the hold has ended
+   * - 95
+     - An old-line request waiting to be handed over when the hold starts was not given a rule.
+     - M
+     - It is not handed over, its entry is dropped with the others, and it is not counted as out.
+     - The assertion ``a_held_no_old``. No test checks that a run met the request in that register
+       in the hold's first cycle
+   * - 96
+     - The early close of a gather at its request's last uncommitted line was undefined, and under
+       one reading a 16-line write would go out in five bursts, beyond what B_t counts.
+     - M
+     - The gather closes early only once every line of the request has been issued and this is
+       the only one not yet committed.
+     - ``held_partial`` (a replayed partial line no longer keeps its gather open for 256 cycles) and
+       ``gather_tenants`` in ``tb_hot``
+   * - 97
+     - The end of the rule that a held tenant takes only its own pool entry and credit was given
+       as "no write left in the block" in one document and "in the hot unit" in another.
+     - L
+     - Both say the hot unit, which is what the design checks (no write of the tenant in a request
+       slot).
+     - None (documents)
+   * - 98
+     - U in B_t counted only zero-bit clears, but a zero-bit set is a field update that can miss
+       and hold the tenant too.
+     - L
+     - U counts every line whose zero bit changes.
+     - None (derivation)
+
