@@ -85,6 +85,7 @@ DV_WEIGHTS_TESTS := \
   weighted_lines_port:1 \
   weighted_lines_port70:1 \
   weighted_lines_port90:1 \
+  weighted_lines_port95:1 \
   weighted_reads:1 \
   weighted_reads:2 \
   weighted_reads:3 \

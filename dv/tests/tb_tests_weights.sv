@@ -102,6 +102,17 @@ package tb_tests_weights_pkg;
       window_cycles: 60000,
       taken_percent: 95
   };
+  localparam weight_load_t LINE_PORT95_LOAD = '{
+      pages: 64,
+      outstanding: 40,
+      lines: 1,
+      mixed: 1'b0,
+      scattered: 1'b1,
+      ready_percent: 95,
+      warm_cycles: 5000,
+      window_cycles: 60000,
+      taken_percent: 95
+  };
 
   localparam int READ_LATENCY = 24;
   localparam int LATENCY_SPREAD = 16;
@@ -341,6 +352,7 @@ package tb_tests_weights_pkg;
       "weighted_lines_port": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_PORT_LOAD);
       "weighted_lines_port70": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_PORT70_LOAD);
       "weighted_lines_port90": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_PORT90_LOAD);
+      "weighted_lines_port95": measure_weights(env, env.test_name, '{1, 2, 3, 4}, LINE_PORT95_LOAD);
       "weighted_equal": measure_weights(env, env.test_name, '{1, 1, 1, 1}, READ_LOAD);
       "weighted_equal_mixed": measure_weights(env, env.test_name, '{1, 1, 1, 1}, MIXED_LOAD);
       default: found = 1'b0;
