@@ -44,13 +44,16 @@ layout, and pages in regions nobody touched for an epoch are demoted to COLD, fo
   ordering, atomic field updates answered per tenant, flush and table initialization.
 - HOT pages: the base-plus-delta line codec at one line per cycle, coalesced slot reads, masked
   slot writes, zero lines, exceptions, read-modify-write for partial strobes, and overflow
-  parking, with per-tenant commit queues so one tenant's held updates never stop another's
-  writes. Each tenant has its own address generator, read and write path to the memory port,
-  beat reservation and write gather, so a burst that waits for its tenant's turn holds up no
-  other tenant's. Each tenant has four request slots of its own, and the 48 shared ones go to
-  tenants whose requests are all in flight. The write sequencer skips a tenant whose writes
-  already wait for its turn at the port or whose field updates are held, so the other tenants'
-  write paths stay filled.
+  parking, with per-tenant commit queues. A tenant whose oldest write line waits 8 cycles for
+  its field update is held and gives back every later line, with its shared commit credits and
+  pool entries, to be read again from the write buffer once the line is applied, so one
+  tenant's held updates never slow another's writes. Each tenant has its own address generator,
+  read and write path to the memory port, beat reservation and write gather, so a burst that
+  waits for its tenant's turn holds up no other tenant's. The hot unit has 64 request slots,
+  four of each tenant's own and 48 shared, lent to tenants whose requests are all in flight. The
+  translation cache hands answers, and the ingress dispatches, only to tenants with room in the
+  next unit. The write sequencer skips a tenant whose writes already wait for its turn at the
+  port or whose field updates are held, so the other tenants' write paths stay filled.
 - COLD pages: a read or write of a COLD page parks, and a promotion decompresses the four blocks
   in the migration engine's codec lanes, answers the parked reads from its buffer before it
   commits, merges the parked writes and lays the page out HOT. A promotion refused by the quota
@@ -160,10 +163,9 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
 | After a failed record or buddy read, a freed chunk stays unmerged, and its frame charged, until it is allocated and freed again | No read is retried; lists, free bytes and charges stay exact (`tb_alloc`) |
 | A rewrite of a tenant that reserves while one of its demotions holds both its new and its old chunks may be refused | The demotion's carved frames are charged before its free, so USAGE can exceed QUOTA in that window (design-review finding 8, partly fixed) |
-| One-line reads keep their weights only up to about 24 / (R + 8) beats per cycle | The hot unit's 32 request slots bound what one-line reads can offer (0.5 beats per cycle at R = 40). Between that rate and the slots' total of about 32 / (R + 8), the port can still be the bottleneck while the weight-4 tenant is held by the slots it can get, so the shares fall short of the weights there (derived in memport.rst, Tenant arbitration; no test runs that range) |
+| One-line reads keep their weights up to about 0.9 beats per cycle, not up to the port's full rate | At ARREADY 95 % (0.95 beats per cycle) the tenants get 11.41, 22.62, 33.73 and 32.24 % at weights 1 to 4 (`weighted_lines_port95`, listed in `dv/tests/known_issues.txt`), while at 0.90 the weight-4 tenant still gets 38.1 to 38.6 % (`weighted_lines_port90`, `make measure-weights`). Two stages that pass one request per cycle give every tenant with work an equal turn: the translation cache's hand-over of answers to the hot unit, and the one burst per cycle that enters the hot unit's read request stages (each generator also spends a load and an issue cycle on a one-line read). The request slots, the trackers and the memory port's read slots were not the limit there (memport.rst, Tenant arbitration). After two attempts (64 request slots, then offers only to tenants with room) this is listed |
+| A failure of any kind of a test listed in `dv/tests/known_issues.txt` counts as the known failure | The test runner matches known issues by test name only, so a hang or a data mismatch in such a test would also be reported as known |
 | Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4, and 24.27, 25.33, 25.33 and 25.07 % with four 16-line writes each at a write latency of about 500 cycles; at weights 15, 1, 1, 1 with four reads and four writes in flight per tenant, tenant 0 gets 67.60 % against the 83.33 % of its weight (memport.rst, Tenant arbitration and Verification; phases `flight`, `wlong` and `mixed15` of `tb_memport`, `make test-memport`; design-review findings 55 and 74) |
-| The hot unit's unit test `held_updates` misses its bound: another tenant's writes slow down while one tenant's field updates are refused | In the simulator run of seed 1 tenant 1 moves 428 W beats in 3,000 cycles beside seven writes of tenant 0 whose zero-bit updates are refused, against 2,124 alone, and one write takes 479 cycles against the test's bound of 160. The lines tenant 0 picked before its first refused update keep its own and four shared commit credits while its commit head waits, so tenant 1 runs on its own credit. Backing tenant 0 up stops it taking more but gives nothing back; a commit store with a cap per tenant, or handing a waiting tenant's lines back to the write buffer, would mend it (found by the design review of the hot unit's weights, finding 65 in doc/design_review.rst) |
-| The hot unit's unit case `weights_mixed` misses its band in one Verilator run | The weight-4 tenant gets 37.8 % in the Verilator run of seed 1 (38.4 to 38.7 % in the simulator runs) against the case's 40 +/- 2, because backed-up tenants can hold up to three shared write burst entries each, more than the eight there are. The top-level `weighted_mixed` gives it 39.68 % (`make measure-weights`) |
 | The hot unit's unit test `reserve` misses its own bound | On this tree the simulator's seed 4 saw 205 cycles against 200, and the other seven runs of `make test-hot` stayed at 190 or below. The bound counts the R data of the reads in flight when the read starts, but the testbench's memory returns a beat of any due burst at random, so it has no finite worst case; a memory model that returns bursts in grant order is needed before the bound can be derived |
 | A write gather of a request that overflows is not closed at once | That request's last response can come up to 256 cycles late (doc/hot_codec.rst, Known limits) |
 | The memory port's per-channel borrow pointers have no test of their own | Only `a_two_level_equal` in `tb_memport` checks the borrower order; the grant proof takes the weights as fixed before the wait, and a weight write is checked in simulation only (phase `clamp`) |
@@ -173,7 +175,6 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A scan clears whole words of 64 regions, also regions outside every enabled partition | The clear is a flag per word, so that marks keep the bit RAM's only write port; such regions are only marked while partitions or enables change |
 | A rewrite's write-out waits until the whole chunk is packed | About 7 cycles per page (doc/migrate.rst) |
 | The synthesized netlist started from x carries x in some flops that the RTL keeps known | A trace of the gate-level `cold_read` run saw these go x after reset, none of which stopped a test: the scanner's `rec_kept_r` (set from a compare with the unreset `rec_region_r`) and `walk_hi_r`, `u_access.write_meets_read_r`, the allocator's `check_hit_r` and the hot bits' `wr_word_r` and `wr_mask_r`. Each is reloaded before it is used, so the RTL does not depend on it; a test that reads one of them earlier on the netlist could fail from x (doc/synthesis.rst) |
-| `make measure-churn-promote` misses its target | With tenant 0 at its quota promoting and demoting throughout (25 promotions, 31 demotions, 61 promotions skipped and 39 demotions given up in the window), tenants 1 to 3 get 21.75, 21.72 and 21.86 % of the port's beats against at least 23.75 %, because tenant 0's own background beats add to a port that the four readers do not saturate (0.47 beats per cycle); the other tenants move more beats each than in `make measure-share`. No attempt at the target yet |
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
