@@ -248,8 +248,8 @@ replay queue then goes first, one line per cycle, ahead of the request under seq
 the tenant's requests is loaded until the queue is empty. A replayed line reads the write buffer at
 its request's buffer base plus its offset from the request's first line. A replayed line of a parked
 request is dropped at the commit stage as other parked lines are. From the start of a hold until one
-of its heads is applied without having waited for an update, or until it has no write left in the
-unit, the tenant takes only its own pool entry and commit credit, so a tenant whose updates keep
+of its heads is applied without having waited for an update, or until no request slot of the hot
+unit holds a write of it, the tenant takes only its own pool entry and commit credit, so a tenant whose updates keep
 missing gives back at most one line in each later hold.
 
 For example, tenant 0 writes lines 0 to 15 and its head, line 4, waits for a zero-bit clear that
@@ -280,8 +280,9 @@ gather when it belongs to the same request and lands in the last beat of the gat
 one. The gather closes when one of these happens:
 
 - it holds four beats and the top byte of the fourth one is written;
-- it holds the last line of its request, or the last line of its request still to be committed
-  (a line that goes again after a hold can come after the request's last line);
+- it holds the last line of its request, or, once every line of its request has been issued, the
+  one line of the request not yet committed (a line that goes again after a hold can come after
+  the request's last line);
 - the head of its tenant's commit queue does not land in it (another request, an exception
   line, a zero line, or a break in the slot addresses);
 - its tenant's commit queue and write path have both been empty for 256 cycles.

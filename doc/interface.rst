@@ -899,8 +899,9 @@ tenant whose commit head waits for its field update for more than a few cycles i
 gives back every line behind that head, with the pool entries and commit credits those lines
 took, and issues them again once the head has gone (``hot_codec.rst``, Use in the hot unit). From
 the start of a hold until one of its heads is applied without having waited, or until it has no
-write left in the block, it takes only its own pool entry and commit credit. So a tenant whose updates miss keeps one credit and no shared
-pool entry while it waits, and the others share the rest as if it were idle.
+write left in the hot unit, it takes only its own pool entry and commit credit. So a tenant whose
+updates miss keeps one credit and no shared pool entry while it waits, and the others share the
+rest as if it were idle.
 
 Take a write of tenant *t* of up to 16 full lines (every strobe set) to a HOT page, where every
 line fits the page's slot size (so no exception claim is needed), accepted while *t* has no other
@@ -911,8 +912,9 @@ within
 
   B\ :sub:`t` = 41,615 + 363U + (1 + U)(F\ :sub:`t` + R) + 4(2N\ :sub:`t` + 1 + 31L) + W
 
-cycles. U is the number of field updates the write needs, one zero-bit clear for each line that
-was a zero line before. With all weights at 1 and no zero line this is 88,250 + R + W cycles. The
+cycles. U is the number of field updates the write needs, one for each line whose zero bit
+changes (a zero-bit clear for a line that was a zero line before, a zero-bit set for a line of
+zeros written over one that was not). With all weights at 1 and no zero line this is 88,250 + R + W cycles. The
 fills cover the lookup and each field update whose entry was evicted in between.
 
 The hot unit sends the slot data of 16 lines in at most four bursts on the write path of *t*,
