@@ -844,9 +844,10 @@ about 512 beats fewer than the others. Stages in front of the port bound what th
 offer it. The ingress and the translation cache each pass one request per cycle to the next unit,
 and only tenants that the next unit has room for take turns there, so one-line reads are bounded
 at one beat per cycle and each tenant at 0.6 reads per cycle by its three lookups in the
-translation cache. The hot unit's 64 request slots limit one-line reads first, at about
-44 / (R + 8) beats per cycle for a read latency of R cycles (``memport.rst``, Tenant
-arbitration). The hot unit's write sequencer moves one line per cycle, and with 16 B or 32 B slots
+translation cache. Near the port's full rate every tenant has room, and the equal turns at the
+translation cache's hand-over and at the hot unit's read request stages then hold the weight-4
+tenant below its share, so one-line reads keep their weights up to about 0.9 beats per cycle
+(``memport.rst``, Tenant arbitration). The hot unit's write sequencer moves one line per cycle, and with 16 B or 32 B slots
 a beat carries four or two lines, so writes to such pages can be limited by the sequencer rather
 than by the port. Their shares then follow the sequencer's order, not the weights. The bounds
 below hold in every case.

@@ -187,8 +187,8 @@ The hot unit's 64 request slots are one. A tenant that waits for its turn holds 
 with reads that are not yet in flight, so even with every tenant waiting at least 44 slots are
 left for reads in flight, as many as this port's 44 shared read slots. Each one-line read holds
 its request slot for about R + 8 cycles, so the slots carry up to about 44 / (R + 8) beats per
-cycle (0.92 at R = 40). The hot unit lends its 48 shared slots only to tenants whose requests are
-in flight, so the weight-4 tenant gets the slots it needs below that rate.
+cycle (0.92 at R = 40, more when fewer tenants wait). The hot unit lends its 48 shared slots only
+to tenants whose requests are in flight, so the weight-4 tenant gets the slots it needs.
 
 The ingress dispatch and the translation cache's hand-over to the hot unit are the others. Each
 passes one request per cycle, and only tenants with room in the next unit take turns there. The
@@ -196,11 +196,15 @@ cache offers an answer only for a tenant that the hot unit would have admitted i
 before, and the ingress offers a dispatch only to a tenant with fewer than three lookups in the
 cache. A tenant whose reads wait for its turn here fills its four own slots, its answers then
 wait in the cache and its dispatches stop, so the turns at both stages go to the tenants that the
-port serves. Together the two stages carry one one-line read per cycle. Each tenant is also held
-to three lookups in the cache, and a lookup takes at least five cycles from its dispatch to the
-next dispatch of its tenant (three to the answer, one for the room flag and one for the dispatch
-register), which allows 0.6 reads per cycle. That is 1.5 beats per cycle for the weight-4 tenant
-at weights 1 to 4, so the slots limit first.
+port serves. Each tenant is also held to three lookups in the cache, and a lookup takes at least
+five cycles from its dispatch to the next dispatch of its tenant (three to the answer, one for the
+room flag and one for the dispatch register), which allows 0.6 reads per cycle.
+
+Near the port's full rate the turns themselves limit. Once the slots are plentiful every tenant
+has room, so the hand-over gives the tenants equal turns, and so does the one burst per cycle that
+enters the hot unit's read request stages, where each generator also spends a load and an issue
+cycle on a one-line read. The weight-4 tenant then waits for its turns at both stages, its three
+lookups stay in the cache longer, and it cannot reach its 40 % above about 0.9 beats per cycle.
 
 At weights 1 to 4 with forty reads outstanding per tenant, read latency 24 to 40 cycles and every
 page HOT, ``make measure-weights`` (seed 1) gave these shares of the beats:
@@ -213,16 +217,15 @@ Test                      Reads, ARREADY    Beats per Shares of tenants 0 to 3
 ``weighted_short``        Four lines, 10 %  0.40      9.82, 19.53, 30.30 and 40.35 %
 ``weighted_lines_port``   One line, 55 %    0.55      9.98, 19.96, 30.26 and 39.80 %
 ``weighted_lines_port70`` One line, 70 %    0.70      10.70, 19.85, 29.91 and 39.53 %
+``weighted_lines_port90`` One line, 90 %    0.90      10.27, 20.32, 30.84 and 38.56 %
+``weighted_lines_port95`` One line, 95 %    0.95      11.41, 22.62, 33.73 and 32.24 % (fails)
 ========================= ================= ========= ===================================
 
-Seeds 2 and 3 give the weight-4 tenant 40.17 and 40.12 % in ``weighted_lines_port`` and 39.64
-and 39.70 % in ``weighted_lines_port70`` (``make test-top DV_REGRESSION="weighted_lines_port:2
-weighted_lines_port:3 weighted_lines_port70:2 weighted_lines_port70:3"``). In both tests the port
-takes an address in every cycle in which ARREADY is high. We also ran ``weighted_lines_port70:1``
-by hand on copies of the testbench with ARREADY high in 85, 90 and 95 % of the cycles. The
-weight-4 tenant got 39.85, 38.56 and 32.24 % at 0.85, 0.90 and 0.95 beats per cycle, so one-line
-reads keep their weights up to about 0.9 beats per cycle, near the slots' bound. We have not
-probed which stage limits at 0.95.
+Seeds 2 and 3 give the weight-4 tenant 40.17 and 40.12 % in ``weighted_lines_port``, 39.64
+and 39.70 % in ``weighted_lines_port70`` and 38.10 and 38.24 % in ``weighted_lines_port90``
+(``make test-top``). In every one of these tests the port takes an address in every cycle in
+which ARREADY is high. So one-line reads keep their weights up to about 0.9 beats per cycle.
+``weighted_lines_port95`` is a listed known issue.
 
 The weights give their shares only while the tenants keep requests waiting at the port. Tenants
 that are limited by their own requests in flight get shares in proportion to what they keep in
