@@ -9,6 +9,7 @@ rtl/hot/imc_hot_reqs.sv
 rtl/hot/imc_hot_rd_gen.sv
 rtl/hot/imc_hot_rd_sched.sv
 rtl/hot/imc_hot_rd_data.sv
+rtl/hot/imc_hot_wr_issue.sv
 rtl/hot/imc_hot_wr_seq.sv
 rtl/hot/imc_hot_wr_burst.sv
 rtl/hot/imc_hot_commit.sv

@@ -26,6 +26,8 @@ package imc_hot_pkg;
   localparam int MAX_WR_BEATS = 4;
   localparam int WR_WAIT_W = $clog2(WR_TENANT_ENTRIES * MAX_WR_BEATS + 1);
   localparam int COMMIT_DEPTH = 8;
+  // Write backlog of a tenant, in pool lines, commit credits and waiting beats
+  localparam int BACKLOG_W = $clog2(NUM_LINE_ENTRIES + COMMIT_DEPTH + (1 << WR_WAIT_W));
 
   // Held tenants. A tenant whose commit head has waited this many cycles for its field update
   // gives back every line behind the head. The wait is longer than the update arbitration and

@@ -1,15 +1,9 @@
-// Write sequencer. One request at a time reads its lines from the write buffer into a
-// small pool of line entries, one line per cycle. A line with a full mask, or one whose
-// old contents are zero, is ready at once. Any other partial line asks for its old line,
-// which comes back decoded and is merged under the byte mask. Ready lines are encoded oldest
-// first, against per-tenant credits for the commit store behind the encoder.
-// Every tenant keeps one pool entry and one credit of its own, so a tenant whose lines stop
-// at the commit stage never holds all of them. A tenant whose writes already wait for its
-// turn at the memory port, or whose commit head waits for a field update, is backed up: its
-// requests are not loaded and it takes no shared entry or credit, so the sequencer keeps the
-// other tenants' write paths filled and the port's weights set the shares.
-// A tenant that the commit stage holds gives its pool lines back, and the lines that come back
-// from the pool and the commit stage go again, ahead of any new line of that tenant.
+// Write sequencer. The line issue sends one line per cycle to the write buffer, and the line
+// lands in a small pool of entries. A line with a full mask, or one whose old contents are zero,
+// is ready at once, and any other partial line asks for its old line, which comes back decoded
+// and is merged under the byte mask. Ready lines are encoded oldest first, against per-tenant
+// credits for the commit store behind the encoder. A backed-up tenant takes no shared entry or
+// credit, and a tenant that the commit stage holds gives its pool lines back.
 module imc_hot_wr_seq
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -18,16 +12,16 @@ module imc_hot_wr_seq
     input logic i_rst_n,
 
     // Requests waiting for the write engine
-    input  req_info_t [NUM_SLOTS-1:0] i_info,
-    input  logic      [NUM_SLOTS-1:0] i_wr_pending,
-    input  logic      [NUM_SLOTS-1:0] i_overflow,
-    output logic                      o_take_valid,
-    output logic      [   SLOT_W-1:0] o_take_slot,
-    output logic                      o_issue_valid,
-    output logic      [   SLOT_W-1:0] o_issue_slot,
-    output logic                      o_seq_done_valid,
-    output logic      [   SLOT_W-1:0] o_seq_done_slot,
-    output logic      [NUM_SLOTS-1:0] o_aside,
+    input  req_info_t [  NUM_SLOTS-1:0] i_info,
+    input  logic      [  NUM_SLOTS-1:0] i_wr_pending,
+    input  logic      [  NUM_SLOTS-1:0] i_overflow,
+    output logic                        o_take_valid,
+    output logic      [     SLOT_W-1:0] o_take_slot,
+    output logic                        o_issue_valid,
+    output logic      [     SLOT_W-1:0] o_issue_slot,
+    output logic                        o_seq_done_valid,
+    output logic      [     SLOT_W-1:0] o_seq_done_slot,
+    output logic      [  NUM_SLOTS-1:0] o_aside,
     output logic      [NUM_TENANTS-1:0] o_backed_up,
 
     // Write backlog behind the sequencer, per tenant
@@ -56,15 +50,15 @@ module imc_hot_wr_seq
     input  logic [     DATA_W-1:0] i_old_line,
 
     // Encoded lines to the commit queue
-    input  logic                  i_commit_pop,
-    input  logic [  TENANT_W-1:0] i_commit_tenant,
-    output logic                  o_enc_valid,
-    output enc_tag_t              o_enc_tag,
-    output logic                  o_enc_zero,
-    output logic                  o_enc_fits16,
-    output logic                  o_enc_fits32,
-    output logic     [     255:0] o_enc_image,
-    output logic     [DATA_W-1:0] o_enc_line,
+    input  logic                    i_commit_pop,
+    input  logic     [TENANT_W-1:0] i_commit_tenant,
+    output logic                    o_enc_valid,
+    output enc_tag_t                o_enc_tag,
+    output logic                    o_enc_zero,
+    output logic                    o_enc_fits16,
+    output logic                    o_enc_fits32,
+    output logic     [       255:0] o_enc_image,
+    output logic     [  DATA_W-1:0] o_enc_line,
 
     // Held tenants and the lines the commit stage gives back
     input  logic [NUM_TENANTS-1:0] i_held,
@@ -90,11 +84,6 @@ module imc_hot_wr_seq
   localparam int CREDIT_COUNT_W = $clog2(COMMIT_DEPTH + 1);
   localparam int LE_COUNT_W = $clog2(NUM_LINE_ENTRIES + 1);
 
-  // Cycles a request waits for a pool entry before it steps aside. A tenant whose lines
-  // flow gets an entry back within about eight cycles, so only a stalled one steps aside.
-  localparam int STALL_LIMIT = 16;
-  localparam int STALL_W = $clog2(STALL_LIMIT + 1);
-
   // Backlog at which a tenant is backed up, in lines between the issue and the commit stage
   // plus beats in its open gather and in closed bursts the port has not granted. A tenant whose
   // bursts the port takes at once stays below about 15 (ten lines between the pool and the
@@ -102,7 +91,6 @@ module imc_hot_wr_seq
   // waits for the port reaches 18. It then has two bursts waiting and the lines of a third on
   // their way, which keep its path valid until the sequencer turns to it again.
   localparam int BACKLOG_LIMIT = 18;
-  localparam int BACKLOG_W = $clog2(NUM_LINE_ENTRIES + COMMIT_DEPTH + (1 << WR_WAIT_W));
 
   logic [NUM_TENANTS-1:0] backed_up_r;
   logic [NUM_TENANTS-1:0][BACKLOG_W-1:0] backlog;
@@ -116,13 +104,13 @@ module imc_hot_wr_seq
   endfunction
 
   // Line entries
-  le_state_e [NUM_LINE_ENTRIES-1:0]             le_state_r;
-  logic      [NUM_LINE_ENTRIES-1:0][SLOT_W-1:0] le_slot_r;
-  logic      [NUM_LINE_ENTRIES-1:0][LINE_W-1:0] le_line_r;
-  logic      [NUM_LINE_ENTRIES-1:0]             le_bad_r;
+  le_state_e [NUM_LINE_ENTRIES-1:0]               le_state_r;
+  logic      [NUM_LINE_ENTRIES-1:0][  SLOT_W-1:0] le_slot_r;
+  logic      [NUM_LINE_ENTRIES-1:0][  LINE_W-1:0] le_line_r;
+  logic      [NUM_LINE_ENTRIES-1:0]               le_bad_r;
   logic      [NUM_LINE_ENTRIES-1:0][TENANT_W-1:0] le_tenant_r;
-  logic      [          DATA_W-1:0]             le_data_r  [NUM_LINE_ENTRIES];
-  logic      [          STRB_W-1:0]             le_mask_r  [NUM_LINE_ENTRIES];
+  logic      [          DATA_W-1:0]               le_data_r   [NUM_LINE_ENTRIES];
+  logic      [          STRB_W-1:0]               le_mask_r   [NUM_LINE_ENTRIES];
 
   function automatic logic [LE_W:0] first_in_state(input le_state_e [NUM_LINE_ENTRIES-1:0] state,
                                                    input le_state_e want);
@@ -140,7 +128,7 @@ module imc_hot_wr_seq
   logic [         LE_W:0] need_old_entry;
   logic                   rmw_valid_r;
   logic [NUM_TENANTS-1:0] discard_r;
-  logic [LE_W:0] ready_entry;
+  logic [         LE_W:0] ready_entry;
   logic [NUM_TENANTS-1:0] can_take;
   logic [NUM_TENANTS-1:0] old_room;
 
@@ -184,30 +172,26 @@ module imc_hot_wr_seq
   // takes one only while more are free than the tenants with none in use still keep. A
   // backed-up tenant takes only its own, and so does a tenant from the start of a hold until
   // one of its heads is applied without waiting for an update.
-  logic [NUM_TENANTS-1:0][LE_COUNT_W-1:0] le_count;
+  // The counts are registers, stepped by the issue and by the entries that leave, so no count
+  // over the entries lies on the issue path.
+  logic [NUM_TENANTS-1:0][LE_COUNT_W-1:0] le_count_r;
   logic [LE_COUNT_W-1:0] le_total;
   logic [NUM_TENANTS-1:0] pool_full;
 
   always_comb begin
-    le_count = '0;
-    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
-      if (le_state_r[e] != LE_FREE) begin
-        le_count[le_tenant_r[e]] = le_count[le_tenant_r[e]] + 1'b1;
-      end
-    end
     le_total = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      le_total = le_total + le_count[t];
+      le_total = le_total + le_count_r[t];
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       logic [LE_COUNT_W-1:0] keep;
       keep = '0;
       for (int other = 0; other < NUM_TENANTS; other++) begin
-        if (other != t && le_count[other] == '0) begin
+        if (other != t && le_count_r[other] == '0) begin
           keep = keep + 1'b1;
         end
       end
-      if (le_count[t] == '0) begin
+      if (le_count_r[t] == '0) begin
         pool_full[t] = (le_total == LE_COUNT_W'(NUM_LINE_ENTRIES));
       end else begin
         pool_full[t] = backed_up_r[t] || i_own_only[t] ||
@@ -216,353 +200,65 @@ module imc_hot_wr_seq
     end
   end
 
-  // Request under sequencing
-  logic                 cur_valid_r;
-  logic [   SLOT_W-1:0] cur_slot_r;
-  logic [   LINE_W-1:0] cur_line_r;
-  logic [   LINE_W-1:0] cur_last_r;
-  logic [    BUF_W-1:0] cur_buf_r;
-  logic [ TENANT_W-1:0] cur_tenant_r;
-
-  logic                               load;
-  logic [     SLOT_W-1:0]             load_slot;
-  logic                               waiting;
-  logic [  NUM_SLOTS-1:0]             suspended_r;
-  logic [  NUM_SLOTS-1:0]             aside_r;
-  logic [  NUM_SLOTS-1:0][LINE_W-1:0] saved_line_r;
-  logic [  NUM_SLOTS-1:0][ BUF_W-1:0] saved_buf_r;
-  logic                               suspend;
-  logic                               back_wait;
-  logic                               held_wait;
-  logic [NUM_TENANTS-1:0]             replay_valid;
-
   // Lines of each tenant between the pick and the encoder output
   localparam int ENC_LINES_W = 3;
 
   logic [NUM_TENANTS-1:0][ENC_LINES_W-1:0] enc_lines_r;
 
-  // The choice of the next request uses the pool state of the cycle before, to keep the pool
-  // counts off the path through the arbiter. A request loaded a cycle late, or one that finds
-  // its tenant's pool just filled and steps aside, is the only effect.
-  logic [NUM_TENANTS-1:0] pool_full_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pool_full_r <= '0;
-    end else begin
-      pool_full_r <= pool_full;
-    end
-  end
-
-  // Choice of the next request
-  // A request that stepped aside because its tenant backed up is loaded ahead of the others
-  // once the tenant is clear, so the tenant's write path is refilled before a request of a
-  // tenant that only borrows the port gets in. Within each group the tenant with the smallest
-  // backlog goes first, because the port has just drained it and its path is the next to run
-  // dry, and the requests of that tenant take turns.
-  logic [NUM_SLOTS-1:0]                    loadable;
-  logic [NUM_SLOTS-1:0]                    new_req;
-  logic [NUM_SLOTS-1:0]                    resume_req;
-  logic [NUM_SLOTS-1:0][TENANT_W-1:0]      slot_tenant;
-  logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] ahead_r;
-  logic                                    new_valid;
-  logic [   SLOT_W-1:0]                    new_slot;
-  logic                                    resume_valid;
-  logic [   SLOT_W-1:0]                    resume_slot;
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_tenant[slot] = i_info[slot].tenant;
-      loadable[slot] = !backed_up_r[slot_tenant[slot]] && !pool_full_r[slot_tenant[slot]] &&
-          !i_rmw_busy[slot_tenant[slot]] && !i_held[slot_tenant[slot]] &&
-          !replay_valid[slot_tenant[slot]];
-      resume_req[slot] = aside_r[slot] && loadable[slot];
-      new_req[slot] = (i_wr_pending[slot] || (suspended_r[slot] && !aside_r[slot])) &&
-          loadable[slot];
-    end
-  end
-
-  // Requests of the emptiest tenant among those asking
-  function automatic logic [NUM_SLOTS-1:0] emptiest(
-      input logic [NUM_SLOTS-1:0] req, input logic [NUM_SLOTS-1:0][TENANT_W-1:0] tenant_of,
-      input logic [NUM_TENANTS-1:0][NUM_TENANTS-1:0] ahead);
-    logic [NUM_TENANTS-1:0] asking;
-    logic [NUM_TENANTS-1:0] first;
-    asking = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (req[slot]) begin
-        asking[tenant_of[slot]] = 1'b1;
-      end
-    end
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      first[t] = asking[t];
-      for (int other = 0; other < NUM_TENANTS; other++) begin
-        if (other != t && asking[other] && ahead[other][t]) begin
-          first[t] = 1'b0;
-        end
-      end
-    end
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      emptiest[slot] = req[slot] && first[tenant_of[slot]];
-    end
-  endfunction
-
-  // The order of the tenants is taken from the backlogs of the cycle before, to keep the
-  // backlog adders off the path through the arbiters. Equal backlogs go by tenant number.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ahead_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        for (int other = 0; other < NUM_TENANTS; other++) begin
-          ahead_r[t][other] <= (backlog[t] < backlog[other]) ||
-              ((backlog[t] == backlog[other]) && (t < other));
-        end
-      end
-    end
-  end
-
-  // Only the index of each choice is kept.
-  /* verilator lint_off PINCONNECTEMPTY */
-  imc_rr_arb #(
-      .N(NUM_SLOTS)
-  ) u_resume_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (emptiest(resume_req, slot_tenant, ahead_r)),
-      .i_take     (load),
-      .o_valid    (resume_valid),
-      .o_grant    (),
-      .o_grant_idx(resume_slot)
-  );
-
-  imc_rr_arb #(
-      .N(NUM_SLOTS)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (emptiest(new_req, slot_tenant, ahead_r)),
-      .i_take     (load && !resume_valid),
-      .o_valid    (new_valid),
-      .o_grant    (),
-      .o_grant_idx(new_slot)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // A request steps aside only for one that can be loaded.
-  assign waiting      = resume_valid || new_valid;
-  assign load         = waiting && !cur_valid_r;
-  assign load_slot    = resume_valid ? resume_slot : new_slot;
-  assign o_take_valid = load && !suspended_r[load_slot];
-  assign o_take_slot  = load_slot;
-
-  // Write buffer requests, one line per cycle. An overflow of the request stops it
-  // before the next line is read. A line given back goes ahead of the request under
-  // sequencing, and the request of a held tenant steps aside at once.
-  logic rq_free;
-  logic issue;
-  logic line_issue;
-  logic stop;
-  logic old_wait;
-  logic replay_go;
+  // Line issue
+  // The request under sequencing and the lines given back issue one line per cycle into a free
+  // pool entry, while the write buffer request register can take it.
+  logic                                    rq_free;
+  logic                                    line_issue;
+  logic                                    issue;
+  logic [     SLOT_W-1:0]                  issue_slot;
+  logic [     LINE_W-1:0]                  issue_line;
+  logic [   TENANT_W-1:0]                  issue_tenant;
+  logic [      BUF_W-1:0]                  issue_buf;
+  logic                                    issue_idle;
+  logic                                    pool_drop;
+  logic [       LE_W-1:0]                  pool_drop_entry;
 
   assign rq_free = !o_wbuf_rd_valid || i_wbuf_rd_ready;
-  assign stop = cur_valid_r && i_overflow[cur_slot_r];
-  assign old_wait = cur_valid_r && !stop && i_rmw_busy[cur_tenant_r] && waiting;
-  assign back_wait = cur_valid_r && !stop && backed_up_r[cur_tenant_r] && waiting;
-  assign held_wait = cur_valid_r && !stop && i_held[cur_tenant_r];
-  assign issue            = cur_valid_r && !stop && !old_wait && !back_wait && !held_wait &&
-                            !replay_go && rq_free && free_entry[LE_W] && !pool_full[cur_tenant_r];
-  assign line_issue = issue || (replay_go && rq_free && free_entry[LE_W]);
 
-  // A request that has waited STALL_LIMIT cycles for a pool entry steps aside while another
-  // request can be loaded, and resumes later from the line it stopped at. It steps aside at
-  // once while its tenant's old-line register is busy, because that register waits on the
-  // tenant's turn at the port, and while its tenant is backed up.
-  logic [STALL_W-1:0] stall_r;
+  imc_hot_wr_issue u_issue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_info            (i_info),
+      .i_wr_pending      (i_wr_pending),
+      .i_overflow        (i_overflow),
+      .o_take_valid      (o_take_valid),
+      .o_take_slot       (o_take_slot),
+      .o_seq_done_valid  (o_seq_done_valid),
+      .o_seq_done_slot   (o_seq_done_slot),
+      .o_aside           (o_aside),
+      .i_backed_up       (backed_up_r),
+      .i_backlog         (backlog),
+      .i_pool_full       (pool_full),
+      .i_rmw_busy        (i_rmw_busy),
+      .i_held            (i_held),
+      .i_drop_valid      (i_drop_valid),
+      .i_drop_tenant     (i_drop_tenant),
+      .i_drop_slot       (i_drop_slot),
+      .i_drop_line       (i_drop_line),
+      .i_pool_drop       (pool_drop),
+      .i_pool_drop_tenant(le_tenant_r[pool_drop_entry]),
+      .i_pool_drop_slot  (le_slot_r[pool_drop_entry]),
+      .i_pool_drop_line  (le_line_r[pool_drop_entry]),
+      .i_line_room       (rq_free && free_entry[LE_W]),
+      .o_line_issue      (line_issue),
+      .o_request_issue   (issue),
+      .o_issue_slot      (issue_slot),
+      .o_issue_line      (issue_line),
+      .o_issue_tenant    (issue_tenant),
+      .o_issue_buf       (issue_buf),
+      .o_idle            (issue_idle)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stall_r <= '0;
-    end else if (!cur_valid_r || !pool_full[cur_tenant_r] || suspend) begin
-      stall_r <= '0;
-    end else if (stall_r != STALL_W'(STALL_LIMIT)) begin
-      stall_r <= stall_r + 1'b1;
-    end
-  end
+  assign o_issue_valid = issue;
+  assign o_issue_slot  = issue_slot;
+  assign o_backed_up   = backed_up_r | i_held;
 
-  assign suspend          = old_wait || back_wait || held_wait ||
-                            (cur_valid_r && !stop && pool_full[cur_tenant_r] && waiting &&
-                             (stall_r == STALL_W'(STALL_LIMIT)));
-
-  assign o_issue_valid    = issue;
-  assign o_issue_slot     = cur_slot_r;
-  assign o_seq_done_valid = stop || (issue && (cur_line_r == cur_last_r));
-  assign o_seq_done_slot  = cur_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cur_valid_r <= 1'b0;
-    end else if (load) begin
-      cur_valid_r <= 1'b1;
-    end else if (o_seq_done_valid || suspend) begin
-      cur_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      suspended_r <= '0;
-      aside_r     <= '0;
-    end else begin
-      if (load) begin
-        suspended_r[load_slot] <= 1'b0;
-        aside_r[load_slot]     <= 1'b0;
-      end
-      if (suspend) begin
-        suspended_r[cur_slot_r] <= 1'b1;
-        aside_r[cur_slot_r]     <= back_wait || held_wait;
-      end
-    end
-  end
-
-  assign o_aside     = suspended_r;
-  assign o_backed_up = backed_up_r | i_held;
-
-  always_ff @(posedge i_clk) begin
-    if (suspend) begin
-      saved_line_r[cur_slot_r] <= cur_line_r;
-      saved_buf_r[cur_slot_r]  <= cur_buf_r;
-    end
-  end
-
-  // Start of each request, picked per slot ahead of the arbiter's choice
-  logic [NUM_SLOTS-1:0][LINE_W-1:0] start_line;
-  logic [NUM_SLOTS-1:0][ BUF_W-1:0] start_buf;
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      start_line[slot] = suspended_r[slot] ? saved_line_r[slot] : i_info[slot].first_line;
-      start_buf[slot]  = suspended_r[slot] ? saved_buf_r[slot] : i_info[slot].buf_base;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      cur_slot_r   <= load_slot;
-      cur_line_r   <= start_line[load_slot];
-      cur_last_r   <= i_info[load_slot].last_line;
-      cur_buf_r    <= start_buf[load_slot];
-      cur_tenant_r <= i_info[load_slot].tenant;
-    end else if (issue) begin
-      cur_line_r <= cur_line_r + 1'b1;
-      cur_buf_r  <= cur_buf_r + 1'b1;
-    end
-  end
-
-  // Lines given back
-  // Each tenant keeps the lines it gave back in a queue of its own, from the pool drops below
-  // and from the commit stage, one line per tenant per cycle. A pool drop yields to a commit
-  // drop of the same tenant. Once the tenant is clear, its queue goes first, one line per
-  // cycle, and none of its requests is loaded until the queue is empty. The request's own
-  // state is never touched, so a line given back still counts as issued and not committed.
-  localparam int REPLAY_W = SLOT_W + LINE_W;
-
-  logic [NUM_TENANTS-1:0]               replay_push;
-  logic [NUM_TENANTS-1:0][REPLAY_W-1:0] replay_in;
-  logic [NUM_TENANTS-1:0]               replay_room;
-  logic [NUM_TENANTS-1:0][REPLAY_W-1:0] replay_head;
-  logic [NUM_TENANTS-1:0]               replay_pop;
-  logic [NUM_TENANTS-1:0]               replay_want;
-  logic                                 replay_any;
-  logic [   TENANT_W-1:0]               replay_tenant;
-  logic [     SLOT_W-1:0]               replay_slot;
-  logic [     LINE_W-1:0]               replay_line;
-  logic [      BUF_W-1:0]               replay_buf;
-  logic                                 pool_drop;
-  logic [       LE_W-1:0]               pool_drop_entry;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_replay
-    imc_fifo #(
-        .WIDTH(REPLAY_W),
-        .DEPTH(REPLAY_DEPTH)
-    ) u_replay (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(replay_push[t]),
-        .o_ready(replay_room[t]),
-        .i_data (replay_in[t]),
-        .o_valid(replay_valid[t]),
-        .i_ready(replay_pop[t]),
-        .o_data (replay_head[t]),
-        .o_count()
-    );
-  end
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic commit_here;
-      logic pool_here;
-      commit_here = i_drop_valid && (i_drop_tenant == TENANT_W'(t));
-      pool_here = pool_drop && (le_tenant_r[pool_drop_entry] == TENANT_W'(t));
-      replay_push[t] = commit_here || pool_here;
-      replay_in[t]   = commit_here ? {i_drop_slot, i_drop_line} :
-          {le_slot_r[pool_drop_entry], le_line_r[pool_drop_entry]};
-      replay_want[t] = replay_valid[t] && !i_held[t] && !pool_full[t];
-    end
-  end
-
-  // The tenants' queues are short and never refilled while they drain, so a fixed order
-  // among them starves none.
-  always_comb begin
-    replay_any    = 1'b0;
-    replay_tenant = '0;
-    for (int t = NUM_TENANTS - 1; t >= 0; t--) begin
-      if (replay_want[t]) begin
-        replay_any    = 1'b1;
-        replay_tenant = TENANT_W'(t);
-      end
-    end
-    {replay_slot, replay_line} = replay_head[replay_tenant];
-  end
-
-  // The buffer index follows from the request's first line and buffer base.
-  // Only some fields of the request context are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_info_t replay_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign replay_info = i_info[replay_slot];
-  assign replay_buf  = replay_info.buf_base + BUF_W'(replay_line - replay_info.first_line);
-  assign replay_go   = replay_any;
-
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      replay_pop[t] = line_issue && replay_go && (replay_tenant == TENANT_W'(t));
-    end
-  end
-
-  // Line issued in this cycle
-  logic [  SLOT_W-1:0] issue_slot;
-  logic [  LINE_W-1:0] issue_line;
-  logic [TENANT_W-1:0] issue_tenant;
-  logic [   BUF_W-1:0] issue_buf;
-
-  always_comb begin
-    if (replay_go) begin
-      issue_slot   = replay_slot;
-      issue_line   = replay_line;
-      issue_tenant = replay_tenant;
-      issue_buf    = replay_buf;
-    end else begin
-      issue_slot   = cur_slot_r;
-      issue_line   = cur_line_r;
-      issue_tenant = cur_tenant_r;
-      issue_buf    = cur_buf_r;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -687,11 +383,11 @@ module imc_hot_wr_seq
   // tenants with none in use still keep. A backed-up or own-only tenant takes only its own,
   // and a held tenant picks nothing. A line that the commit stage gives back returns its
   // credit as an applied one does, so a tenant can return two in a cycle.
-  logic [NUM_TENANTS-1:0][CREDIT_COUNT_W-1:0] used_r;
-  logic [CREDIT_COUNT_W-1:0] used_total;
-  logic                      pick;
-  logic [          LE_W-1:0] pick_entry;
-  logic [      TENANT_W-1:0] pick_tenant;
+  logic [   NUM_TENANTS-1:0][CREDIT_COUNT_W-1:0] used_r;
+  logic [CREDIT_COUNT_W-1:0]                     used_total;
+  logic                                          pick;
+  logic [          LE_W-1:0]                     pick_entry;
+  logic [      TENANT_W-1:0]                     pick_tenant;
 
   always_comb begin
     used_total = '0;
@@ -725,7 +421,7 @@ module imc_hot_wr_seq
   // field update is backed up as well, because its lines cannot move until imc_xlat answers.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      backlog[t] = BACKLOG_W'(le_count[t]) + BACKLOG_W'(used_r[t]) + BACKLOG_W'(i_wait_beats[t]);
+      backlog[t] = BACKLOG_W'(le_count_r[t]) + BACKLOG_W'(used_r[t]) + BACKLOG_W'(i_wait_beats[t]);
     end
   end
 
@@ -804,6 +500,19 @@ module imc_hot_wr_seq
         end else begin
           older_r[e] <= older_r[e] & ~leaving;
         end
+      end
+    end
+  end
+
+  // Pool counts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      le_count_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        le_count_r[t] <= le_count_r[t] + LE_COUNT_W'(line_issue && issue_tenant == TENANT_W'(t)) -
+            LE_COUNT_W'(pick && pick_tenant == TENANT_W'(t)) -
+            LE_COUNT_W'(pool_drop && le_tenant_r[pool_drop_entry] == TENANT_W'(t));
       end
     end
   end
@@ -906,7 +615,7 @@ module imc_hot_wr_seq
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      o_lines_out[t] = (le_count[t] != '0) || (enc_lines_r[t] != '0);
+      o_lines_out[t] = (le_count_r[t] != '0) || (enc_lines_r[t] != '0);
     end
   end
 
@@ -919,9 +628,20 @@ module imc_hot_wr_seq
     end
   end
 
-  assign o_idle = !cur_valid_r && !o_wbuf_rd_valid && !rmw_valid_r && entries_free &&
-                  (used_total == '0) && (suspended_r == '0) && (replay_valid == '0) &&
-                  (discard_r == '0) && (old_out_r == '0);
+  assign o_idle = issue_idle && !o_wbuf_rd_valid && !rmw_valid_r && entries_free &&
+                  (used_total == '0) && (discard_r == '0) && (old_out_r == '0);
+
+  // Entries per tenant, counted again for the check of the pool counts
+  logic [NUM_TENANTS-1:0][LE_COUNT_W-1:0] le_recount;
+
+  always_comb begin
+    le_recount = '0;
+    for (int e = 0; e < NUM_LINE_ENTRIES; e++) begin
+      if (in_use[e]) begin
+        le_recount[le_tenant_r[e]] = le_recount[le_tenant_r[e]] + 1'b1;
+      end
+    end
+  end
 
   // Assertions
   a_wbuf_stable :
@@ -951,11 +671,11 @@ module imc_hot_wr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drop_valid |-> used_r[i_drop_tenant] >
         CREDIT_COUNT_W'(i_commit_pop && i_commit_tenant == i_drop_tenant));
+  a_pool_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) le_count_r == le_recount);
   a_rmw_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rmw_valid_r |-> !i_rmw_busy[rmw_tenant_r]);
-  a_step_aside_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && suspend));
   for (genvar e = 0; e < NUM_LINE_ENTRIES; e++) begin : g_age
     for (genvar o = e + 1; o < NUM_LINE_ENTRIES; o++) begin : g_pair
       a_age_order :
@@ -967,23 +687,12 @@ module imc_hot_wr_seq
       (older_r[e] & ~in_use) == '0 && !older_r[e][e]);
   end
 
-  a_load_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> !backed_up_r[i_info[load_slot].tenant]);
-  a_aside_suspended :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (aside_r & ~suspended_r) == '0);
-
-  // A held tenant issues, picks and hands over nothing, and only its lines are dropped
-  a_held_no_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_issue |-> !i_held[issue_tenant]);
+  // A held tenant picks and hands over nothing, and only its lines are dropped
   a_held_no_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> !i_held[pick_tenant]);
   a_held_no_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rmw_load |-> !i_held[le_tenant_r[need_old_entry[LE_W-1:0]]]);
-  a_held_no_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> !i_held[i_info[load_slot].tenant] && !replay_valid[i_info[load_slot].tenant]);
   a_drop_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drop_valid |-> i_held[i_drop_tenant] && i_info[i_drop_slot].tenant == i_drop_tenant);
@@ -991,21 +700,4 @@ module imc_hot_wr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pool_drop |-> i_held[le_tenant_r[pool_drop_entry]] &&
         i_info[le_slot_r[pool_drop_entry]].tenant == le_tenant_r[pool_drop_entry]);
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_replay_check
-    a_replay_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_push[t] |-> replay_room[t]);
-  end
-
-  // A line that goes again was issued before: below the line its request stopped at, or within
-  // a request that issued all its lines. No new line of a tenant goes while it has lines to give
-  // again.
-  a_replay_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    replay_pop != '0 |-> replay_line >= replay_info.first_line &&
-        (suspended_r[replay_slot] ? replay_line < saved_line_r[replay_slot] :
-                                    replay_line <= replay_info.last_line));
-  a_replay_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cur_valid_r |-> !replay_valid[cur_tenant_r]);
-
 endmodule

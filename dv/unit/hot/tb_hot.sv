@@ -2072,7 +2072,7 @@ module tb_hot;
         old_discards[u_dut.u_wr_seq.i_old_tenant]++;
       if (u_dut.u_commit.pop && !u_dut.u_commit.drop && giving_back(lane)) applied_in_give_back++;
       if (u_dut.u_commit.o_overflow_valid && u_dut.held[lane]) parked_held++;
-      if (u_dut.u_wr_seq.held_wait && !u_dut.u_wr_seq.waiting) aside_alone++;
+      if (u_dut.u_wr_seq.u_issue.held_wait && !u_dut.u_wr_seq.u_issue.waiting) aside_alone++;
     end
   end
 
