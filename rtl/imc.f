@@ -32,6 +32,7 @@ rtl/hot/imc_hot_rd_data.sv
 rtl/hot/imc_hot_wr_issue.sv
 rtl/hot/imc_hot_wr_seq.sv
 rtl/hot/imc_hot_wr_burst.sv
+rtl/hot/imc_hot_commit_upd.sv
 rtl/hot/imc_hot_commit.sv
 rtl/hot/imc_hot.sv
 rtl/memport/imc_memport_pkg.sv

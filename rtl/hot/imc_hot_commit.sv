@@ -1,13 +1,8 @@
-// Write commit. Encoded lines wait in one queue per tenant and are applied in order within
-// each tenant by the write rules: zero-bit updates and exception claims go to imc_xlat, slot
-// and exception data to DRAM. A line is applied once its entry update is done, so a tenant
-// whose updates wait (for example on its own miss registers) never holds another tenant's
-// lines. Slot writes go to the write burst entries, which send them on the tenant's own
-// write path.
-// A claim waits until the request has no other update outstanding, so its response is
-// the next one carrying that tag.
-// A head that waits too long for its update holds its tenant, and every line of the tenant
-// behind the head is given back to the sequencer to go again.
+// Write commit. Encoded lines wait in one queue per tenant and are applied in order within each
+// tenant by the write rules, with zero-bit updates and exception claims sent to imc_xlat and slot
+// and exception data sent to DRAM. A line is applied once its entry update is done, so a tenant
+// whose updates wait never holds another tenant's lines. Slot writes are gathered into the write
+// burst entries, and a tenant held by a long update wait gives back every line behind its head.
 module imc_hot_commit
   import imc_pkg::*;
   import imc_hot_pkg::*;
@@ -62,14 +57,14 @@ module imc_hot_commit
     input  entry_upd_rsp_t i_upd_rsp,
 
     // Memory writes, one path per tenant and one data stream
-    output logic     [NUM_TENANTS-1:0] o_mem_wr_valid,
-    input  logic     [NUM_TENANTS-1:0] i_mem_wr_ready,
-    output mem_req_t [NUM_TENANTS-1:0] o_mem_wr,
-    output logic                       o_mem_wdata_valid,
-    input  logic                       i_mem_wdata_ready,
-    output mem_wdata_t                 o_mem_wdata,
-    input  logic                       i_mem_b_valid,
-    input  mem_bresp_t                 i_mem_b,
+    output logic       [NUM_TENANTS-1:0] o_mem_wr_valid,
+    input  logic       [NUM_TENANTS-1:0] i_mem_wr_ready,
+    output mem_req_t   [NUM_TENANTS-1:0] o_mem_wr,
+    output logic                         o_mem_wdata_valid,
+    input  logic                         i_mem_wdata_ready,
+    output mem_wdata_t                   o_mem_wdata,
+    input  logic                         i_mem_b_valid,
+    input  mem_bresp_t                   i_mem_b,
 
     output logic o_idle
 );
@@ -77,23 +72,9 @@ module imc_hot_commit
   localparam int OUT_W = 7;
 
   // The rule inputs and addresses that depend only on the line and its request are worked
-  // out as the line enters the queue, to keep the head decision short. A request's context
-  // stays fixed while it has lines in the queue. The slot image is kept with the line data,
-  // because only the write data needs it.
-  typedef struct packed {
-    enc_tag_t              tag;
-    logic                  page_zero;
-    logic                  last;
-    logic                  zero;
-    logic                  zero_bit;
-    logic                  exc_hit;
-    logic                  fits;
-    slot_size_e            size;
-    logic [BEAT_PTR_W-1:0] slot_addr;
-    logic [BEAT_PTR_W-1:0] exc_addr;
-    logic [BEAT_PTR_W-1:0] exc_base;
-  } commit_meta_t;
-
+  // out as the line enters the queue (commit_meta_t), to keep the head decision short. A
+  // request's context stays fixed while it has lines in the queue. The slot image is kept with
+  // the line data, because only the write data needs it.
   localparam int ENTRY_IDX_W = $clog2(COMMIT_DEPTH);
 
   // The chosen head's zero bit and exception base were already used by its tenant's lane.
@@ -212,12 +193,12 @@ module imc_hot_commit
   // flag, worked out as the head is loaded and updated by every overflow in the way the request
   // table records it, so the head rules read no request state. An overflow decided in this
   // cycle reaches the request table at the clock edge, so it is counted here as well.
-  logic                   parked_now;
-  logic [   SLOT_W-1:0]   parked_slot;
-  logic [   LINE_W-1:0]   parked_line;
-  logic                   enc_parked;
-  logic [NUM_TENANTS-1:0] rest_parked;
-  logic [NUM_TENANTS-1:0] head_parked;
+  logic                                            parked_now;
+  logic         [     SLOT_W-1:0]                  parked_slot;
+  logic         [     LINE_W-1:0]                  parked_line;
+  logic                                            enc_parked;
+  logic         [NUM_TENANTS-1:0]                  rest_parked;
+  logic         [NUM_TENANTS-1:0]                  head_parked;
 
   function automatic logic parked(input logic [SLOT_W-1:0] slot, input logic [LINE_W-1:0] line,
                                   input logic overflowed, input logic [LINE_W-1:0] park_line,
@@ -231,18 +212,30 @@ module imc_hot_commit
   assign parked_line = o_overflow_line;
 
   always_comb begin
-    enc_parked = parked(i_enc_tag.slot, i_enc_tag.line, i_overflow[i_enc_tag.slot],
-                        i_park_line[i_enc_tag.slot], parked_now, parked_slot, parked_line);
+    enc_parked = parked(
+      i_enc_tag.slot,
+      i_enc_tag.line,
+      i_overflow[i_enc_tag.slot],
+      i_park_line[i_enc_tag.slot],
+      parked_now,
+      parked_slot,
+      parked_line
+    );
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      rest_meta[t]   = meta_r[rest_entry[t]];
-      rest_parked[t] = parked(rest_meta[t].tag.slot, rest_meta[t].tag.line,
-                              i_overflow[rest_meta[t].tag.slot],
-                              i_park_line[rest_meta[t].tag.slot], parked_now, parked_slot,
-                              parked_line);
+      rest_meta[t] = meta_r[rest_entry[t]];
+      rest_parked[t] = parked(
+        rest_meta[t].tag.slot,
+        rest_meta[t].tag.line,
+        i_overflow[rest_meta[t].tag.slot],
+        i_park_line[rest_meta[t].tag.slot],
+        parked_now,
+        parked_slot,
+        parked_line
+      );
       head_parked[t] = lane_parked_r[t] ||
           (parked_now && parked_slot == lane_head_r[t].tag.slot &&
            lane_head_r[t].tag.line >= parked_line);
-      enc_here[t]    = i_enc_valid && (enc_tenant == TENANT_W'(t));
+      enc_here[t] = i_enc_valid && (enc_tenant == TENANT_W'(t));
       enc_to_head[t] = (!lane_valid[t] || (lane_pop[t] && !rest_valid[t])) && !hold_r[t];
     end
   end
@@ -297,148 +290,60 @@ module imc_hot_commit
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Outstanding B and update responses per request
-  logic      [NUM_SLOTS-1:0][OUT_W-1:0] b_out_r;
-  logic      [NUM_SLOTS-1:0][OUT_W-1:0] upd_out_r;
+  // Outstanding B responses per request
+  logic           [  NUM_SLOTS-1:0][     OUT_W-1:0] b_out_r;
 
-  // Per-tenant head progress
-  logic           [NUM_TENANTS-1:0]                 set_done_r;
-  logic           [NUM_TENANTS-1:0]                 clr_done_r;
-  logic           [NUM_TENANTS-1:0]                 claim_sent_r;
-  logic           [NUM_TENANTS-1:0]                 claim_back_r;
-  entry_upd_rsp_t [NUM_TENANTS-1:0]                 claim_rsp_r;
-  logic           [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] claim_addr_r;
-
-  // Update arbitration, declared here because a head whose update is accepted in this cycle
-  // is applied in the same cycle, as a line that needs no update would be
-  logic                   upd_valid;
-  logic [NUM_TENANTS-1:0] upd_grant;
-  logic [   TENANT_W-1:0] upd_lane;
-  logic                   upd_go;
-
-  // Update each tenant's head wants, and whether its head can be applied
-  logic         [NUM_TENANTS-1:0][SLOT_W-1:0] lane_slot;
-  logic         [NUM_TENANTS-1:0]             lane_free;
-  logic         [NUM_TENANTS-1:0]             lane_claim;
-  logic         [NUM_TENANTS-1:0]             need_set;
-  logic         [NUM_TENANTS-1:0]             need_clr;
-  logic         [NUM_TENANTS-1:0]             lane_upd_want;
-  upd_op_e      [NUM_TENANTS-1:0]             lane_upd_op;
-  logic         [NUM_TENANTS-1:0]             lane_ready;
+  // Field updates and held tenants
+  logic           [NUM_TENANTS-1:0][    SLOT_W-1:0] lane_slot;
+  logic           [NUM_TENANTS-1:0]                 lane_free;
+  logic           [NUM_TENANTS-1:0]                 lane_ready;
+  logic           [NUM_TENANTS-1:0]                 head_load;
+  logic           [NUM_TENANTS-1:0]                 own_only;
+  entry_upd_rsp_t [NUM_TENANTS-1:0]                 claim_rsp;
+  logic           [NUM_TENANTS-1:0][BEAT_PTR_W-1:0] claim_addr;
+  logic           [  NUM_SLOTS-1:0]                 upd_quiet;
+  logic           [  NUM_SLOTS-1:0]                 upd_err;
+  logic                                             upd_idle;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      lane_slot[t]     = lane_head_r[t].tag.slot;
-      lane_free[t]     = lane_head_r[t].tag.bad || lane_parked_r[t] || lane_head_r[t].page_zero;
-      lane_claim[t]    = !lane_head_r[t].exc_hit && !lane_head_r[t].fits;
-      need_set[t]      = lane_head_r[t].zero && !lane_head_r[t].zero_bit;
-      need_clr[t]      = !lane_head_r[t].zero && !lane_claim[t] && lane_head_r[t].zero_bit;
-      lane_upd_want[t] = 1'b0;
-      lane_upd_op[t]   = UPD_SET_ZERO;
-      if (lane_valid[t] && !lane_free[t]) begin
-        if (lane_head_r[t].zero) begin
-          lane_upd_want[t] = need_set[t] && !set_done_r[t];
-        end else if (lane_claim[t]) begin
-          lane_upd_op[t]   = UPD_CLAIM_EXC;
-          lane_upd_want[t] = !claim_sent_r[t] && (upd_out_r[lane_slot[t]] == '0);
-        end else begin
-          lane_upd_op[t]   = UPD_CLR_ZERO;
-          lane_upd_want[t] = need_clr[t] && !clr_done_r[t];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic upd_now;
-      upd_now = upd_go && upd_grant[t];
-      lane_ready[t] = 1'b0;
-      if (lane_valid[t]) begin
-        if (lane_free[t]) begin
-          lane_ready[t] = 1'b1;
-        end else if (lane_head_r[t].zero) begin
-          lane_ready[t] = !need_set[t] || set_done_r[t] || upd_now;
-        end else if (lane_claim[t]) begin
-          lane_ready[t] = claim_back_r[t];
-        end else begin
-          lane_ready[t] = !need_clr[t] || clr_done_r[t] || upd_now;
-        end
-      end
-    end
-  end
-
-  // A head that is not ready waits for its field update
-  assign o_upd_held = lane_valid & ~lane_ready;
-
-  // Held tenants
-  // A head that has waited UPD_HOLD_WAIT cycles in a row for its field update holds its tenant.
-  // The head can still be applied, but every line of the tenant behind it is dropped, one line
-  // per cycle over all tenants and oldest first. The dropped line's store entry is freed, and
-  // the line goes back to the sequencer with its commit credit. The hold ends once the head has
-  // left and the tenant has no line left in the queue, the pool, the pick register or the
-  // encoder. From the start of a hold until one of its heads is applied without having
-  // waited, the tenant takes only its own pool entry and commit credit, so repeated holds give
-  // back little. A tenant with no write left in the unit has nothing to give back, so it starts
-  // again with shared ones.
-  localparam int HOLD_WAIT_W = $clog2(UPD_HOLD_WAIT);
-
-  logic [NUM_TENANTS-1:0][HOLD_WAIT_W-1:0] upd_wait_r;
-  logic [NUM_TENANTS-1:0]                  hold_set;
-  logic [NUM_TENANTS-1:0]                  hold_done;
-  logic [NUM_TENANTS-1:0]                  head_load;
-  logic [NUM_TENANTS-1:0]                  head_waited_r;
-  logic [NUM_TENANTS-1:0]                  own_only_r;
-  logic [NUM_TENANTS-1:0]                  writes_live;
-
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      hold_set[t]  = o_upd_held[t] && !hold_r[t] &&
-          (upd_wait_r[t] == HOLD_WAIT_W'(UPD_HOLD_WAIT - 1));
-      hold_done[t] = !lane_valid[t] && !rest_valid[t] && !i_lines_out[t];
+      lane_slot[t] = lane_head_r[t].tag.slot;
+      lane_free[t] = lane_head_r[t].tag.bad || lane_parked_r[t] || lane_head_r[t].page_zero;
       head_load[t] = (enc_here[t] && enc_to_head[t]) ||
           (lane_pop[t] && rest_valid[t] && !hold_r[t]);
     end
-    writes_live = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (i_valid[s] && i_info[s].write) begin
-        writes_live[i_info[s].tenant] = 1'b1;
-      end
-    end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_wait_r    <= '0;
-      hold_r        <= '0;
-      head_waited_r <= '0;
-      own_only_r    <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (!o_upd_held[t] || hold_r[t] || hold_set[t]) begin
-          upd_wait_r[t] <= '0;
-        end else begin
-          upd_wait_r[t] <= upd_wait_r[t] + 1'b1;
-        end
-        if (hold_set[t]) begin
-          hold_r[t] <= 1'b1;
-        end else if (hold_done[t]) begin
-          hold_r[t] <= 1'b0;
-        end
-        if (head_load[t]) begin
-          head_waited_r[t] <= 1'b0;
-        end else if (o_upd_held[t]) begin
-          head_waited_r[t] <= 1'b1;
-        end
-        if (hold_set[t]) begin
-          own_only_r[t] <= 1'b1;
-        end else if ((lane_pop[t] && !drop && !head_waited_r[t]) || !writes_live[t]) begin
-          own_only_r[t] <= 1'b0;
-        end
-      end
-    end
-  end
+  imc_hot_commit_upd u_upd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_info         (i_info),
+      .i_valid        (i_valid),
+      .i_lane_valid   (lane_valid),
+      .i_lane_head    (lane_head_r),
+      .i_lane_free    (lane_free),
+      .i_lane_pop     (lane_pop),
+      .i_pop_drop     (drop),
+      .i_head_load    (head_load),
+      .i_rest_valid   (rest_valid),
+      .o_lane_ready   (lane_ready),
+      .o_upd_held     (o_upd_held),
+      .o_claim_rsp    (claim_rsp),
+      .o_claim_addr   (claim_addr),
+      .i_lines_out    (i_lines_out),
+      .o_held         (hold_r),
+      .o_own_only     (own_only),
+      .o_upd_valid    (o_upd_valid),
+      .i_upd_ready    (i_upd_ready),
+      .o_upd          (o_upd),
+      .i_upd_rsp_valid(i_upd_rsp_valid),
+      .i_upd_rsp      (i_upd_rsp),
+      .o_upd_quiet    (upd_quiet),
+      .o_upd_err      (upd_err),
+      .o_idle         (upd_idle)
+  );
 
+  // Give-back drain
   // One drop per cycle, the lowest held tenant with a queued line first. A held tenant's queue
   // only drains, so none waits for long.
   always_comb begin
@@ -473,7 +378,7 @@ module imc_hot_commit
 
   assign o_held        = hold_r;
   assign o_drop_queued = hold_r & rest_valid;
-  assign o_own_only    = own_only_r;
+  assign o_own_only    = own_only;
 
   // Head line and the rule that applies
   // The heads that are ready take turns, one per cycle, and only the chosen one can write or
@@ -534,18 +439,18 @@ module imc_hot_commit
   assign claim_path = !head.exc_hit && !head.fits;
 
   // Write offered by the head line
-  logic                                              offer;
-  logic                                              offer_exc;
-  logic           [  BEAT_PTR_W-1:0]                 offer_addr;
-  logic           [      DATA_W-1:0]                 offer_data;
-  logic           [      STRB_W-1:0]                 offer_strb;
+  logic                  offer;
+  logic                  offer_exc;
+  logic [BEAT_PTR_W-1:0] offer_addr;
+  logic [    DATA_W-1:0] offer_data;
+  logic [    STRB_W-1:0] offer_strb;
 
   always_comb begin
     offer_exc  = 1'b1;
     offer_data = head_line;
     offer_strb = '1;
     if (claim_path) begin
-      offer_addr = claim_addr_r[lane];
+      offer_addr = claim_addr[lane];
     end else if (head.exc_hit) begin
       offer_addr = head.exc_addr;
     end else begin
@@ -569,10 +474,10 @@ module imc_hot_commit
   end
 
   // Decision for the head line
-  logic    write_go;
-  logic    zero_wr;
-  logic    overflow;
-  logic    claim_err;
+  logic write_go;
+  logic zero_wr;
+  logic overflow;
+  logic claim_err;
 
   always_comb begin
     pop       = 1'b0;
@@ -589,112 +494,16 @@ module imc_hot_commit
       end else if (head.zero) begin
         pop = 1'b1;
       end else if (claim_path) begin
-        overflow  = claim_rsp_r[lane].overflow && !claim_rsp_r[lane].err;
-        claim_err = claim_rsp_r[lane].err;
-        write_go = !overflow && !claim_err;
-        pop      = 1'b1;
+        overflow  = claim_rsp[lane].overflow && !claim_rsp[lane].err;
+        claim_err = claim_rsp[lane].err;
+        write_go  = !overflow && !claim_err;
+        pop       = 1'b1;
       end else begin
         write_go = 1'b1;
         pop      = 1'b1;
       end
     end
     offer = write_go;
-  end
-
-  // Update request
-  // The tenants with an update to send take turns, and a refused update is withdrawn for the
-  // next tenant's, because imc_xlat admits each tenant's updates on its own. A tenant whose
-  // miss registers are all busy therefore never holds the port.
-  logic [     SLOT_W-1:0] upd_slot;
-  // Only some fields of the request context are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_info_t              upd_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  imc_rr_arb #(
-      .N(NUM_TENANTS)
-  ) u_upd_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (lane_upd_want),
-      .i_take     (upd_valid),
-      .o_valid    (upd_valid),
-      .o_grant    (upd_grant),
-      .o_grant_idx(upd_lane)
-  );
-
-  assign upd_slot = lane_slot[upd_lane];
-  assign upd_info = i_info[upd_slot];
-  assign upd_go   = upd_valid && i_upd_ready;
-
-  always_comb begin
-    o_upd        = '0;
-    o_upd.tag    = upd_info.tag;
-    o_upd.op     = lane_upd_op[upd_lane];
-    o_upd.tenant = upd_info.tenant;
-    o_upd.hpn    = upd_info.hpn;
-    o_upd.line   = lane_head_r[upd_lane].tag.line;
-  end
-
-  assign o_upd_valid = upd_valid;
-
-  // Response owner
-  logic                rsp_found;
-  logic [  SLOT_W-1:0] rsp_slot;
-  logic [TENANT_W-1:0] rsp_lane;
-
-  always_comb begin
-    rsp_found = 1'b0;
-    rsp_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (i_valid[s] && i_info[s].write && i_info[s].tag == i_upd_rsp.tag) begin
-        rsp_found = 1'b1;
-        rsp_slot  = SLOT_W'(s);
-      end
-    end
-    rsp_lane = i_info[rsp_slot].tenant;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_done_r   <= '0;
-      clr_done_r   <= '0;
-      claim_sent_r <= '0;
-      claim_back_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (lane_pop[t]) begin
-          set_done_r[t]   <= 1'b0;
-          clr_done_r[t]   <= 1'b0;
-          claim_sent_r[t] <= 1'b0;
-          claim_back_r[t] <= 1'b0;
-        end else begin
-          if (upd_go && upd_grant[t] && lane_upd_op[t] == UPD_SET_ZERO) begin
-            set_done_r[t] <= 1'b1;
-          end
-          if (upd_go && upd_grant[t] && lane_upd_op[t] == UPD_CLR_ZERO) begin
-            clr_done_r[t] <= 1'b1;
-          end
-          if (upd_go && upd_grant[t] && lane_upd_op[t] == UPD_CLAIM_EXC) begin
-            claim_sent_r[t] <= 1'b1;
-          end
-          if (claim_sent_r[t] && i_upd_rsp_valid && rsp_found && rsp_lane == TENANT_W'(t) &&
-              rsp_slot == lane_slot[t]) begin
-            claim_back_r[t] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      if (claim_sent_r[t] && i_upd_rsp_valid && rsp_found && rsp_lane == TENANT_W'(t) &&
-          rsp_slot == lane_slot[t]) begin
-        claim_rsp_r[t]  <= i_upd_rsp;
-        claim_addr_r[t] <= lane_head_r[t].exc_base + BEAT_PTR_W'(i_upd_rsp.exc_idx);
-      end
-    end
   end
 
   // Write burst entries
@@ -712,7 +521,7 @@ module imc_hot_commit
     for (int t = 0; t < NUM_TENANTS; t++) begin
       head_plain[t] = lane_valid[t] && !lane_free[t] && !lane_head_r[t].zero &&
           !lane_head_r[t].exc_hit && lane_head_r[t].fits;
-      head_addr[t]  = lane_head_r[t].slot_addr;
+      head_addr[t] = lane_head_r[t].slot_addr;
     end
   end
 
@@ -755,56 +564,42 @@ module imc_hot_commit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_out_r   <= '0;
-      upd_out_r <= '0;
+      b_out_r <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         logic b_up;
         logic b_down;
-        logic u_up;
-        logic u_down;
         b_up   = gather_open && (slot == SLOT_W'(s));
         b_down = i_mem_b_valid && (b_slot == SLOT_W'(s));
-        u_up   = upd_go && (upd_slot == SLOT_W'(s));
-        u_down = i_upd_rsp_valid && rsp_found && (rsp_slot == SLOT_W'(s));
-        // Each count only steps by one, and the late issue and update decisions pick the
-        // step instead of feeding an adder.
+        // Each count only steps by one, and the late issue decision picks the step instead of
+        // feeding an adder.
         if (b_up && !b_down) begin
           b_out_r[s] <= b_out_r[s] + 1'b1;
         end else if (b_down && !b_up) begin
           b_out_r[s] <= b_out_r[s] - 1'b1;
-        end
-        if (u_up && !u_down) begin
-          upd_out_r[s] <= upd_out_r[s] + 1'b1;
-        end else if (u_down && !u_up) begin
-          upd_out_r[s] <= upd_out_r[s] - 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    o_wr_err = '0;
+    o_wr_err = upd_err;
     if (i_mem_b_valid && i_mem_b.resp != RESP_OKAY) begin
       o_wr_err[b_slot] = 1'b1;
     end
-    if (i_upd_rsp_valid && rsp_found && i_upd_rsp.err) begin
-      o_wr_err[rsp_slot] = 1'b1;
-    end
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      o_quiet[s] = (b_out_r[s] == '0) && (upd_out_r[s] == '0);
+      o_quiet[s] = (b_out_r[s] == '0) && upd_quiet[s];
     end
   end
 
-  assign o_commit_valid = pop;
-  assign o_commit_slot = slot;
+  assign o_commit_valid   = pop;
+  assign o_commit_slot    = slot;
   assign o_overflow_valid = pop && overflow;
-  assign o_overflow_slot = slot;
-  assign o_overflow_line = line;
-  assign o_zero_wr_valid = pop && zero_wr;
-  assign o_zero_wr_slot = slot;
-  assign o_idle           = (used_r == '0) && burst_idle &&
-                            (b_out_r == '0) && (upd_out_r == '0) && (hold_r == '0);
+  assign o_overflow_slot  = slot;
+  assign o_overflow_line  = line;
+  assign o_zero_wr_valid  = pop && zero_wr;
+  assign o_zero_wr_slot   = slot;
+  assign o_idle           = (used_r == '0) && burst_idle && (b_out_r == '0) && upd_idle;
 
   // Assertions
   a_entry_free :
@@ -814,13 +609,9 @@ module imc_hot_commit
   a_head_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> used_r[head_entry]);
   a_lane_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gather_open |-> open_room[lane]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_open |-> open_room[lane]);
   a_b_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_b_valid |-> b_out_r[b_slot] != '0);
-  a_upd_rsp_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_upd_rsp_valid |-> rsp_found && upd_out_r[rsp_slot] != '0);
   a_offer_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) offer |-> i_info[slot].tenant == lane);
 
@@ -883,11 +674,6 @@ module imc_hot_commit
     a_queue_behind_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rest_valid[t] |-> lane_valid[t] || hold_r[t]);
-    a_hold_on_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_set[t] |-> lane_valid[t]);
-    a_held_head_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_r[t] && !lane_valid[t] |=> !lane_valid[t]);
     a_drop_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drop_pop[t] |-> hold_r[t] &&

@@ -89,6 +89,21 @@ package imc_hot_pkg;
 
   localparam int ENC_TAG_W = $bits(enc_tag_t);
 
+  // Line in the commit stage, with the rule inputs and addresses of its request
+  typedef struct packed {
+    enc_tag_t              tag;
+    logic                  page_zero;
+    logic                  last;
+    logic                  zero;
+    logic                  zero_bit;
+    logic                  exc_hit;
+    logic                  fits;
+    slot_size_e            size;
+    logic [BEAT_PTR_W-1:0] slot_addr;
+    logic [BEAT_PTR_W-1:0] exc_addr;
+    logic [BEAT_PTR_W-1:0] exc_base;
+  } commit_meta_t;
+
   // Lines per 64 B beat, as a shift
   function automatic logic [1:0] lines_per_beat_shift(input slot_size_e size);
     case (size)

@@ -2067,7 +2067,7 @@ module tb_hot;
   always @(posedge clk) begin
     if (rst_n) begin
       automatic int lane = int'(u_dut.u_commit.lane_r);
-      for (int t = 0; t < 4; t++) if (u_dut.u_commit.hold_set[t]) hold_starts[t]++;
+      for (int t = 0; t < 4; t++) if (u_dut.u_commit.u_upd.hold_set[t]) hold_starts[t]++;
       if (u_dut.u_wr_seq.i_old_valid && !u_dut.u_wr_seq.old_keep)
         old_discards[u_dut.u_wr_seq.i_old_tenant]++;
       if (u_dut.u_commit.pop && !u_dut.u_commit.drop && giving_back(lane)) applied_in_give_back++;
