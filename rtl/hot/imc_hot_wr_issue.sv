@@ -63,6 +63,8 @@ module imc_hot_wr_issue
 
   logic                               load;
   logic [     SLOT_W-1:0]             load_slot;
+  logic                               load_resume;
+  logic [   TENANT_W-1:0]             load_tenant;
   logic                               waiting;
   logic [  NUM_SLOTS-1:0]             suspended_r;
   logic [  NUM_SLOTS-1:0]             aside_r;
@@ -183,22 +185,29 @@ module imc_hot_wr_issue
   // only clears at the clock edge. Without a load the left-out request no longer asks anyway.
   // Each tenant's round robin runs on the slot state alone, and the tenant flags, which come
   // late, only pick one of the tenants' grants.
-  logic [   GROUPS-1:0][  NUM_SLOTS-1:0]                group_req;
-  logic [   GROUPS-1:0][NUM_TENANTS-1:0][NUM_SLOTS-1:0] tenant_grant;
-  logic [   GROUPS-1:0][NUM_TENANTS-1:0][   SLOT_W-1:0] tenant_index;
-  logic [   GROUPS-1:0][NUM_TENANTS-1:0]                asking;
-  logic [   GROUPS-1:0][NUM_TENANTS-1:0]                first;
-  logic [   GROUPS-1:0][     SLOT_W-1:0]                last_r;
-  logic [   GROUPS-1:0]                                 group_any;
-  logic [   GROUPS-1:0][  NUM_SLOTS-1:0]                group_grant;
-  logic [   GROUPS-1:0][     SLOT_W-1:0]                group_index;
-  logic [   GROUPS-1:0][   TENANT_W-1:0]                group_tenant;
-  logic                                                 choice_valid_r;
-  logic                                                 choice_resume_r;
-  logic [NUM_SLOTS-1:0]                                 choice_grant_r;
-  logic [   SLOT_W-1:0]                                 choice_slot_r;
-  logic [ TENANT_W-1:0]                                 choice_tenant_r;
-  logic                                                 choice_ok;
+  logic [     GROUPS-1:0][  NUM_SLOTS-1:0]                group_req;
+  logic [     GROUPS-1:0][NUM_TENANTS-1:0][NUM_SLOTS-1:0] tenant_req;
+  logic [     GROUPS-1:0][NUM_TENANTS-1:0][NUM_SLOTS-1:0] tenant_grant;
+  logic [     GROUPS-1:0][NUM_TENANTS-1:0][   SLOT_W-1:0] tenant_index;
+  logic [     GROUPS-1:0][NUM_TENANTS-1:0]                asking;
+  logic [     GROUPS-1:0][NUM_TENANTS-1:0]                first;
+  logic [     GROUPS-1:0][     SLOT_W-1:0]                last_r;
+  logic [     GROUPS-1:0]                                 group_any;
+  logic [     GROUPS-1:0][  NUM_SLOTS-1:0]                group_grant;
+  logic [     GROUPS-1:0][     SLOT_W-1:0]                group_index;
+  logic [     GROUPS-1:0][   TENANT_W-1:0]                group_tenant;
+  logic                                                   choice_valid_r;
+  logic                                                   choice_resume_r;
+  logic [  NUM_SLOTS-1:0]                                 choice_grant_r;
+  logic [     SLOT_W-1:0]                                 choice_slot_r;
+  logic [   TENANT_W-1:0]                                 choice_tenant_r;
+  logic                                                   choice_ok;
+  logic [  NUM_SLOTS-1:0]                                 pending_seen_r;
+  logic [  NUM_SLOTS-1:0]                                 fresh;
+  logic [     SLOT_W-1:0]                                 fresh_slot;
+  logic [   TENANT_W-1:0]                                 fresh_tenant;
+  logic [NUM_TENANTS-1:0]                                 other_new;
+  logic                                                   fresh_load;
 
   always_comb begin
     logic [NUM_SLOTS-1:0] free_of_choice;
@@ -207,13 +216,12 @@ module imc_hot_wr_issue
     group_req[NEW] = (i_wr_pending | (suspended_r & ~aside_r)) & free_of_choice;
     for (int g = 0; g < GROUPS; g++) begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        logic [NUM_SLOTS-1:0] mine;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          mine[slot] = group_req[g][slot] && (slot_tenant[slot] == TENANT_W'(t));
+          tenant_req[g][t][slot] = group_req[g][slot] && (slot_tenant[slot] == TENANT_W'(t));
         end
-        tenant_grant[g][t] = next_after(mine, last_r[g]);
+        tenant_grant[g][t] = next_after(tenant_req[g][t], last_r[g]);
         tenant_index[g][t] = index_of(tenant_grant[g][t]);
-        asking[g][t] = (mine != '0) && tenant_clear[t];
+        asking[g][t] = (tenant_req[g][t] != '0) && tenant_clear[t];
       end
       first[g]        = emptiest(asking[g], ahead_r);
       group_any[g]    = (asking[g] != '0);
@@ -240,11 +248,11 @@ module imc_hot_wr_issue
       choice_valid_r  <= group_any[RESUME] || group_any[NEW];
       choice_resume_r <= group_any[RESUME];
       choice_grant_r  <= group_any[RESUME] ? group_grant[RESUME] : group_grant[NEW];
-      if (load && choice_resume_r) begin
-        last_r[RESUME] <= choice_slot_r;
+      if (load && load_resume) begin
+        last_r[RESUME] <= load_slot;
       end
-      if (load && !choice_resume_r) begin
-        last_r[NEW] <= choice_slot_r;
+      if (load && !load_resume) begin
+        last_r[NEW] <= load_slot;
       end
     end
   end
@@ -266,10 +274,42 @@ module imc_hot_wr_issue
     choice_ok = choice_valid_r && still_asking && tenant_clear[choice_tenant_r];
   end
 
+  // Write that finds the sequencer idle
+  // A request whose pending flag rose in this cycle, after a cycle in which nothing could be
+  // chosen, is loaded at once if it is the only request that asks, which is what the choice of
+  // this cycle would give. A lone write thus starts without the cycle of the registered choice.
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_seen_r <= '0;
+    end else begin
+      pending_seen_r <= i_wr_pending;
+    end
+  end
+
+  always_comb begin
+    fresh        = i_wr_pending & ~pending_seen_r;
+    fresh_slot   = index_of(fresh);
+    fresh_tenant = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (fresh[slot]) begin
+        fresh_tenant = fresh_tenant | slot_tenant[slot];
+      end
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      other_new[t] = (tenant_req[NEW][t] & ~fresh) != '0;
+    end
+    fresh_load = !cur_valid_r && !choice_valid_r && (fresh != '0) && tenant_clear[fresh_tenant] &&
+        !group_any[RESUME] && (asking[NEW] == (NUM_TENANTS'(1) << fresh_tenant)) &&
+        !other_new[fresh_tenant];
+  end
+
   // A request steps aside only for one that can be loaded.
   assign waiting      = choice_ok;
-  assign load         = choice_ok && !cur_valid_r;
-  assign load_slot    = choice_slot_r;
+  assign load         = (choice_ok && !cur_valid_r) || fresh_load;
+  assign load_slot    = fresh_load ? fresh_slot : choice_slot_r;
+  assign load_resume  = !fresh_load && choice_resume_r;
+  assign load_tenant  = fresh_load ? fresh_tenant : choice_tenant_r;
   assign o_take_valid = load && !suspended_r[load_slot];
   assign o_take_slot  = load_slot;
 
@@ -365,7 +405,7 @@ module imc_hot_wr_issue
       cur_line_r   <= start_line[load_slot];
       cur_last_r   <= i_info[load_slot].last_line;
       cur_buf_r    <= start_buf[load_slot];
-      cur_tenant_r <= choice_tenant_r;
+      cur_tenant_r <= load_tenant;
     end else if (issue) begin
       cur_line_r <= cur_line_r + 1'b1;
       cur_buf_r  <= cur_buf_r + 1'b1;
@@ -492,9 +532,11 @@ module imc_hot_wr_issue
   a_load_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> tenant_clear[i_info[load_slot].tenant] &&
-        i_info[load_slot].tenant == choice_tenant_r &&
-        (choice_resume_r ? aside_r[load_slot] :
+        i_info[load_slot].tenant == load_tenant &&
+        (load_resume ? aside_r[load_slot] :
          i_wr_pending[load_slot] || (suspended_r[load_slot] && !aside_r[load_slot])));
+  a_fresh_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fresh));
   for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
     a_first_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -503,7 +545,7 @@ module imc_hot_wr_issue
   end
   a_load_not_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |=> !choice_valid_r || choice_slot_r != cur_slot_r);
+    load && !fresh_load |=> !choice_valid_r || choice_slot_r != cur_slot_r);
 
   // A held tenant issues nothing, and none of its requests is loaded while it holds lines to
   // give again
