@@ -174,9 +174,9 @@ A request that stepped aside because its tenant backed up is loaded ahead of new
 the tenant is clear, so the tenant's path is refilled before a tenant that only borrows the port
 gets a request in. Within each of the two groups the tenant with the smallest backlog goes first,
 because the port has just drained it, and the requests of one tenant take turns. The order of
-the tenants comes from the backlogs of the cycle before. A request also steps aside at once while
-its tenant's old-line register is busy, and after 16 cycles without a pool entry, in both cases
-only while a request that can be loaded waits.
+the tenants comes from the backlogs of the cycle before the choice. A request also steps aside at
+once while its tenant's old-line register is busy, and after 16 cycles without a pool entry, in
+both cases only while a request that can be loaded waits.
 
 So the sequencer keeps the write paths of the tenants that the port serves topped up, and the
 port's deficit round robin alone sets the shares. That holds while the sequencer's one line per
@@ -189,6 +189,17 @@ We chose the limit by measurement (``make test-hot``, the simulator run of seed 
 lone writer backs up and loses 7 to 23 % of its rate, and at 16, 18 and 20 the weight-4 tenant of
 ``weights_mixed`` gets 37.9, 38.4 and 38.1 % of the beats. At a limit of 16, taking the requests
 in turn instead of the emptiest tenant first gave it 37.2 % against 37.9 %.
+
+The next request is chosen a cycle ahead into a register, from flops only, which keeps the search
+over the 64 slots off the paths into the request under sequencing and the request table. In the
+next cycle the registered request is loaded, or counts as waiting for a step-aside, only if it
+still asks in the group it was chosen from and its tenant is still clear, so a request whose
+state changed in between is never loaded. The choice thus lags the slot state by one cycle.
+When a request ends or steps aside, the next one is still loaded in the following cycle, so a
+busy sequencer loses no cycle. A lone write would lose one, so a request whose pending flag has
+just risen is loaded at once if the sequencer is idle, nothing could be chosen in the cycle
+before, and it is the only request that asks. The lag then shows only where a request waits for
+its tenant to be clear again, or arrives while others wait.
 
 On the write side, ready lines are picked into a register in front of the encoder, oldest first,
 so the lines of a request reach the commit stage in address order and can be gathered. The encoder
@@ -338,7 +349,7 @@ Write burst entries (16)        Two per tenant, eight shared, at most three shar
 A tenant with one entry or credit in use takes another only while more are free than the tenants
 with none in use still keep. A lone writer therefore has five credits against the seven-cycle
 round trip from the pick to the commit, and it streams at about five lines in seven cycles
-(``backlog`` below: 2,138 W beats of full lines in 3,000 cycles).
+(``backlog`` below: 2,139 W beats of full lines in 3,000 cycles).
 
 The figures below come from the unit testbench (``make test-hot``, the simulator run of seed 1)
 with a memory that answers after 10 cycles and grants a valid path in every cycle. The streaming figures
@@ -354,8 +365,8 @@ R beat to read buffer write                        3
 Last read buffer write to completion               1
 Read of 64 lines, 16 B slots                       69
 Read of 64 lines, 32 B slots                       69
-Read of 64 lines, 64 B slots                       70
-Write of 64 full lines, 64 B slots (56 W beats)    105
+Read of 64 lines, 64 B slots                       69
+Write of 64 full lines, 64 B slots (58 W beats)    107
 ================================================== ===========
 
 Verification
@@ -364,7 +375,7 @@ Verification
 The unit testbench (``dv/unit/hot/tb_hot.sv``) also refuses every field update of tenant 0 for about
 a thousand cycles while tenant 0 has up to ten writes (four in the seed 1 run) that need zero-bit
 updates and exception claims, and tenants 1 to 3 write four full lines at a time, one write each.
-Each of those writes must finish within 200 cycles (seed 1: 74, 85 and 88 cycles worst), and none
+Each of those writes must finish within 200 cycles (seed 1: 64, 72 and 84 cycles worst), and none
 of tenant 0's may finish while its updates are refused. The memory model of the testbench grants
 the four read and the four write paths in a random order, at most one read and one write per
 cycle, and applies the W beats in grant order, so a beat sent out of that order lands on the wrong
@@ -381,65 +392,65 @@ Case                What it does                                                
                     slot page each at once, with write addresses taken in 12 % of      tenant, all of
                     cycles and write data in every cycle. Every tenant's 32 lines      four beats
                     must leave in exactly 8 bursts.
-``hol``             Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 150
+``hol``             Tenant 0's read and write paths are refused for 2,000 cycles.      Worst 142
                     Tenants 1 to 3 keep two 16-line reads or 4-line writes each in     cycles, none of
                     flight, and each must finish within 200 cycles.                    tenant 0's
-``reserve``         Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 181
+``reserve``         Tenant 0 holds beats with refused 16-beat reads. Tenants 1 to 3    Worst 179
                     read 16 lines at a time within the same bound.                     cycles
-``step_aside``      Tenant 0's partial write waits for old lines on a read path        84 cycles
+``step_aside``      Tenant 0's partial write waits for old lines on a read path        80 cycles
                     granted once in 300 cycles. A full-line write of tenant 1 must
                     finish within 300 cycles.
-``zero_starve``     Tenants 1 to 3 keep the decoder busy with beats while tenant 0     10 cycles
+``zero_starve``     Tenants 1 to 3 keep the decoder busy with beats while tenant 0     12 cycles
                     reads one zero line, which must finish within 60 cycles.
-``weights_hot``     16-line reads, four open per tenant, read addresses taken in 3 %   10.2, 20.4,
-                    of cycles, 24 to 40 cycles of latency. Each tenant's share of the  30.0 and 39.3 %
+``weights_hot``     16-line reads, four open per tenant, read addresses taken in 3 %   10.3, 20.5,
+                    of cycles, 24 to 40 cycles of latency. Each tenant's share of the  29.8 and 39.4 %
                     beats must be within two points of 10, 20, 30 and 40 %.
 ``weights_lines``   One-line reads, eight open per tenant, read addresses taken in     10.0, 20.0,
-                    20 % of cycles, the same latency and bound.                        30.0 and 39.9 %
-``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.3, 20.7,
-                    writes, read addresses taken in 3 % and write addresses in 12 %    30.5 and 38.4 %
-                    of cycles. Shares of the beats of both channels, the same bound.   (38.3 % for
+                    20 % of cycles, the same latency and bound.                        30.0 and 40.0 %
+``weights_mixed``   16-line requests, eight open per tenant, half of them full-line    10.6, 20.7,
+                    writes, read addresses taken in 3 % and write addresses in 12 %    30.3 and 38.4 %
+                    of cycles. Shares of the beats of both channels, the same bound.   (the same for
                                                                                        tenant 3 in
                                                                                        Verilator)
-``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 20 slots
+``slots``           Tenant 0's reads wait at its refused read path, two in the         4 and 52 slots
                     request stage and one in the generator, so its fifth read must be
                     refused while a read of tenant 1 is taken. Then, with 300 cycles
                     of latency and every read of tenant 0 in flight, it must get 52
                     slots.
-``backlog``         Tenant 1 streams 16-line full-line writes, four open, with every   2,138 alone,
-                    path ready, alone and then beside up to eight writes of tenant 0   2,139 beside;
-                    held at its refused write path. It must keep 90 % of its lone W    worst 122 and
-                    beat rate, and each write must finish within 160 cycles (the 64    121 cycles
+``backlog``         Tenant 1 streams 16-line full-line writes, four open, with every   2,139 alone,
+                    path ready, alone and then beside up to eight writes of tenant 0   2,138 beside;
+                    held at its refused write path. It must keep 90 % of its lone W    worst 125 and
+                    beat rate, and each write must finish within 160 cycles (the 64    136 cycles
                     lines of four writes at five lines per seven cycles, then about
                     63 cycles from the last line's issue to its completion).
-``held_updates``    As ``backlog``, but each write of tenant 0 begins with a line that 2,134 alone,
-                    needs a zero-bit update and is mostly zero lines, and every field  2,138 beside;
-                    update of tenant 0 is refused, so tenant 0 is held and gives its   worst 139 and
-                    lines back. The same bounds. Once let go, every write of tenant 0  133 cycles
+``held_updates``    As ``backlog``, but each write of tenant 0 begins with a line that 2,139 alone,
+                    needs a zero-bit update and is mostly zero lines, and every field  2,139 beside;
+                    update of tenant 0 is refused, so tenant 0 is held and gives its   worst 125 and
+                    lines back. The same bounds. Once let go, every write of tenant 0  128 cycles
                     must finish and read back correctly.
-``held_two``        As ``held_updates`` with tenants 0 and 2 held                      2,136 beside,
-                                                                                       worst 136
-``held_three``      As ``held_updates`` with tenants 0, 2 and 3 held                   2,135 beside,
-                                                                                       worst 127
-``held_partial``    Tenant 0 writes a line that needs a zero-bit update and 15 lines   1 read out, 2
+``held_two``        As ``held_updates`` with tenants 0 and 2 held                      2,130 beside,
+                                                                                       worst 128
+``held_three``      As ``held_updates`` with tenants 0, 2 and 3 held                   2,141 beside,
+                                                                                       worst 135
+``held_partial``    Tenant 0 writes a line that needs a zero-bit update and 15 lines   2 reads out, 3
                     with random strobes, and its update is refused. Reads take 150     answers thrown
                     cycles, so old-line reads are out when the hold starts, and at     away, done in
-                    least one answer must be thrown away. Let go 400 cycles later, the 151 cycles
+                    least one answer must be thrown away. Let go 400 cycles later, the 154 cycles
                     write must finish within 300 cycles.
 ``held_apply``      Ten writes of tenant 0 with a refused zero-bit update, each let    9 heads applied
                     go one cycle later than the last, from two cycles before its hold  while giving
                     on. A head must be applied while its tenant still gives lines      back, slowest
-                    back, and each write must finish within 160 cycles.                89 cycles
-``held_overflow``   Tenant 0 writes 16 raw lines to a page of 16 B slots with no room  Parked after 86
+                    back, and each write must finish within 160 cycles.                87 cycles
+``held_overflow``   Tenant 0 writes 16 raw lines to a page of 16 B slots with no room  Parked after 77
                     for an exception, and its claim is refused. Let go, the claim      cycles
                     overflows while tenant 0 is held, and the write must park at its
                     first line within 120 cycles.
-``held_only``       Tenant 0's one write stalls under sequencing behind its waiting    64 and 91
+``held_only``       Tenant 0's one write stalls under sequencing behind its waiting    70 and 105
                     head. Once held, the request must step aside with no other         cycles
                     request waiting, and a 16-line write of tenant 1 must finish
                     within 120 cycles. Let go, tenant 0's write must finish within
                     160 cycles.
-``held_reset``      The unit is reset in the cycle after tenant 0's hold starts, with  52 and 62
+``held_reset``      The unit is reset in the cycle after tenant 0's hold starts, with  60 and 65
                     tenant 1 streaming. A write of each tenant must then finish        cycles
                     within 160 cycles.
 =================== ================================================================== ===============
