@@ -26,6 +26,8 @@ package imc_hot_pkg;
   localparam int MAX_WR_BEATS = 4;
   localparam int WR_WAIT_W = $clog2(WR_TENANT_ENTRIES * MAX_WR_BEATS + 1);
   localparam int COMMIT_DEPTH = 8;
+  // Write backlog of a tenant, in pool lines, commit credits and waiting beats
+  localparam int BACKLOG_W = $clog2(NUM_LINE_ENTRIES + COMMIT_DEPTH + (1 << WR_WAIT_W));
 
   // Held tenants. A tenant whose commit head has waited this many cycles for its field update
   // gives back every line behind the head. The wait is longer than the update arbitration and
@@ -86,6 +88,21 @@ package imc_hot_pkg;
   } enc_tag_t;
 
   localparam int ENC_TAG_W = $bits(enc_tag_t);
+
+  // Line in the commit stage, with the rule inputs and addresses of its request
+  typedef struct packed {
+    enc_tag_t              tag;
+    logic                  page_zero;
+    logic                  last;
+    logic                  zero;
+    logic                  zero_bit;
+    logic                  exc_hit;
+    logic                  fits;
+    slot_size_e            size;
+    logic [BEAT_PTR_W-1:0] slot_addr;
+    logic [BEAT_PTR_W-1:0] exc_addr;
+    logic [BEAT_PTR_W-1:0] exc_base;
+  } commit_meta_t;
 
   // Lines per 64 B beat, as a shift
   function automatic logic [1:0] lines_per_beat_shift(input slot_size_e size);
