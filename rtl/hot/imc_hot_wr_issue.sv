@@ -206,7 +206,7 @@ module imc_hot_wr_issue
   logic [  NUM_SLOTS-1:0]                                 fresh;
   logic [     SLOT_W-1:0]                                 fresh_slot;
   logic [   TENANT_W-1:0]                                 fresh_tenant;
-  logic [NUM_TENANTS-1:0]                                 other_new;
+  logic [NUM_TENANTS-1:0]                                 other_asking;
   logic                                                   fresh_load;
 
   always_comb begin
@@ -278,7 +278,8 @@ module imc_hot_wr_issue
   // A request whose pending flag rose in this cycle, after a cycle in which nothing could be
   // chosen, is loaded at once if it is the only request that asks, which is what the choice of
   // this cycle would give. A lone write thus starts without the cycle of the registered choice.
-
+  // Nothing is masked out of the choice in such a cycle, so the check reads the slot state
+  // directly, and the load selects follow the registered choice's valid flag.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_seen_r <= '0;
@@ -288,6 +289,7 @@ module imc_hot_wr_issue
   end
 
   always_comb begin
+    logic [NUM_SLOTS-1:0] others;
     fresh        = i_wr_pending & ~pending_seen_r;
     fresh_slot   = index_of(fresh);
     fresh_tenant = '0;
@@ -296,22 +298,27 @@ module imc_hot_wr_issue
         fresh_tenant = fresh_tenant | slot_tenant[slot];
       end
     end
+    others = aside_r | (i_wr_pending & pending_seen_r) | (suspended_r & ~aside_r);
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      other_new[t] = (tenant_req[NEW][t] & ~fresh) != '0;
+      logic [NUM_SLOTS-1:0] mine;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        mine[slot] = others[slot] && (slot_tenant[slot] == TENANT_W'(t));
+      end
+      other_asking[t] = (mine != '0) && tenant_clear[t];
     end
-    fresh_load = !cur_valid_r && !choice_valid_r && (fresh != '0) && tenant_clear[fresh_tenant] &&
-        !group_any[RESUME] && (asking[NEW] == (NUM_TENANTS'(1) << fresh_tenant)) &&
-        !other_new[fresh_tenant];
+    fresh_load = !cur_valid_r && !choice_valid_r && (fresh != '0) &&
+        tenant_clear[fresh_tenant] && (other_asking == '0);
   end
 
   // A request steps aside only for one that can be loaded.
-  assign waiting      = choice_ok;
-  assign load         = (choice_ok && !cur_valid_r) || fresh_load;
-  assign load_slot    = fresh_load ? fresh_slot : choice_slot_r;
-  assign load_resume  = !fresh_load && choice_resume_r;
-  assign load_tenant  = fresh_load ? fresh_tenant : choice_tenant_r;
-  assign o_take_valid = load && !suspended_r[load_slot];
-  assign o_take_slot  = load_slot;
+  assign waiting = choice_ok;
+  assign load = (choice_ok && !cur_valid_r) || fresh_load;
+  assign load_slot = choice_valid_r ? choice_slot_r : fresh_slot;
+  assign load_resume = choice_valid_r && choice_resume_r;
+  assign load_tenant = choice_valid_r ? choice_tenant_r : fresh_tenant;
+  assign o_take_valid = fresh_load || (choice_ok && !cur_valid_r &&
+                                       (choice_grant_r & suspended_r) == '0);
+  assign o_take_slot = load_slot;
 
   // Write buffer requests, one line per cycle. An overflow of the request stops it
   // before the next line is read. A line given back goes ahead of the request under
