@@ -34,7 +34,7 @@ Part                What it does
                     AR, AW and W backpressure, write B delayed far beyond reads, error injection
                     by address range, rate or traffic class (the allocator's writes alone among
                     them), reads of an address range answered a set number of cycles after their
-                    AR, random initial content, and an image
+                    AR or that many cycles later than due, random initial content, and an image
                     dump. Read data is taken at the AR handshake and write data is committed when
                     B is sent, so an access issued before an earlier write completed sees stale
                     data.
@@ -751,25 +751,136 @@ held_updates_reset     As held_updates_top up to 1,500 cycles into the second   
                        printed and not checked.
 ====================== ============================================================ ==========
 
-On the tree of commit 6854f95 held_updates_top and held_updates_two fail and are listed as known
-issues, and held_updates_reset passes. The figures of tenant 1 are these:
+The three tests pass on this tree. The figures of tenant 1 are these, with the test's limits in
+parentheses:
 
-================== ========== ================== ===================== ========================
-Run                Seed       W beats alone      W beats beside the    Slowest write alone and
-                                                 held updates          beside (cycles)
-================== ========== ================== ===================== ========================
-held_updates_top   1          1,400              420                   211 and 674
-held_updates_top   2          1,442              408                   222 and 778
-held_updates_two   1          1,385              420                   236 and 671
-held_updates_two   2          1,360              420                   235 and 666
-================== ========== ================== ===================== ========================
+================== ===== ============= ====================== =============================
+Run                Seed  W beats alone W beats beside the     Slowest write alone and
+                                       held updates           beside (cycles)
+================== ===== ============= ====================== =============================
+held_updates_top   1     1,400         1,460 (at least 1,260) 211 and 192 (at most 522)
+held_updates_top   2     1,442         1,439 (at least 1,298) 222 and 238 (at most 544)
+held_updates_two   1     1,385         1,416 (at least 1,247) 236 and 209 (at most 572)
+================== ===== ============= ====================== =============================
 
 They come from ``make test-top DV_REGRESSION="held_updates_top:1 held_updates_top:2
-held_updates_two:1 held_updates_two:2 held_updates_reset:1 held_updates_reset:2"``. In
-held_updates_reset tenant 1 moved 208 W beats in the 1,500 cycles before the reset on both seeds,
-and the read after reset was taken in the first cycle after it. ``make test-top-verilator
-DV_REGRESSION="held_updates_top:1 held_updates_two:1 held_updates_reset:1"`` gave the same figures
-as the simulator on seed 1, with the same outcomes.
+held_updates_two:1 held_updates_reset:1 held_updates_churn:1 held_updates_churn:2
+held_updates_churn:3 held_stress:1 held_stress:2 held_stress_reset:1 update_hol:1 grant_waits:1"``
+in the simulator. Tenant 1 moved as many beats beside the held updates as alone, within the spread
+of the DRAM model's latency. In every run each held tenant's seven writes were still unfinished
+after 400 cycles and its entry read had been seen, and in held_updates_top and held_updates_two its
+read and writes ended OKAY once the late fill returned. In held_updates_reset tenant 1 moved 700 W
+beats in the 1,500 cycles before the reset, with 4 of its writes unfinished, and the read after the
+reset was taken in the first cycle after it and ended SLVERR. These tests were not run in Verilator
+on this tree.
+
+Writes held on late entry fills
+-------------------------------
+
+These tests live in ``dv/tests/tb_tests_held_stress.sv``. They load the hot unit so that a
+tenant's oldest write line often waits a long time for a field update (a zero bit or an exception
+claim) or for its lookup, because its page's entry has been evicted and the DRAM answers the fill
+late. The danger there is in the data: a line written twice or lost, a read-modify-write on stale
+old bytes, an exception claimed twice, a wrong zero bit, or a response lost or sent twice. So the
+tests judge everything by the reference model, the image checker and the response checks, and
+report how often a write waited on a late fill.
+
+Each tenant may allocate into one or two translation cache ways (WAY_MASK, one or two picked per
+seed, no way shared), and its weight is 1 to 3. The partitions have 2,048 pages and start at
+multiples of 128 pages, so page *i* of every tenant falls in cache set *i* mod 128 (the set is
+HPN bits 6:0). Every tenant works on the same three sets, with two or three more pages in each
+set than it has ways. The tenants share the sets because a job may install an entry in any way,
+and such an entry is evicted only by the misses of the tenants that own that way.
+
+Every 2,000 to 6,000 cycles the test picks one or two pages of most tenants, and the DRAM model
+answers every read of their entries' 64 B mapping-table beat (``MAP_BASE * 4096 + 32 * HPN``,
+aligned down to 64 B) 200 to 3,000 cycles later than due. The phase also sets the DRAM's
+backpressure: none, every channel ready in 70 % of cycles, AWREADY in 30 % and WREADY in 25 %, or
+ARREADY in 40 %, with B delayed by up to 400 more cycles in a quarter of the phases. The host
+masters take R and B in 60 to 100 % of cycles, and each tenant keeps 4 to 16 requests in flight
+on IDs 0 to 3.
+
+Each page of the working set is first written whole in one of four styles, which the chooser
+lays out compressed:
+
+* every line REP8 (16 B slots in 1 KB, no exception capacity);
+* B8D1 lines with two random lines and about 10 % zero lines (16 B slots with eight exceptions);
+* lines whose words differ by up to 20 bits, one random line and about 10 % zero lines (32 B
+  slots);
+* four random lines in an otherwise zero page (slot size 0 in 256 B).
+
+After that 70 % of the requests are writes of 1 to 16 lines: lines that fit small slots with
+every strobe set (40 % of the writes), zero lines (12 %), lines that the model holds as zero
+written nonzero and the others written zero (15 %), lines of which 70 % fit no slot (8 %), and
+random byte masks over fitting, random or zero data (25 %). The other 30 % are reads, half of
+them of the lines of the tenant's last write. One request in about 80 moves a page of the
+working set to an unused page of the same set and writes it whole again, so compressed layouts
+keep overflowing.
+
+A write counts as held when a late read of its page's entry beat was answered more than 64
+cycles after the write had its AW and all its W beats, and its B came after that answer. The
+ports cannot tell a lookup's fill from a field update's. The model, at issue, says which writes
+need a field update: those with a line whose zero state changes, or with a nonzero line that fits
+no 32 B slot (an exception claim, unless the line already holds one or the page is raw). The test
+also counts the writes of the same tenant to other pages that were ready more than 64 cycles
+before such an answer and got their B after it. These are the later lines that wait behind a
+held one.
+
+====================== ============================================================ ==========
+Test                   Stimulus and checks                                          Covers
+====================== ============================================================ ==========
+held_stress            The load above, 1,500 requests per tenant after the first    Held
+                       writes. Then every page used is read whole. Every request    field
+                       must have been answered once with the model's response and   updates
+                       data, STATUS.IDLE must be set, and the flushed image must
+                       match the model. The test fails if no relayout happened or
+                       no write with a field update was held.
+held_stress_reset      The same load from INIT, and 3,000 to 12,000 cycles in, at   Reset
+                       a random cycle while a late entry read is outstanding and    under
+                       before its data is due, a reset of the block and the DRAM    traffic
+                       model. A four-line read and a two-line write of that page on
+                       its tenant's port, and a read on the next port, are valid in
+                       the first cycle after the reset and must end SLVERR, since
+                       every tenant is disabled. STATUS must then read 0x100 (IDLE
+                       alone), o_irq must be low, and every register must read its
+                       reset value, also those the test had written (WAY_MASK,
+                       WEIGHT, the partitions, TENANT_EN, BG_SHARE, IRQ_ENABLE and
+                       DEMOTE_TOKENS). Every counter must read 0 except HOST_RD,
+                       HOST_WR and ERR_DISABLED, which count the three requests.
+                       RESTORE must end with RESTORE_ERR, READY clear and IRQ
+                       RESTORE_DONE, because no flush followed INIT. After INIT
+                       every page used reads zero, and 400 requests per tenant of
+                       the same load end with the checks of held_stress.
+====================== ============================================================ ==========
+
+Both tests pass on this tree, with every image check, in the ``make test-top`` run given under
+`Held field updates`_. They were not run in Verilator on this tree.
+
+=================== ===== ======= ======= ========== ============== ================= ========
+Test                Seed  Cycles  Writes  Late fills Held writes    Writes behind     Longest
+                                          answered   (with update)  them              hold
+=================== ===== ======= ======= ========== ============== ================= ========
+held_stress         1     234,444 4,187   185        262 (194)      520               6,604
+held_stress         2     200,580 4,245   150        220 (165)      470               7,508
+held_stress_reset   1     155,598 1,164   51         70 (57)        166               7,245
+=================== ===== ======= ======= ========== ============== ================= ========
+
+For held_stress_reset the late fills are counted over both rounds and the writes over the second
+round, after the reset. The longest hold is counted in cycles from the write's last W beat (or
+AW) to its B. In held_stress 47 % (seed 1) and 46 % (seed 2) of the host lookups missed, and
+there were 204 and 186 relayouts. In held_stress_reset the three requests valid in the first
+cycle after the reset were accepted in that cycle, and the late entry read cut off by the reset
+was due 132 cycles after the reset was asserted.
+
+We also checked by hand that the load and the checks find faults of the kinds above. Three
+deliberate test bugs were planted, one at a time, in a copy of the DRAM model that is not kept,
+and held_stress ran on seed 1 in the simulator against each. A host data write whose data was
+dropped (its B still OKAY) failed the run on a read. A zero bit set in one HOT entry as it was
+written back failed it on a read. A host data write re-applied with its older data 50 cycles
+after a newer write of the same lines failed the run for three of five trigger points (the
+2,000th, 4,000th and 5,000th data write), on a read and in the image, and passed for the other
+two (the 1,000th and 3,000th), where later writes covered the stale lines before anything read
+them. These probes were not repeated on this tree.
 
 Job progress and the allocator fence
 ------------------------------------
@@ -1091,12 +1202,12 @@ B\ :sub:`t` = 88,250 + R + W. The grant bound itself is checked
 inside the memory port by ``a_grant_bound`` at the live weights, since the port's ready flags
 cannot be seen from outside.
 
-The four tests are not yet in the regression list of ``dv/dv.mk``, so they run by name through
-``dv/scripts/run_tests.py``. Each passed in the simulator on the seeds below. The wall clocks were
-taken on a shared machine with a load average of 60 to 80 on 8 cores, at which ``smoke`` took
-20 s against 4 s on a quieter one. The grant_waits row is a later run with the present bounds
-(``make test-top DV_REGRESSION="grant_waits:1"``, with B\ :sub:`t` as derived now) at a load
-average of about 4.
+The four tests run in the regression on seed 1. The rows other than grant_waits come from runs
+on an earlier tree through ``dv/scripts/run_tests.py``, where each passed in the simulator on the
+seeds below, and they were not run again on this tree. Their wall clocks were taken on a shared
+machine with a load average of 60 to 80 on 8 cores, at which ``smoke`` took 20 s against 4 s on
+a quieter one. The grant_waits row is from this tree, from the ``make test-top`` run given under
+`Held field updates`_, two tests at a time. It passed.
 
 ============= ===== ========= ========== =======================================================
 Test          Seed  Cycles    Wall clock Figures
@@ -1112,24 +1223,20 @@ jobs_hammer   2     117,857   161 s
 alloc_churn   1     213,377   290 s      USAGE and CHUNK_BYTES 0 and 131,072 free bytes (the
                                          whole area) after the final release
 alloc_churn   2     216,380   287 s      The same
-grant_waits   1     194,943   62 s       Worst fill wait of tenant 0 123, 119 and 110 cycles
-                                         (bounds 122,549, 15,068 and 122,535), worst write
-                                         77, 146 and 151 cycles (bounds 410,973, 88,452 and
-                                         410,960) in the three phases
+grant_waits   1     148,716   30 s       Worst fill wait of tenant 0 131, 96 and 96 cycles
+                                         (bounds 122,537, 15,041 and 122,530), worst write
+                                         158, 160 and 158 cycles (bounds 410,962, 88,426 and
+                                         410,956) in the three phases
 ============= ===== ========= ========== =======================================================
 
-The same five runs passed in Verilator. Its build for them had the options of ``make
-test-top-verilator`` but no coverage and ``-O0``, because the ``-Os`` build with coverage had not
-finished after 30 minutes at that load (two compile jobs). The runs took 164 s (jobs_hammer),
-209 to 211 s (same_id_full, grant_waits) and 269 s (alloc_churn) of CPU time, and 477 to 786 s
-of wall clock three at a time. grant_waits ran 150,676 cycles there, with worst fill waits of 110,
-106 and 103 cycles and worst writes of 75, 158 and 94 cycles, and jobs_hammer ran 123,702
-cycles with the release taking 56,631. same_id_full and alloc_churn ran the same number of cycles
-as in the simulator. Those Verilator runs checked the B\ :sub:`t` of the earlier derivation. With
-the present one, grant_waits and update_hol passed on seed 1 in Verilator
-(``make test-top-verilator DV_REGRESSION="update_hol:1 grant_waits:1"``). grant_waits ran 120,077
-cycles there, with worst fill waits of 102, 105 and 118 cycles and worst writes of 77, 154 and 174
-cycles.
+On the earlier tree the same five runs passed in Verilator. Its build for them had the options of
+``make test-top-verilator`` but no coverage and ``-O0``, because the ``-Os`` build with coverage had
+not finished after 30 minutes at that load (two compile jobs). The runs took 164 s (jobs_hammer),
+209 to 211 s (same_id_full, grant_waits) and 269 s (alloc_churn) of CPU time, and 477 to 786 s of
+wall clock three at a time. grant_waits ran 150,676 cycles there, with worst fill waits of 110, 106
+and 103 cycles and worst writes of 75, 158 and 94 cycles, and jobs_hammer ran 123,702 cycles with
+the release taking 56,631. same_id_full and alloc_churn ran the same number of cycles as in the
+simulator. None of these tests was run in Verilator on this tree, and neither was update_hol.
 
 To see whether the tests find the faults the proofs look for, the deliberate test bugs F1 to F4
 of the formal proofs document were applied by hand, each to its own copy of ``rtl/`` under
@@ -1157,20 +1264,22 @@ Tenant weights
 --------------
 
 These tests check that WEIGHT divides the memory port's beats among the tenants in proportion,
-tenant data included (memory port specification, Tenant arbitration). Each test restores an
-image that the testbench writes into the DRAM model: HOT pages of random lines, with 64-byte
-slots in a 4 KB chunk each, one frame per page, and the allocator's control block to match. The
-DRAM model answers after 24 to 40 cycles and accepts an address only in a small share of cycles,
-so the port limits every tenant. We count each tenant's R and W beats by the tenant field of
+tenant data included (memory port specification, Tenant arbitration). Each test restores an image
+that the testbench writes into the DRAM model: HOT pages of random lines, with 64-byte slots in a 4
+KB chunk each, one frame per page, and the allocator's control block to match. The DRAM model
+answers after 24 to 40 cycles and raises ARREADY (and AWREADY, with writes) only in a share of the
+cycles, so the port limits every tenant. We count each tenant's R and W beats by the tenant field of
 AxUSER over a window that starts after a warm-up.
 
 The tests use two kinds of load. In the 16-line loads every tenant has 16 pages and keeps ten
-16-line INCR requests in flight to lines 0 to 15 of its own pages. It takes the pages and the IDs
-in turn, so the requests in flight share neither a page nor an ID and none waits behind another.
-Writes have every strobe set. The window is 26,000 cycles after 4,000 for reads alone and 40,000
-cycles after 4,000 with writes. In the scattered loads every tenant has 64 pages and keeps forty
-reads in flight, each to a random page of its own and a random line aligned to the read's length,
-so it stays in its page. The IDs are taken in turn, and the window is 30,000 cycles after 5,000.
+16-line INCR requests in flight to lines 0 to 15 of its own pages. It takes the pages and the IDs in
+turn, so the requests in flight share neither a page nor an ID and none waits behind another.
+Requests on one page, or a mix of directions that differs by tenant, would stall the tenants
+unevenly. Writes have every strobe set. The window is 26,000 cycles after 4,000 for reads alone and
+40,000 cycles after 4,000 with writes. In the scattered loads every tenant has 64 pages and keeps
+forty reads in flight, each to a random page of its own and a random line aligned to the read's
+length, so it stays in its page. The IDs are taken in turn, and the window is 30,000 cycles after
+5,000.
 
 ===================== ================================================================ ==========
 Test                  Stimulus and checks                                              Covers
@@ -1189,27 +1298,31 @@ weighted_lines_port   Scattered one-line reads, the same weights, ARREADY in 55 
                       40 %, and an address taken in at least 95 % of the cycles with
                       ARREADY high.
 weighted_lines_port70 The same with ARREADY in 70 % of cycles.                         Weights
+weighted_lines_port90 The same with ARREADY in 90 % of cycles.                         Weights
+weighted_lines_port95 The same with ARREADY in 95 % of cycles.                         Weights
 weighted_equal        The load of weighted_reads at equal weights. Shares of 25 %.     Weights
 weighted_equal_mixed  The load of weighted_mixed at equal weights. Shares of 25 %.     Weights
 ===================== ================================================================ ==========
 
-Every share must lie within 3 points of the tenant's weight over the sum of the weights. That
-is the requirements' band at equal weights, and we use it for the other weights too, because the
+Every share must lie within 3 points of the tenant's weight over the sum of the weights. That is the
+requirements' band at equal weights, and we use it for the other weights too, because the
 specification gives none for them. A round of the deficit round robin at weights 1 to 4 is 640
 beats. The window of weighted_lines carries about 6,000 beats, nine rounds, so a turn of tenant 3
 cut at an edge of the window can move its share by up to 2.6 points. The other windows hold 18
 rounds or more. The tests at equal weights show that the 16-line loads themselves are fair. Each
-test also checks that the port was the bottleneck. In at least half of the window's cycles
-ARVALID or AWVALID must wait for its READY, or else the R or W channel must carry at least 0.9
-beats per cycle. Each prints its figures on ``measure-weights:`` lines, and ``make
-measure-weights`` runs them all. We ran weighted_equal by hand on a copy with ARREADY always high
-and one request per tenant in flight, and the check failed as it should, with R at 0.786 beats
+test also checks that the port was the bottleneck. In at least half of the window's cycles ARVALID
+or AWVALID must wait for its READY, or else the R or W channel must carry at least 0.9 beats per
+cycle. The four weighted_lines_port tests leave ARREADY high in most cycles, so few address waits
+remain to show a busy port there. They count the cycles with ARREADY high instead, and an address
+must be taken in at least 95 % of them. Each prints its figures on ``measure-weights:`` lines, and
+``make measure-weights`` runs them all. We ran weighted_equal by hand on a copy with ARREADY always
+high and one request per tenant in flight, and the check failed as it should, with R at 0.786 beats
 per cycle and no address wait.
 
 In the mixed load the write address channel limits the port. A 16-line host write reaches the
-port as about four bursts of four beats (5,340 write bursts for 1,332 host writes in the run
-below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 22 % and the R and W
-channels each carry about 0.47 beats per cycle. The tenants therefore do not saturate both
+port as about four bursts of four beats (5,436 write bursts for 1,355 host writes in the run
+below), and AWVALID waits in 88 % of the cycles while ARVALID waits in 23 % and the R and W
+channels each carry about 0.48 beats per cycle. The tenants therefore do not saturate both
 channels, as the specification's example of the shares assumes. Each tenant's reads follow its
 writes, because it has only ten requests in flight, so we expect the weighted shares of all beats
 here as well. In the scattered loads the read address channel limits the port, and ARVALID waits
@@ -1225,22 +1338,28 @@ weighted_reads:1        10.03 %  19.98 %  30.64 %  39.34 %  12,810 AR 96.9 %
 weighted_reads:2        10.69 %  20.62 %  31.41 %  37.28 %  11,716 AR 97.2 %
 weighted_reads:3        10.24 %  20.22 %  30.01 %  39.52 %  12,104 AR 97.1 %
 weighted_reads:4        10.39 %  20.59 %  30.40 %  38.62 %  12,368 AR 97.0 %
-weighted_mixed:1        10.24 %  20.03 %  29.65 %  40.08 %  37,870 AR 22.4 %, AW 88.2 %
+weighted_mixed:1        10.19 %  19.72 %  30.09 %  39.99 %  38,532 AR 22.7 %, AW 87.9 %
 weighted_lines:1         9.68 %  19.09 %  29.18 %  42.05 %  6,045  AR 79.9 %
 weighted_short:1         9.82 %  19.53 %  30.30 %  40.35 %  12,051 AR 89.8 %
 weighted_equal:1        25.00 %  25.21 %  25.08 %  24.71 %  12,886 AR 96.9 %
-weighted_equal_mixed:1  24.86 %  25.07 %  25.04 %  25.02 %  37,809 AR 22.7 %, AW 88.2 %
+weighted_equal_mixed:1  25.00 %  24.98 %  24.98 %  25.03 %  38,025 AR 21.3 %, AW 88.1 %
 weighted_lines_port:1    9.98 %  19.96 %  30.26 %  39.80 %  32,863 AR 45.2 %
 weighted_lines_port70:1 10.70 %  19.85 %  29.91 %  39.53 %  41,993 AR 30.0 %
+weighted_lines_port90:1 10.27 %  20.32 %  30.84 %  38.56 %  53,940 AR 10.1 %
+weighted_lines_port95:1 11.41 %  22.62 %  33.73 %  32.24 %  57,006 AR 5.0 %
 ======================= ======== ======== ======== ======== ====== ====================
 
-weighted_reads passes on its four seeds, but tenant 3 stays below its 40 % on every one. We also
-ran seeds 5 to 10 once with ``dv/scripts/run_tests.py``, outside any make target, and tenant 3 got
-38.35 to 39.78 % on those, again always short of 40 % and inside the band.
+Every test passes except weighted_lines_port95, which fails and is listed in
+``dv/tests/known_issues.txt``. In each of the four weighted_lines_port tests an address was taken
+in every cycle with ARREADY high, and the R channel carried 0.548, 0.700, 0.899 and 0.950 beats
+per cycle. At 0.95 beats per cycle tenants 2 and 3 leave the band, with 33.73 % at weight 3 and
+32.24 % at weight 4, while tenant 3 still gets 38.56 % at 0.90 beats per cycle. The interface
+specification (Tenant isolation) keeps the weights of one-line reads only up to about 0.9 beats
+per cycle, because the translation cache's answer hand-over and the hot unit's read request
+stages give every tenant with room an equal turn. The requirements ask for weighted round robin
+without such a limit, so the test holds the shares to the weights.
 
-An earlier form of the 16-line load chose pages, IDs and directions at random. At equal weights
-its mixed load gave shares from 21.86 to 28.16 %, because requests on one page and a mix that
-differs by tenant stall the tenants unevenly.
+weighted_reads passes on its four seeds, but tenant 3 stays below its 40 % on every one.
 
 Writes beside another tenant's field updates
 --------------------------------------------
@@ -1259,8 +1378,10 @@ a page of tenant 0 has S = 0 and all eight exceptions taken, so its first random
 overflow it. Tenant 0 therefore writes random data and then zeros over lines 8 to 15 of both
 pages, and one relayout takes each page to 64-byte slots with lines 8 to 63 zero again. The jobs
 of these writes leave both entries of tenant 0 in the set, and while both are there its lookups
-hit. We flush, reset and RESTORE, which empties the cache, set tenant 0's WAY_MASK to 1, read
-tenant 1's pages once so that their entries are cached, and wait for STATUS.IDLE.
+hit. The specification says only that WAY_MASK names the ways a tenant may allocate into, and
+not whether the lookups and commits of its jobs keep to it, so we do not rely on the mask to
+split the entries. We flush, reset and RESTORE, which empties the cache, set tenant 0's WAY_MASK
+to 1, read tenant 1's pages once so that their entries are cached, and wait for STATUS.IDLE.
 
 The DRAM model then answers reads and writes after 24 to 40 cycles, with every READY high. For
 3,000 cycles tenant 1 keeps four 16-line full-strobe writes of random data in flight, each on
@@ -1279,31 +1400,23 @@ completes it (AW or last W) to B and also from issue to B. The test prints tenan
 writes, XLAT_MISS and entry fills for information. After the streams drain it reads back every
 page, and the usual end-of-test checks follow.
 
-Results of ``make test-top DV_REGRESSION="held_updates_churn:N"`` in the simulator for seeds 1 to
-3, and of ``make test-top-verilator DV_REGRESSION="held_updates_churn:1"``. The slowest writes are
-from the completing handshake to B. Tenant 0's figures are those of the 3,000 cycles beside.
+The test passes on seeds 1 to 3 in the simulator, in the ``make test-top`` run given under
+`Held field updates`_. It was not run in Verilator on this tree. The slowest writes are from the
+completing handshake to B, and tenant 0's figures are those of the 3,000 cycles beside.
 
-=============== ========== ========== ======= ============== ======== ====== ======= =======
-Run             T1 beats   T1 beats   Kept    T1 slowest     T0       T0 W   T0      T0
-                alone      beside             (limit)        writes   beats  misses  fills
-=============== ========== ========== ======= ============== ======== ====== ======= =======
-Simulator, 1    1,567      1,065      68.0 %  111, 274 (322) 50       254    18      36
-Simulator, 2    1,564      1,181      75.5 %  111, 228 (322) 46       245    20      35
-Simulator, 3    1,571      1,009      64.2 %  105, 254 (310) 46       252    28      37
-Verilator, 1    1,567      1,065      68.0 %  111, 274 (322) 50       254    18      36
-=============== ========== ========== ======= ============== ======== ====== ======= =======
+==== ========== ========== ======= ============== ======== ====== ======= =======
+Seed T1 beats   T1 beats   Kept    T1 slowest     T0       T0 W   T0      T0
+     alone      beside             (limit)        writes   beats  misses  fills
+==== ========== ========== ======= ============== ======== ====== ======= =======
+1    1,567      1,437      91.7 %  111, 137 (322) 43       235    26      35
+2    1,564      1,460      93.4 %  111, 122 (322) 45       245    28      34
+3    1,571      1,479      94.1 %  105, 126 (310) 39       198    23      33
+==== ========== ========== ======= ============== ======== ====== ======= =======
 
-The test fails on every run for the beats and passes for the slowest write, and it is listed in
-``dv/tests/known_issues.txt``. On seed 1 the memory port carried 1,319 W beats of all tenants in
-the 3,000 cycles beside the churn, against 1,567 alone, so the port was not the limit. Tenant 1's
-mean time from issue to B rose from 121 to 180 cycles. Tenant 0's writes all ended OKAY, the read
-back matched the model, and the image checker passed.
-
-A first form of the test had no relayout, flush or reset before the measurement. Its first write
-to each page of tenant 0 overflowed, and in ``make test-top`` on seed 1 tenant 0 then made only 3
-entry fills for 55 writes, since the entries of both pages stayed in the set. The specification says only that
-WAY_MASK names the ways a tenant may allocate into, and not whether the lookups and commits of its
-jobs keep to it. Tenant 1 kept 79.0 % of its beats there.
+On seed 1 the memory port carried 1,672 W beats of all tenants in the 3,000 cycles beside the
+churn, against 1,567 alone, so the port was not the limit. Tenant 1's mean time from issue to B
+rose from 121 to 133 cycles, and its slowest from issue to B was 177 cycles alone and 169 beside.
+Tenant 0's slowest write took 714 cycles from issue to B.
 
 Cover points
 ------------
@@ -1355,9 +1468,8 @@ Target                          Result
                                 runs in ``make test``.
 ``make measure-share``          25.23, 24.92, 24.92 and 24.93 % of 39,349 beats in 100,000 cycles
                                 (target 25 % +/- 3): PASS.
-``make measure-weights``        Seeds 1 to 4 of weighted_reads, weighted_mixed, weighted_lines,
-                                weighted_short, weighted_equal and weighted_equal_mixed: PASS.
-                                Figures in `Tenant weights`_.
+``make measure-weights``        On this tree all 13 runs pass except weighted_lines_port95, which
+                                fails and is listed. Figures in `Tenant weights`_.
 ``make measure-job-rate``       404 cycles per 4 KB page (597 from AW to B, 193 without the job). The
                                 job's background traffic spans 552 cycles for 17 R and 65 W beats,
                                 and the 64 W beats of the new chunk take 64 cycles.
@@ -1375,18 +1487,17 @@ Target                          Result
                                 and 314,904 not cached (formula 294,752 and 299,040): FAIL, listed.
 =============================== ======================================================================
 
-The five isolation, error and quota tests ran in the simulator on seed 1 with the whole list.
-quota_race and fg_behind_bg passed. The other three failed on that tree: update_hol because writes
-of tenants 1 to 3 waited about 80,000 cycles for their B (bound about 69,250 by the formula of that
-time), err_memory_two_paths because ERR_MEMORY missed 9 of 5,005 errors, and alloc_error_exact
-because failed allocator writes failed the job and a failed read lost a chunk. With the present
-B\ :sub:`t` and the stimulus in the table above, update_hol passes on seed 1 (``make test-top
-DV_REGRESSION="update_hol:1"``, 2,446 to 2,454 writes per tenant): the worst write of tenants 1 to
-3 took 50 to 52 cycles to its B against bounds of 103,728 to 103,734.
-fg_behind_bg passes here because no job's fill waited at the limiter in its run (every fill of
-tenants 1 to 3 reached AR within 184 cycles), so the old head-of-line block of the translation
-cache's requester never formed. It guards the bound and the shares, but it does not show that
-block.
+update_hol passes on seed 1 on this tree, in the ``make test-top`` run given under
+`Held field updates`_, with 2,446 to 2,453 writes per tenant. The worst write of tenants 1 to 3
+took 49 to 51 cycles to its B against bounds of 103,728 to 103,734, and tenant 0's worst took
+89,983 cycles, behind its own late reads. The other four isolation, error and quota tests ran in
+the simulator on seed 1 with the whole list on the RTL of the table above, and were not run on
+this tree. quota_race and fg_behind_bg passed there. err_memory_two_paths failed because
+ERR_MEMORY missed 9 of 5,005 errors, and alloc_error_exact because failed allocator writes failed
+the job and a failed read lost a chunk. fg_behind_bg passed because no job's fill waited at the
+limiter in its run (every fill of tenants 1 to 3 reached AR within 184 cycles), so the old
+head-of-line block of the translation cache's requester never formed. It guards the bound and
+the shares, but it does not show that block.
 
 Earlier builds showed three faults that the later ones no longer have: FLUSH stayed busy while
 relayouts were queued (flush_during_relayout), an idle hit added 17 cycles (measure_latency),
@@ -1411,8 +1522,8 @@ Not covered yet
 * marks_during_scan keeps marking until the scan has ended, so a mark lost between the
   scanner's read and clear of a region would be masked by the marks after it. From the ports we
   cannot place the last mark in that gap.
-* SHARED_TRK_CAP other than its reset value, weights other than 1 outside the weight tests and
-  grant_waits, and WAY_MASK other than in update_hol and the held_updates tests.
+* SHARED_TRK_CAP other than its reset value, weights other than 1 outside the weight tests,
+  grant_waits and the held_stress tests, and WAY_MASK other than in update_hol and the held tests.
 * The counters other than the three port error counters, ERR_MEMORY, ERR_SPACE and
   QUOTA_REFUSALS.
 
@@ -1439,6 +1550,15 @@ Known weaknesses
   specification leaves open. We found this by reasoning. On the merged tree with resume points
   all four pass.
 
+* held_stress and held_stress_reset judge a hold from the ports. A write that waited for another
+  reason while a late fill of its page's entry was out counts as held too, and the field-update
+  label comes from the model at issue, which knows neither the page's slot size nor its
+  exceptions. The tests show that writes waited long on late fills and that the data stayed
+  right, not how often a tenant was held in the hot unit or how many of its lines were given back
+  and replayed.
+* A line written a second time with older data is caught only if a read or the final read-back
+  sees it before a newer write covers it. The probe in `Writes held on late entry fills`_ missed
+  two of five such faults.
 * The DRAM model flags two writes in flight to the same bytes, but not a read that overlaps a
   write in flight. Such a read is caught only when it returns stale data to a host.
 * With memory errors injected, a write answered SLVERR makes every line it touches undefined,
