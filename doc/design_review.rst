@@ -600,7 +600,7 @@ test does not exist yet says so.
        borrows every read and reaches -512 after 32 reads before the turn moves, and later gets
        about 512 beats fewer than the others when the port is the bottleneck.
      - L
-     - None. The debt is bounded by D + 4L = 575 beats, and reads in flight already allowed it.
+     - None. The debt is bounded by D - 1 + 4L = 575 beats, and reads in flight already allowed it.
        The interface specification (Shares) and the memory port document state it, with this
        example.
      - None (documents). No phase holds a B back that long.

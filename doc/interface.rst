@@ -836,7 +836,7 @@ because a write stays in flight until its B and the ingress frees its buffer lin
 four 16-line writes per tenant and a write latency of about 500 cycles, each tenant again gets
 about 25 %. While the round robin's turn stays with a tenant that has nothing but requests in
 flight (``memport.rst``, Tenant arbitration), another tenant can be served by borrowing and can
-leave that hold with up to D + 4L = 575 beats of debt, which it repays out of its next turns.
+leave that hold with up to D - 1 + 4L = 575 beats of debt, which it repays out of its next turns.
 For example, at weights 1, 1, 1, 1, tenant 1 sends one 16-line read every 100 cycles while tenant
 0 holds the turn with four writes whose B is delayed for 5,000 cycles. Tenant 1 is served at once
 but reaches the debt limit after 32 reads, and once the port is the bottleneck again it gets

@@ -170,7 +170,7 @@ tenant has nothing ready and some tenant with a ready request cannot even borrow
 on, so the turn tenant cannot stall the others for long.
 
 A tenant that borrows while another tenant holds the turn without using the port can leave that
-hold with up to D + 4L = 575 beats of debt (D is ``DEBT_MAX``, L the longest burst of 16 beats),
+hold with up to D - 1 + 4L = 575 beats of debt (D is ``DEBT_MAX``, L the longest burst of 16 beats),
 which it repays out of its next turns. For example, at weights 1, 1, 1, 1 tenant 0 holds the turn
 with 64 beats of credit, nothing pending and four writes whose B the DRAM holds back for 5,000
 cycles, while tenant 1 sends one 16-line read every 100 cycles. Tenant 1 is served at once, but

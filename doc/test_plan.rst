@@ -1612,10 +1612,6 @@ Known weaknesses
   gave, without the cycles in which it held ARREADY, AWREADY or WREADY low, which the
   specification counts in R and W. Where the model holds READY low, the checks are stricter than
   the specification.
-* The specification gives the most debt a tenant can leave a hold with as D + 4L = 575, which
-  with D = 512 and L = 16 is 576. ``tb_bounds`` follows the formulas of k\ :sub:`t` and
-  N\ :sub:`t`, which use D - 1 + 4L = 575, and no test checks that figure. We found this by
-  reasoning.
 * grant_waits sees fills and B responses, not the memory port's grants. Its bounds lie far above
   the waits it sees, so it catches only a gross starvation. Tenants 1 to 3 keep many requests in
   the block, which the conditions of B\ :sub:`t` on the other tenants do not allow, so a write
