@@ -167,6 +167,9 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | A failure of any kind of a test listed in `dv/tests/known_issues.txt` counts as the known failure | The test runner matches known issues by test name only, so a hang or a data mismatch in such a test would also be reported as known |
 | Weights give their shares only while the tenants keep requests waiting at the memory port | Tenants limited by their own requests in flight (for example four 16-line reads each with the DRAM's read data channel the bottleneck) share by what they keep in flight, 24.70, 25.22, 25.06 and 25.02 % at weights 1, 2, 3 and 4, and 24.27, 25.33, 25.33 and 25.07 % with four 16-line writes each at a write latency of about 500 cycles; at weights 15, 1, 1, 1 with four reads and four writes in flight per tenant, tenant 0 gets 67.60 % against the 83.33 % of its weight (memport.rst, Tenant arbitration and Verification; phases `flight`, `wlong` and `mixed15` of `tb_memport`, `make test-memport`; design-review findings 55 and 74) |
 | The hot unit's unit test `reserve` misses its own bound | On this tree the simulator's seed 4 saw 205 cycles against 200, and the other seven runs of `make test-hot` stayed at 190 or below. The bound counts the R data of the reads in flight when the read starts, but the testbench's memory returns a beat of any due burst at random, so it has no finite worst case; a memory model that returns bursts in grant order is needed before the bound can be derived |
+| No test forces the two rarest cases of a hold: an old-line answer of a held tenant that arrives after the hold has ended, and an old-line request waiting to be handed over in the hold's first cycle | The assertions `a_old_expected` and `a_held_no_old` check both in every run, and `held_partial` in `tb_hot` and `held_stress` (top level) run holds with old-line reads out, but no run is known to have met either case (doc/design_review.rst, findings 94 and 95) |
+| The top-level held tests judge a hold from the ports only | `held_stress` counts writes that waited on a late entry fill, but cannot show how often a tenant was held or how many lines went again; `tb_hot` checks those inside the unit (doc/test_plan.rst) |
+| A held tenant's partial lines wait until every old-line read it had out before the hold has come back | The answers of those reads are thrown away, and a new old-line read of the tenant could otherwise meet one of them; the wait can take the tenant's turn at the memory port (doc/hot_codec.rst, Known limits) |
 | A write gather of a request that overflows is not closed at once | That request's last response can come up to 256 cycles late (doc/hot_codec.rst, Known limits) |
 | The memory port's per-channel borrow pointers have no test of their own | Only `a_two_level_equal` in `tb_memport` checks the borrower order; the grant proof takes the weights as fixed before the wait, and a weight write is checked in simulation only (phase `clamp`) |
 | The memory port's grant bound holds per tenant, not per request | A tenant's own write grants draw on the deficit its reads need; the fill bound assumes the tenant has no write waiting at the port |
