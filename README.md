@@ -106,13 +106,15 @@ routed `imc_cold`.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Idle hot-read hit, cycles added to the DRAM model's 64 | 15 | at most 16 | `make measure-latency` (also in `make test`) |
-| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.23, 24.92, 24.92, 24.93 % of 39,349 beats | 25 % +/- 3 % each | `make measure-share` |
+| Share of memory-port beats, four tenants saturating random reads, equal weights, 100,000 cycles | 25.00, 25.01, 25.01, 24.99 % of 58,999 beats | 25 % +/- 3 % each | `make measure-share` |
 | Shares of memory-port beats at weights 1, 2, 3 and 4, every tenant keeping ten 16-line reads outstanding, ARREADY high in 3 % of cycles, 26,000 cycles | seed 1: 10.03, 19.98, 30.64, 39.34 %; seeds 2 to 4 give tenant 3 37.28, 39.52 and 38.62 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_reads`, seeds 1 to 4) |
-| The same with half the requests 16-line full-strobe writes, ARREADY and AWREADY high in 12 % of cycles, 40,000 cycles | 9.91, 20.13, 30.28, 39.68 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_mixed`) |
-| The same weights with forty one-line reads outstanding per tenant, ARREADY high in 20 % of cycles, 30,000 cycles | 10.31, 20.13, 29.50, 40.07 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_lines`) |
-| The same with 4-line reads, ARREADY high in 10 % of cycles | 10.09, 19.54, 30.04, 40.33 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_short`) |
-| Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 30.63, 30.09, 30.16 % (tenant 0 9.12 %, 655 promotions skipped); the others take what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
-| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 21.75, 21.72, 21.86 % (not met, listed; tenant 0 34.67 %, of which 10,278 background beats; 25 promotions, 31 demotions, 61 promotions skipped); tenants 1 to 3 moved 10,255 to 10,317 beats each, more than in `make measure-share`, on a port carrying 0.47 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
+| The same with half the requests 16-line full-strobe writes, ARREADY and AWREADY high in 12 % of cycles, 40,000 cycles | 10.19, 19.72, 30.09, 39.99 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_mixed`) |
+| The same weights with forty one-line reads outstanding per tenant, ARREADY high in 20 % of cycles, 30,000 cycles | 9.68, 19.09, 29.18, 42.05 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_lines`) |
+| The same one-line reads, read latency 24 to 40 cycles, ARREADY high in 55, 70 and 90 % of cycles (0.55, 0.70 and 0.90 beats per cycle, an address taken in every cycle with ARREADY high), 60,000 cycles | 9.98, 19.96, 30.26, 39.80 %; 10.70, 19.85, 29.91, 39.53 %; 10.27, 20.32, 30.84, 38.56 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_lines_port`, `weighted_lines_port70`, `weighted_lines_port90`) |
+| The same at ARREADY 95 % (0.95 beats per cycle) | 11.41, 22.62, 33.73, 32.24 % (not met, listed) | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_lines_port95`) |
+| The same with 4-line reads, ARREADY high in 10 % of cycles | 9.82, 19.53, 30.30, 40.35 % | 10, 20, 30, 40 % +/- 3 | `make measure-weights` (`weighted_short`) |
+| Shares of tenants 1 to 3 while tenant 0 also reads COLD pages at its quota, so its promotions are skipped | 31.43, 31.43, 31.45 % (tenant 0 5.69 %, 653 promotions skipped); the others take what tenant 0 leaves | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-share` |
+| Shares of tenants 1 to 3 while tenant 0 at its quota has its promotions succeed and its pages demoted every epoch | 25.16, 25.32, 25.13 % (tenant 0 24.38 %; 28 promotions, 30 demotions, 66 promotions skipped; 10,250 background beats), on a port carrying 0.67 beats per cycle | each within 5 % of 25 % (at least 23.75 %) | `make measure-churn-promote` |
 | Epoch scan of four 16 GiB partitions (one page short in the last, from the width of PART_LIMIT) | walk with no candidate region 4,108 cycles; 8 candidate regions, entries cached, 4,539; 256 candidate regions with 256 demotions, 306,885 cached and 314,904 not cached | the specification's formula (4,768; 294,752; 299,040) | `make measure-scan` |
 | Rewrite job of a 4 KB page (1 KB relaid out as raw 4 KB), default BG_SHARE, no host traffic | 404 cycles per page; its background traffic spans 552 cycles for 17 R and 65 W beats, and the 64 W beats of the new chunk take 64 cycles | none stated | `make measure-job-rate` |
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
