@@ -104,9 +104,9 @@ are left that close to the clock changes from run to run, and a small change in 
 paths of another by a hundred ps or more. We therefore build every path between registers as if
 it were 10% longer (``SYNTH_DERATE``), which leaves room for the wire loads of the unbuffered
 netlist. The clock and the constraints stay as they are, and the netlist is still timed against
-3,125 ps. With the derate the whole design meets the clock with +36.5 ps in both timings, and
-without it misses by 243.9 ps (``make synth`` and ``make synth SYNTH_DERATE=0``). The derate costs
-0.13% of the area (205,997.4 um2 against 205,726.5 um2).
+3,125 ps. With the derate the whole design meets the clock with +52.2 ps in both timings, and
+without it misses by 427.7 ps (``make synth`` and ``make synth SYNTH_DERATE=0``). The derate costs
+0.13% of the area (214,499.1 um2 against 214,226.0 um2).
 
 Constraints
 -----------
@@ -148,9 +148,11 @@ with their slack in the whole design.
 Results
 -------
 
-Every run below was made on commit 54639c6, the final tree. ``make synth`` ran with
-``SYNTH_THREADS=3``, and ``make synth SYNTH_DERATE=0`` and both runs of ``make synth-units`` with
-``SYNTH_THREADS=2``. The same inputs give the same netlist at any number of threads. The rows
+The rows of ``imc_hot``, ``imc_xlat``, ``imc_ingress`` and ``imc_top`` were run on the final tree,
+and the others on commit 54639c6, whose RTL of those units is that of the final tree. ``make
+synth`` ran with ``SYNTH_THREADS=3``, both with and without the derate, and the units with
+``SYNTH_THREADS=2`` (``make synth-unit UNIT=name`` for the three units of the final tree, ``make
+synth-units`` for the others). The same inputs give the same netlist at any number of threads. The rows
 marked "off" come from the same targets with ``SYNTH_DERATE=0 SYNTH_OUT=build/syn-noderate``, and
 the others from the default derate of 10%. "Run's report" gives the worst slack and the number of
 failing endpoints in the synthesis run's own report, "Timed again" the same for the written
@@ -158,30 +160,30 @@ netlist timed again with wire loads, and "Without wires" the same for both netli
 loads, which agree. Every run gave eight warnings, four in each timing, all of them the note that
 the port delays take the ideal clock edge at their reference pin (Constraints above).
 
-=========== ====== ======= ========= ====== ============== ============== ============= ======== ==========================================
-Top         Derate Cells   Registers Macros Run's report   Timed again    Without wires Layout   Measured by
-                                                                                        estimate
-=========== ====== ======= ========= ====== ============== ============== ============= ======== ==========================================
-imc_alloc   10%    30,002  6,978     0      +251.4 ps, 0   +251.4 ps, 0   +461.4 ps, 0  +4 ps    ``make synth-units``
-imc_alloc   off    30,069  6,978     0      +97.8 ps, 0    +97.8 ps, 0    +384.6 ps, 0  +75 ps   ``make synth-units SYNTH_DERATE=0``
-imc_memport 10%    28,509  5,919     0      +308.6 ps, 0   +255.5 ps, 0   +404.6 ps, 0  -8 ps    ``make synth-units``
-imc_memport off    27,441  5,919     0      -33.5 ps, 13   -87.3 ps, 95   +194.7 ps, 0  +31 ps   ``make synth-units SYNTH_DERATE=0``
-imc_regs    10%    30,895  6,804     0      +440.1 ps, 0   +237.4 ps, 0   +528.5 ps, 0  +29 ps   ``make synth-units``
-imc_regs    off    33,033  6,804     0      +246.6 ps, 0   +157.4 ps, 0   +510.7 ps, 0  +38 ps   ``make synth-units SYNTH_DERATE=0``
-imc_hot     10%    173,493 38,112    25     +135.1 ps, 0   +134.1 ps, 0   +618.1 ps, 0  +10 ps   ``make synth-units``
-imc_hot     off    173,902 38,112    25     -102.8 ps, 64  -192.3 ps, 134 +337.2 ps, 0  +26 ps   ``make synth-units SYNTH_DERATE=0``
-imc_xlat    10%    137,213 34,878    4      +191.6 ps, 0   +191.6 ps, 0   +529.1 ps, 0  +9 ps    ``make synth-units``
-imc_xlat    off    137,086 34,878    4      +67.6 ps, 0    +66.7 ps, 0    +447.3 ps, 0  +4 ps    ``make synth-units SYNTH_DERATE=0``
-imc_cold    10%    230,797 50,716    56     +130.0 ps, 0   -64.3 ps, 89   +795.1 ps, 0  +12 ps   ``make synth-units``
-imc_cold    off    230,928 50,716    56     +103.6 ps, 0   +103.6 ps, 0   +647.3 ps, 0  +69 ps   ``make synth-units SYNTH_DERATE=0``
-imc_ingress 10%    200,017 28,317    68     +76.1 ps, 0    +76.1 ps, 0    +506.6 ps, 0  +16 ps   ``make synth-units``
-imc_ingress off    199,511 28,317    68     -119.3 ps, 59  -119.3 ps, 59  +431.5 ps, 0  +59 ps   ``make synth-units SYNTH_DERATE=0``
-imc_migrate 10%    382,469 87,038    136    +109.4 ps, 0   +109.4 ps, 0   +665.5 ps, 0  +134 ps  ``make synth-units``
-imc_migrate off    382,712 87,038    136    -150.9 ps, 178 -152.5 ps, 178 +461.1 ps, 0  +88 ps   ``make synth-units SYNTH_DERATE=0``
-imc_top     10%    972,251 204,554   233    +36.5 ps, 0    +36.5 ps, 0    +517.5 ps, 0  +11 ps   ``make synth``
-imc_top     off    969,142 204,554   233    -243.9 ps,     -243.9 ps,     +417.8 ps, 0  +10 ps   ``make synth SYNTH_DERATE=0``
-                                            2,129          2,131
-=========== ====== ======= ========= ====== ============== ============== ============= ======== ==========================================
+=========== ====== ========= ========= ====== ============== ============== ============= ======== ===============================================
+Top         Derate Cells     Registers Macros Run's report   Timed again    Without wires Layout   Measured by
+                                                                                          estimate
+=========== ====== ========= ========= ====== ============== ============== ============= ======== ===============================================
+imc_alloc   10%    30,002    6,978     0      +251.4 ps, 0   +251.4 ps, 0   +461.4 ps, 0  +4 ps    ``make synth-units``
+imc_alloc   off    30,069    6,978     0      +97.8 ps, 0    +97.8 ps, 0    +384.6 ps, 0  +75 ps   ``make synth-units SYNTH_DERATE=0``
+imc_memport 10%    28,509    5,919     0      +308.6 ps, 0   +255.5 ps, 0   +404.6 ps, 0  -8 ps    ``make synth-units``
+imc_memport off    27,441    5,919     0      -33.5 ps, 13   -87.3 ps, 95   +194.7 ps, 0  +31 ps   ``make synth-units SYNTH_DERATE=0``
+imc_regs    10%    30,895    6,804     0      +440.1 ps, 0   +237.4 ps, 0   +528.5 ps, 0  +29 ps   ``make synth-units``
+imc_regs    off    33,033    6,804     0      +246.6 ps, 0   +157.4 ps, 0   +510.7 ps, 0  +38 ps   ``make synth-units SYNTH_DERATE=0``
+imc_hot     10%    234,912   47,348    25     +190.1 ps, 0   +190.1 ps, 0   +700.4 ps, 0  +79 ps   ``make synth-unit UNIT=hot``
+imc_hot     off    234,107   47,348    25     -35.4 ps, 3    -35.4 ps, 3    +464.3 ps, 0  +23 ps   ``make synth-unit UNIT=hot SYNTH_DERATE=0``
+imc_xlat    10%    136,922   34,882    4      +238.3 ps, 0   +201.9 ps, 0   +476.3 ps, 0  +22 ps   ``make synth-unit UNIT=xlat``
+imc_xlat    off    136,578   34,882    4      +44.0 ps, 0    -28.9 ps, 17   +348.2 ps, 0  +7 ps    ``make synth-unit UNIT=xlat SYNTH_DERATE=0``
+imc_cold    10%    230,797   50,716    56     +130.0 ps, 0   -64.3 ps, 89   +795.1 ps, 0  +12 ps   ``make synth-units``
+imc_cold    off    230,928   50,716    56     +103.6 ps, 0   +103.6 ps, 0   +647.3 ps, 0  +69 ps   ``make synth-units SYNTH_DERATE=0``
+imc_ingress 10%    199,774   28,317    68     +139.1 ps, 0   +139.1 ps, 0   +483.8 ps, 0  +32 ps   ``make synth-unit UNIT=ingress``
+imc_ingress off    199,730   28,317    68     -268.8 ps, 161 -268.8 ps, 161 +450.2 ps, 0  +9 ps    ``make synth-unit UNIT=ingress SYNTH_DERATE=0``
+imc_migrate 10%    382,469   87,038    136    +109.4 ps, 0   +109.4 ps, 0   +665.5 ps, 0  +134 ps  ``make synth-units``
+imc_migrate off    382,712   87,038    136    -150.9 ps, 178 -152.5 ps, 178 +461.1 ps, 0  +88 ps   ``make synth-units SYNTH_DERATE=0``
+imc_top     10%    1,033,447 213,849   233    +53.9 ps, 0    +52.2 ps, 0    +515.5 ps, 0  +92 ps   ``make synth``
+imc_top     off    1,031,952 213,849   233    -427.7 ps,     -427.7 ps,     +197.4 ps, 0  +11 ps   ``make synth SYNTH_DERATE=0``
+                                              4,190          6,503
+=========== ====== ========= ========= ====== ============== ============== ============= ======== ===============================================
 
 The whole design holds ``imc_cold`` inside ``imc_migrate``, so the cold codec appears in three
 rows. The macros are 16 ``fakeregfile_128x64`` with 9 ``fakeregfile_64x64`` in ``imc_hot``,
@@ -195,7 +197,7 @@ Failing paths
 
 With the derate every top meets the clock in both timings, with and without wire loads, except
 ``imc_cold`` alone, whose written netlist misses when it is timed again. Without the derate the
-whole design and four units miss, all of them with wire loads only. The first two paths below
+whole design and five units miss, all of them with wire loads only. The first two paths below
 used to fail and now meet.
 
 **Write stage of the hot beat store**
@@ -210,9 +212,9 @@ The store's write port now has a register stage (Hot codec, Use in the hot unit)
 decision ends at flops. The mask is held as one bit per data byte and one per strobe. Slot strobes
 come in groups of 16 bytes or more, so synthesis would join the mask flops of each group and leave
 one flop to drive 144 pins again. The mask flops are therefore kept apart in the RTL, and each
-drives at most eight pins. In the whole design the mask pins have +2,654.1 ps in the written
-netlist timed again and +2,686.8 ps without wire loads, and the inputs of the stage's flops have
-+873.2 ps or more (``make synth``), or +767.4 ps or more without the derate.
+drives at most eight pins. In the whole design the pins of the store's macros have +1,673.6 ps or
+more in the written netlist timed again and +1,954.1 ps without wire loads (``make synth``), and
++1,680.3 ps without the derate.
 
 **Head registers of the commit queues**
 
@@ -225,17 +227,20 @@ the write burst entries, and the whole design missed there by 515.1 ps on 1,974 
 Each tenant's oldest line now sits in a head register with its metadata (Hot codec, Use in the hot
 unit), so the write rules start from flops. An open gather also copies its fields into its write
 burst entry in every cycle, so the close of a gather only moves the entry's state. The paths from
-the head registers (``u_hot.u_commit.lane_head_r``) into the write burst table have +183.9 ps or
-more with the derate (``make synth``). Without the derate 2 endpoints of
-``u_burst.closed_beats_r`` still miss from them, by 67.1 ps (see below).
+the head registers (``u_hot.u_commit.lane_head_r``) into the write burst entries have +65.6 ps or
+more with the derate (``make synth``). Without the derate 62 endpoints of ``u_burst`` miss from
+them, by up to 171.5 ps (see below).
 
 **Whole design without the derate** (``make synth SYNTH_DERATE=0``)
 
-The written netlist timed again misses by 243.9 ps on 2,131 of 234,126 endpoints, and the run's
-own report gives the same worst slack on 2,129. Without wire loads the design meets with
-+417.8 ps, and the layout estimate with +10 ps, so every miss comes from the loads of nets that
-layout is expected to buffer. Nine in ten failing endpoints start at a read generator's line
-position in the hot read scheduler. The failing endpoints fall into these groups:
+The written netlist timed again misses by 427.7 ps on 6,503 of 243,423 endpoints, and the run's
+own report gives the same worst slack on 4,190. Without wire loads the design meets with
++197.4 ps, and the layout estimate with +11 ps, so every miss comes from the loads of nets that
+layout is expected to buffer. The failing endpoints lie in five units, and the groups below hold
+most of them (the rest miss by less than 90 ps). The memory port's read admission flop and the
+read paths of the translation cache's tags miss here although their RTL is that of commit
+54639c6, where they met or missed by at most 55.0 ps. The hot read generators' paths into the
+burst table were the largest group there too.
 
 .. list-table::
    :header-rows: 1
@@ -245,60 +250,58 @@ position in the hot read scheduler. The failing endpoints fall into these groups
      - End
      - Slack
      - Endpoints
-   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
-     - ``u_hot.u_rd_sched.bursts_r``
-     - -243.9 ps
-     - 1,907
+   * - ``u_memport.u_limiter.rd_admit_r``
+     - ``u_migrate.g_job[*].u_job.u_load.beats_out_r``
+     - -427.7 ps
+     - 16
+   * - ``u_memport.u_limiter.rd_admit_r``
+     - ``u_memport.u_rd_route.slot_r``
+     - -281.1 ps
+     - 960
+   * - ``u_memport.u_limiter.rd_admit_r``
+     - ``u_memport.u_rd_pool.busy_r``
+     - -277.5 ps
+     - 64
+   * - ``u_memport.u_limiter.rd_admit_r``
+     - ``u_xlat.u_mshr.state_r``
+     - -270.8 ps
+     - 22
    * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
      - ``u_hot.u_rd_sched.beats_used_r``
-     - -241.9 ps
+     - -244.9 ps
      - 19
+   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
+     - ``u_hot.u_rd_sched.bursts_r``
+     - -197.5 ps
+     - 2,048
+   * - ``u_hot.u_commit.lane_head_r``
+     - ``u_hot.u_commit.u_burst`` (counts, beats, state)
+     - -171.5 ps
+     - 62
+   * - ``u_ingress.g_port[*].u_rsp.u_rd_pick.last_r``
+     - read buffer macros ``u_ingress.u_bufs``
+     - -154.9 ps
+     - 56
    * - ``u_migrate.g_job[*].u_job.u_load.u_dec.s1_halves_r``
      - ``u_migrate.g_job[*].u_job.u_load.u_dec.o_line``
-     - -122.5 ps
-     - 11
+     - -149.1 ps
+     - 15
    * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
-     - ``u_hot.u_rd_sched.bursts_used_r``
-     - -115.2 ps
-     - 8
-   * - ``u_hot.u_rd_data.u_dec.s1_halves_r``
-     - ``u_hot.u_rd_data.u_dec.o_line``
-     - -74.7 ps
-     - 4
-   * - ``u_hot.u_reqs.info_r``
-     - ``u_hot.u_wr_seq.cur_line_r`` and ``cur_buf_r``
-     - -69.5 ps
-     - 9
-   * - ``u_hot.u_commit.lane_head_r``
-     - ``u_hot.u_commit.u_burst.closed_beats_r``
-     - -67.1 ps
-     - 2
-   * - ``u_memport.u_limiter.wr_admit_r``
-     - ``u_memport.u_rd_pool.busy_r``
-     - -55.0 ps
-     - 4
-   * - ``u_memport.u_limiter.wr_admit_r``
-     - ``u_memport.u_rd_route.slot_r``
-     - -50.7 ps
-     - 85
+     - ``u_hot.u_rd_sched.g_gen[*].u_gen.next_r``
+     - -110.0 ps
+     - 127
    * - ``u_migrate.u_cold.g_lane[*].u_dec.u_parser.in_token_r``
      - ``u_migrate.u_cold.g_lane[*].u_dec.u_parser.window_r``
-     - -38.1 ps
-     - 65
-   * - ``u_hot.u_reqs.info_r``
-     - ``u_hot.u_reqs.wr_pending_r``
-     - -26.3 ps
-     - 2
-   * - ``u_hot.u_rd_sched.g_gen[*].u_gen.cur_line_r``
-     - ``u_hot.u_rd_sched.g_gen[*].u_gen.o_mem_rd``
-     - -24.1 ps
-     - 14
-   * - ``u_memport.u_limiter.wr_admit_r``
-     - ``u_migrate.g_job[*].u_job.u_load.beats_out_r``
-     - -11.5 ps
-     - 1
-
-With the derate the cold parser windows of the whole design have +82.7 ps (``make synth``).
+     - -97.9 ps
+     - 128
+   * - ``u_hot.u_commit.lane_head_r``
+     - ``u_hot.u_commit.lane_head_r``
+     - -96.5 ps
+     - 269
+   * - ``u_xlat.s1_r``
+     - ``u_xlat.u_tags.tag_r`` and ``valid_r``
+     - -91.1 ps
+     - 2,185
 
 **imc_cold alone with the derate** (``make synth-units``)
 
@@ -309,7 +312,7 @@ of the same lane and one in the copy stage select ``u_copy.b_sel_r`` (-9.5 ps). 
 report times ``window_r[10]`` from another start, with +214.2 ps. The start flop drives 124 loads,
 and the path passes nets of up to 487 loads, which layout is expected to buffer. Without wire
 loads the unit meets with +795.1 ps. The same RTL meets with the derate in ``imc_migrate``
-(+109.4 ps) and in the whole design (+82.7 ps or more at the parser windows).
+(+109.4 ps) and in the whole design (+150.1 ps or more at the parser windows).
 
 **Units without the derate** (``make synth-units SYNTH_DERATE=0``)
 
@@ -332,16 +335,19 @@ the worst slack at the same endpoints in ``make synth SYNTH_DERATE=0``.
      - +103.6 ps at ``u_wr_path.slot_r``. The read slot table and pool miss there from
        ``wr_admit_r`` (above)
    * - ``imc_hot``
-     - -192.3 ps on 134 (-102.8 ps on 64)
-     - 125 from ``i_req`` into the exception map of a read generator,
-       ``u_rd_sched.g_gen[*].u_gen.cur_exc_map_r``, 8 in the second stage of the read decoder
-       (-102.8 ps) and one from a read generator into ``u_rd_sched.beats_used_r`` (-22.1 ps)
-     - +344.4 ps at the exception maps. The other two paths miss there too (above)
+     - -35.4 ps on 3 (the same)
+     - From a read generator's line position ``u_rd_sched.g_gen[*].u_gen.cur_line_r`` into the
+       burst table ``u_rd_sched.bursts_r`` (one) and ``u_rd_sched.beats_used_r`` (two)
+     - -197.5 ps and -244.9 ps (above)
+   * - ``imc_xlat``
+     - -28.9 ps on 17 (+44.0 ps, none)
+     - All from the first lookup stage ``s1_r`` into the dirty bits ``u_tags.dirty_r``
+     - +205.0 ps
    * - ``imc_ingress``
-     - -119.3 ps on 59 (the same)
+     - -268.8 ps on 161 (the same)
      - All from ``i_shared_trk_cap`` into ``u_front.g_port[*].entry_r``. That input is a flop of
        ``imc_regs`` at the top
-     - +88.4 ps
+     - -26.7 ps
    * - ``imc_migrate``
      - -152.5 ps on 178 (-150.9 ps on 178)
      - All in the parsers of its cold codec, from ``u_cold.g_lane[*].u_dec.u_parser.in_token_r``
@@ -527,9 +533,11 @@ alloc" PNR_CORES=2`` on commit 6b85fde, whose RTL of both units, package, constr
 settings are those of the final tree. The two units were laid out at once with two threads each,
 in 261 s (``imc_memport``) and 266 s (``imc_alloc``). The row of ``imc_regs`` comes from one run
 of ``make pnr PNR_UNITS="alloc regs" PNR_PARALLEL=1`` on commit e955fa9 (606 s for both units, at
-load averages of 0.5 to 10). Those of ``imc_ingress`` and ``imc_cold`` come from ``make pnr-unit``
-on the tree before it (load averages of 1 to 36). The sources of these three units are the same on
-the final tree, and the package changed since only in parts that they do not use.
+load averages of 0.5 to 10), and that of ``imc_cold`` from ``make pnr-unit`` on the tree before it
+(load averages of 1 to 36). The sources of these units are the same on the final tree, and the
+package changed since only in parts that they do not use. The row of ``imc_ingress`` comes from
+``make pnr PNR_UNITS="ingress" PNR_CORES=2`` on the final tree, whose ingress now offers dispatches
+only to tenants with room in the translation cache (446 s, beside two whole-design synthesis runs).
 
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ======================================
 Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   Unrouted Minutes Measured by
@@ -538,7 +546,7 @@ Unit            Cells   Area     Util  WC setup WC hold BC setup BC hold DRC   U
 ``imc_memport`` 35,751  4,496    51.9  +246.4   +7.0    +622.9   +3.8    0     0        4       ``make pnr PNR_UNITS="memport alloc"``
 ``imc_regs``    33,451  4,477    47.8  +463.9   +26.5   +738.8   +14.8   0     0        5       ``make pnr PNR_UNITS="alloc regs"``
 ``imc_alloc``   34,195  4,796    49.0  +557.9   +16.2   +810.7   +5.9    0     0        4       ``make pnr PNR_UNITS="memport alloc"``
-``imc_ingress`` 59,203  22,760   47.5  +637.7   +13.7   +800.4   +6.5    0     0        11      ``make pnr-unit UNIT=ingress``
+``imc_ingress`` 57,928  22,755   47.7  +696.7   +21.3   +852.1   +11.0   0     0        7       ``make pnr PNR_UNITS="ingress"``
 ``imc_cold``    not met                                                  620   unknown  8       ``make pnr-unit UNIT=cold``
 =============== ======= ======== ===== ======== ======= ======== ======= ===== ======== ======= ======================================
 
@@ -546,8 +554,9 @@ On an earlier tree ``make pnr`` ran all five units in one call, two at a time, i
 17 minutes), and failed on ``imc_cold`` alone. It has not been run in one call on the final tree.
 
 Every unit but ``imc_cold`` met every check. Hold repair added 1,100 buffers in ``imc_memport``,
-322 in ``imc_alloc``, 318 in ``imc_regs``, whose clock tree has 5.8 ps of skew, and 1,902 in
-``imc_ingress``, whose tree has 282 ps of skew among its 68 macros. The cells column counts these
+322 in ``imc_alloc``, 318 in ``imc_regs``, whose clock tree has 5.8 ps of skew, and 2,768 in
+``imc_ingress`` (663 after the clock tree and 2,105 after global routing), whose tree has 301 ps
+of skew among its 68 macros. The cells column counts these
 buffers and those of the other repairs. The area of ``imc_ingress`` includes its macros.
 
 ``imc_cold`` has not closed in three runs. The first two met setup and hold after global
@@ -578,9 +587,10 @@ Synthesis does not time hold, so the minimum delays and the hold uncertainty are
 layout, unit by unit (Layout above). The layout of ``imc_xlat``, ``imc_hot``, ``imc_migrate``
 and of the whole block has not been run, nor has any netlist simulation with timing.
 
-``make pnr`` has not been run in one call on the final tree. ``imc_memport`` and ``imc_alloc``
-were laid out on commit 6b85fde, and ``imc_regs``, ``imc_ingress`` and ``imc_cold`` on the earlier
-trees named under Routed figures, whose sources of these units are those of the final tree.
+``make pnr`` has not been run in one call on the final tree. ``imc_ingress`` was laid out on the
+final tree, ``imc_memport`` and ``imc_alloc`` on commit 6b85fde, and ``imc_regs`` and ``imc_cold``
+on the earlier trees named under Routed figures, whose sources of these units are those of the
+final tree.
 
 Checks after synthesis and layout
 ---------------------------------
@@ -718,17 +728,17 @@ imc_ingress    TRACKERS=8,       equivalent  119 s      earlier ``make equiv UNI
                RESERVED=1                                       PARAMS="TRACKERS=8 RESERVED=1" ...``
 ============== ================= =========== ========== ======= =======================================
 
-The gate-level tests and the reset from x below ran on commit 54639c6 with the netlist of ``make
-synth`` on that tree (972,251 cells, 233 macros), every flop and macro word starting at x. In the
-RTL (``make test-top`` with the same two tests) ``partition`` runs 68,456 cycles and
-``cold_read`` 17,051, with 125 memory reads and 134 writes.
+The gate-level tests and the reset from x below ran on the final tree with the netlist of ``make
+synth`` (1,033,447 cells, 233 macros), every flop and macro word starting at x, beside other runs
+on the same machine. In the RTL (``make test-top`` with the same two tests) ``partition`` runs
+62,467 cycles and ``cold_read`` 17,051, with 125 memory reads and 134 writes.
 
 =========================== ==== ======= ========= =========== =====================================
 Test                        Seed Cycles  Result    Wall clock  Measured by
 =========================== ==== ======= ========= =========== =====================================
-``partition``               1    68,456  passed    298 s       ``make gate-test``
-``cold_read``               1    17,051  passed    38 s        ``make gate-test``
-reset from x                none 2,020   passed    11 s        ``make gate-reset``
+``partition``               1    62,467  passed    473 s       ``make gate-test``
+``cold_read``               1    17,051  passed    133 s       ``make gate-test``
+reset from x                none 2,020   passed    12 s        ``make gate-reset``
 =========================== ==== ======= ========= =========== =====================================
 
 Both tests ran the same number of cycles on the netlist as in the RTL, and their DRAM images
