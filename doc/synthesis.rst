@@ -491,7 +491,7 @@ Unit             Shipped size    Parameters                 Cells     Reason
 ``imc_memport``  same            none                       28,509    Under 40,000 cells
 ``imc_regs``     same            none                       30,895    Under 40,000 cells
 ``imc_alloc``    same            none                       30,002    Under 40,000 cells
-``imc_ingress``  200,017 cells   ``TRACKERS=8 RESERVED=1``  44,208    The trackers are the part that
+``imc_ingress``  199,774 cells   ``TRACKERS=8 RESERVED=1``  42,755    The trackers are the part that
                                                                       scales. Eight keep one reserved
                                                                       tracker per tenant and four shared
                                                                       ones, so the shared cap paths stay.
@@ -503,10 +503,10 @@ Unit             Shipped size    Parameters                 Cells     Reason
                                                                       lane, the smallest build. The lanes
                                                                       are alike and share only the start
                                                                       inputs
-``imc_xlat``     137,213 cells   not laid out                         Its top has no size parameter. Its
+``imc_xlat``     136,922 cells   not laid out                         Its top has no size parameter. Its
                                                                       sets and ways are package constants
                                                                       that set widths across the unit
-``imc_hot``      173,493 cells   not laid out                         Its top has no size parameter, and
+``imc_hot``      234,912 cells   not laid out                         Its top has no size parameter, and
                                                                       the tenant count is a package
                                                                       constant
 ``imc_migrate``  382,469 cells   not laid out                         Its top has no size parameter, and it

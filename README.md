@@ -122,26 +122,26 @@ routed `imc_cold`.
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
 | Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.8 % of lines, 97.2 % of branches | 90 % each | `make coverage` |
 | Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 102 runs | 50 of 50 | every one | `make coverage` |
-| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (972,251 cells, 233 macros), over the run's own timing and the written netlist timed again | +36.5 ps, none of 234,126 endpoints failing in either timing | 0 | `make synth` |
-| The same without wire loads | +517.5 ps | 0 | `make synth` |
-| The same with estimated wire loads and no derate | -243.9 ps (2,131 of 234,126 endpoints, listed) | 0 | `make synth SYNTH_DERATE=0` |
+| Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (1,033,447 cells, 233 macros), over the run's own timing and the written netlist timed again | +52.2 ps, none of 243,423 endpoints failing in either timing | 0 | `make synth` |
+| The same without wire loads | +515.5 ps | 0 | `make synth` |
+| The same with estimated wire loads and no derate | -427.7 ps (6,503 of 243,423 endpoints, listed) | 0 | `make synth SYNTH_DERATE=0` |
 | Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +246.4 / +622.9 ps, hold +7.0 / +3.8 ps, 0, 0 (35,751 cells, 4,496 um2, 51.9 %, 4 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="memport alloc"` |
 | The same, `imc_alloc` at its shipped size | setup +557.9 / +810.7 ps, hold +16.2 / +5.9 ps, 0, 0 (34,195 cells, 4,796 um2, 49.0 %, 4 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="memport alloc"` |
-| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved (28,384 to 382,585 cells, 6 s to 184 s each) | every unit proved | `make equiv-units`, and `make equiv-synth` with `make equiv` for `imc_hot` and `imc_migrate` |
-| Equivalence of the routed netlists above to their RTL | `imc_memport` proved in 14 s, `imc_alloc` in 18 s | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
-| Top-level test `partition` on the synthesized whole design, every flop starting at x | passed, 68,456 cycles as in RTL, image clean (298 s) | passes | `make gate-test` |
-| Top-level test `cold_read` on the same netlist, every flop starting at x | passed, 17,051 cycles as in RTL (38 s) | passes | `make gate-test` |
-| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known, and the RTL without reset fails the check first (11 s) | every one known | `make gate-reset` |
+| Layout of `imc_ingress` at `TRACKERS=8 RESERVED=1` (past 40,000 cells at shipped size) | setup +696.7 / +852.1 ps, hold +21.3 / +11.0 ps, 0, 0 (57,928 cells, 22,755 um2, 47.7 %, 7 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="ingress"` |
+| Equivalence of each unit's synthesized netlist to its RTL at shipped size | EQUNITS | every unit proved | `make equiv-synth UNIT=name` with `make equiv`, and `make equiv-units` |
+| Equivalence of the routed netlists above to their RTL | EQROUTED | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
+| Top-level test `partition` on the synthesized whole design, every flop starting at x | passed, 62,467 cycles as in RTL, image clean (473 s) | passes | `make gate-test` |
+| Top-level test `cold_read` on the same netlist, every flop starting at x | passed, 17,051 cycles as in RTL (133 s) | passes | `make gate-test` |
+| Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known, and the RTL without reset fails the check first (12 s) | every one known | `make gate-reset` |
 
-The synthesis, equivalence and gate-level figures above were run on this tree's RTL. The
-layouts of `imc_memport` and `imc_alloc`, and the equivalence proofs of the six units other than
-`imc_hot` and `imc_migrate`, ran on the commit before this tree's last two RTL changes (the hot
-unit's commit-queue heads and the migration jobs' reset tenant), whose RTL of those units is the
-same. These are the only layouts run on this tree, because only those two laid-out units changed:
-the layouts of `imc_regs` and `imc_ingress` and the failed one of `imc_cold` are from earlier
-commits with the same RTL of those units, and doc/synthesis.rst (Layout) gives them with their
-commits. The layout rows give WC before BC, and the wall clock of each run on a machine shared
-with other work. `imc_xlat`, `imc_hot`, `imc_migrate` and the whole block are not laid out.
+The synthesis, gate-level and `imc_ingress` layout figures above were run on this tree, and so
+were the equivalence proofs of `imc_hot`, `imc_xlat` and `imc_ingress` and of the routed
+`imc_ingress`, the only units whose RTL changed. The layouts of `imc_memport` and `imc_alloc`, and
+the equivalence proofs of the other units, ran on earlier commits with the same RTL of those units,
+and doc/synthesis.rst gives them with their commits, as it does the layout of `imc_regs` and the
+failed one of `imc_cold`. The layout rows give WC before BC, and the wall clock of each run on a
+machine shared with other work. `imc_xlat`, `imc_hot`, `imc_migrate` and the whole block are not
+laid out.
 
 The formal proofs and their results are in doc/formal.rst (`make formal`). The responses,
 page-lock and grant-bound proofs close by induction, and the chunk-ownership proof is bounded.
@@ -159,7 +159,7 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | The checkers' deliberate test bugs S1 to S4 are not run in CI | `dv/scripts/sva_bugs.py` caught all four once by hand; it takes about 2.5 minutes |
 | The cold codec at one lane does not route | After three attempts: 620 router DRC violations on M4 and M5 in the last (23 shorts), after which the final report refused 25 touching nets and wrote no slack; the first left 478 on M4 at the pins of two macros that the placer put 2.6 um apart with their pins facing, and a second with the macros in columns left 1,319 (doc/synthesis.rst, Layout) |
 | `imc_xlat`, `imc_hot` and `imc_migrate` are not placed and routed | Each is past 40,000 cells and its top has no size parameter; their sizes are package constants that set widths across the unit, and `imc_migrate` holds a whole cold codec of four lanes |
-| `imc_ingress` and `imc_cold` are laid out above 40,000 cells | With 8 trackers `imc_ingress` has 44,208 cells, because its port fronts and buffers are about 38,000 cells alone; one lane, the smallest build of `imc_cold`, has 60,280 |
+| `imc_ingress` and `imc_cold` are laid out above 40,000 cells | With 8 trackers `imc_ingress` has 42,755 cells, because its port fronts and buffers are about 38,000 cells alone; one lane, the smallest build of `imc_cold`, has 60,280 |
 | The layout of each unit counts its port delays from the clock at one of its registers | The skew between that register and the others counts against every port path (282 ps of tree skew in `imc_ingress`, whose hold repair added 1,902 buffers); the whole block has not been laid out |
 | Cold compression one page at a time, start after the done pulses, takes up to 1,028 cycles per generated page | The drain of the last sequence adds to each page; with the early start of doc/cold_codec.rst the rate is 1,024 (`make test-cold`) |
 | One tenant alone reaches about 0.6 translation lookups per cycle | Three lookups in flight per tenant; four tenants together reach about 0.93 |
@@ -183,9 +183,9 @@ The models of the page lock protocol and their state counts are in doc/page_lock
 | Top-level test `measure_scan` is above the specification's scan-time formula | 306,885 cycles (entries cached) and 314,904 (not cached) for 256 candidate regions whose 256 demotions bound the scan, 4.1 and 5.3 % above the formula, whose demotion time D (1,130 cycles) was measured with demotions back to back (`make measure-scan`) |
 | The job-duration and parked-request bounds of the specification are derived, not measured or proven | They are far above what any test sees (a promotion 308,189,307 cycles at weights 1); `make formal` proves the background turn's (K + 1)N_t + 1 bound for a request that stays ready, and the limiter's claims are checked in simulation only (`tb_memport`) |
 | The top-level tests `job_starve_other` and `job_starve_own` do not fail on the memory port from before the background turn | No load was found that lets one tenant keep the port busy (at most about 0.46 lines per cycle), so its jobs were never held back; the turn's fault shows in `tb_memport` and in the grant proof's deliberate test bug F6 (doc/test_plan.rst) |
-| Without the derate the whole design misses the clock | -243.9 ps on 2,131 endpoints (`make synth SYNTH_DERATE=0`), 1,948 of them from the hot read generators into the read scheduler's burst table, its beat and burst counts and the generators' own state, and the rest from the memory port's write admission, the cold parsers and migration job loads, the write sequencer's start and the hot decoder, each at -122.5 ps or better. With the default derate the whole design meets. `imc_memport`, `imc_hot`, `imc_ingress` and `imc_migrate` alone also miss without the derate, by 87.3, 192.3, 119.3 and 152.5 ps (`make synth-units SYNTH_DERATE=0`) |
+| Without the derate the whole design misses the clock | -427.7 ps on 6,503 endpoints (`make synth SYNTH_DERATE=0`): 2,048 from the hot read generators into the read scheduler's burst table and more into its beat counts, about 1,100 from the memory port's read admission flop into its read slot table, pool and queue and into job and miss-register state (worst -427.7 ps), about 2,200 from the translation cache's first lookup stage into its tags (-91.1 ps or better), the hot commit stage's head registers into the write burst entries (-171.5 ps), the ingress response pick into its read buffers, and the migration decoders and cold parsers. The memory port and cache paths met or missed by at most 55.0 ps in the previous run of the same RTL of those units, so the margin moves by hundreds of ps from run to run. With the default derate the whole design meets. `imc_memport`, `imc_hot`, `imc_xlat`, `imc_ingress` and `imc_migrate` alone also miss without the derate, by 87.3, 35.4, 28.9, 268.8 and 152.5 ps (`make synth-units SYNTH_DERATE=0` for memport and migrate on an earlier commit with their RTL, `make synth-unit UNIT=name SYNTH_DERATE=0` for the others) |
 | `imc_cold` synthesized alone misses the clock when its written netlist is timed again | -64.3 ps on 89 endpoints from the copy stage's `b_pos_r` into the parser's `window_r` in one lane, where the run's own report gives +130.0 ps (`make synth-unit UNIT=cold`, new since the summary times the written netlist again). The same logic meets in the whole design (`make synth`) |
-| `imc_ingress` misses the clock as a unit without the derate | -119.3 ps from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the path meets (`make synth-units SYNTH_DERATE=0`) |
+| `imc_ingress` misses the clock as a unit without the derate | -268.8 ps on 161 endpoints from the input `i_shared_trk_cap`, which is a flop of `imc_regs` at the top level, where the same endpoints miss by 26.7 ps at most (`make synth-unit UNIT=ingress SYNTH_DERATE=0`) |
 | The bound checker's background bounds have no deliberate test bug that fires in a top-level test | With the turn removed on a copy, the top-level tests still passed, because no top-level load holds a job back (as for `job_starve_other`); the turn's removal is caught by `tb_memport` and by the grant proof's F6 (`make formal`) |
 | Which job ends set a region's hot bit has no unit test of its own | The top-level scanner and cold tests exercise it; `tb_scan` drives the set lanes directly |
 | Mutant equivalence proofs use eqy | The team's equivalence tool compares netlists against RTL and was not tried on RTL pairs |
