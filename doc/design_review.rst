@@ -743,8 +743,9 @@ test does not exist yet says so.
      - A read is admitted, to an own or a shared slot, only while fewer than two reads of its
        tenant wait for its address generator, counting one admitted in the cycle before.
      - ``weighted_lines_port70`` and ``weighted_lines_port90`` (top level). No rule was changed:
-       with the room flags of finding 92 the tenants held 46 of the 64 slots on average at 0.95
-       beats per cycle in a probe, so the slots were not the limit
+       with the room flags of finding 92, an instrumented copy of the testbench running
+       ``weighted_lines_port95`` found the shared slots never all in use, so the slots were not
+       the limit
    * - 90
      - With shared write burst entries tied to entries, a tenant waiting for its turn keeps two
        shared ones once its own free, so three such tenants again hold six of the eight.
