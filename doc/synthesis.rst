@@ -685,15 +685,15 @@ requires that run to fail, so that a check which cannot see an x does not pass.
 Results
 ~~~~~~~
 
-The proofs on the final tree ran with two threads each, on a machine of 8 cores shared with other
-work, so the wall clocks are long by an unknown factor. Each wall clock is the one that
-``result.txt`` records.
+The proofs ran with two threads each, on a machine of 8 cores shared with other work (on the
+final tree beside CI and two other proofs), so the wall clocks are long by an unknown factor. Each
+wall clock is the one that ``result.txt`` records.
 
 Every netlist in the first table was written by ``make equiv-synth`` at shipped size and proved
 with the stages of that run. ``make equiv-units EQ_THREADS=2`` ran on commit 6b85fde, whose RTL of
-``imc_alloc``, ``imc_memport``, ``imc_regs``, ``imc_xlat``, ``imc_cold`` and ``imc_ingress`` is
-that of the final tree. ``imc_hot`` and ``imc_migrate`` changed after it, and their proofs ran on
-commit 54639c6 (``make equiv-synth UNIT=name`` and then ``make equiv UNIT=name
+``imc_alloc``, ``imc_memport``, ``imc_regs`` and ``imc_cold`` is that of the final tree.
+``imc_migrate`` was proved on commit 54639c6, and ``imc_hot``, ``imc_xlat`` and ``imc_ingress`` on
+the final tree (``make equiv-synth UNIT=name`` and then ``make equiv UNIT=name
 NETLIST=build/eq/synth/<name>/imc_<name>.v STAGES=build/eq/synth/<name>/stages``). Macros are
 boxes compared at their pins.
 
@@ -703,10 +703,10 @@ Unit           Cells    Macros Result      Wall clock Commit  Measured by
 imc_alloc      30,145   0      equivalent  6 s        6b85fde ``make equiv-units EQ_THREADS=2``
 imc_memport    28,384   0      equivalent  6 s        6b85fde ``make equiv-units EQ_THREADS=2``
 imc_regs       30,901   0      equivalent  6 s        6b85fde ``make equiv-units EQ_THREADS=2``
-imc_xlat       137,069  4      equivalent  55 s       6b85fde ``make equiv-units EQ_THREADS=2``
+imc_xlat       136,627  4      equivalent  536 s      final   ``make equiv-synth``, ``make equiv``
 imc_cold       230,004  56     equivalent  56 s       6b85fde ``make equiv-units EQ_THREADS=2``
-imc_ingress    199,880  68     equivalent  94 s       6b85fde ``make equiv-units EQ_THREADS=2``
-imc_hot        174,167  25     equivalent  176 s      54639c6 ``make equiv-synth``, ``make equiv``
+imc_ingress    200,558  68     equivalent  356 s      final   ``make equiv-synth``, ``make equiv``
+imc_hot        234,498  25     equivalent  2,854 s    final   ``make equiv-synth``, ``make equiv``
 imc_migrate    382,585  136    equivalent  184 s      54639c6 ``make equiv-synth``, ``make equiv``
 ============== ======== ====== =========== ========== ======= =========================================
 
@@ -714,7 +714,7 @@ The routed netlists are the ``final.v`` of each unit's layout run in the Routed 
 proved with ``make equiv UNIT=name NETLIST=build/pnr/<name>/final.v``. The routed ``imc_memport``
 and ``imc_alloc`` were proved on commit 54639c6 without stages, with two threads each. The routed
 ``imc_regs`` was proved on commit e955fa9 with the stages of its shipped-size proof, and the
-routed ``imc_ingress`` on the tree before it without stages, both with four threads. The routed
+routed ``imc_ingress`` on the final tree without stages, with two threads. The routed
 ``imc_ingress`` is built with ``TRACKERS=8 RESERVED=1``, so the same ``PARAMS`` elaborate its
 reference.
 
@@ -724,7 +724,7 @@ Unit           Size              Result      Wall clock Commit  Measured by
 imc_memport    shipped           equivalent  14 s       54639c6 ``make equiv UNIT=memport NETLIST=...``
 imc_alloc      shipped           equivalent  18 s       54639c6 ``make equiv UNIT=alloc NETLIST=...``
 imc_regs       shipped           equivalent  58 s       e955fa9 ``make equiv UNIT=regs NETLIST=...``
-imc_ingress    TRACKERS=8,       equivalent  119 s      earlier ``make equiv UNIT=ingress
+imc_ingress    TRACKERS=8,       equivalent  521 s      final   ``make equiv UNIT=ingress
                RESERVED=1                                       PARAMS="TRACKERS=8 RESERVED=1" ...``
 ============== ================= =========== ========== ======= =======================================
 
@@ -776,12 +776,12 @@ What was not run
 
 * The whole design as one equivalence proof (about 972,000 cells). The units were proved one by
   one, and the glue of ``imc_top`` between them is not proved.
-* ``make equiv-units`` on the final tree. It ran on commit 6b85fde, and the two units that changed
+* ``make equiv-units`` on the final tree. It ran on commit 6b85fde, and the units that changed
   after it were proved again one at a time.
 * Equivalence of a routed ``imc_cold`` (``LANES=1``), because its layout does not close, and of
   its synthesized netlist at that size. ``imc_hot``, ``imc_xlat`` and ``imc_migrate`` are not in
-  the layout flow's list of units, so they have no routed netlist. The routed ``imc_regs`` and
-  ``imc_ingress`` were not proved again on the final tree.
+  the layout flow's list of units, so they have no routed netlist. The routed ``imc_regs`` was not
+  proved again on the final tree.
 * A gate-level run of the routed netlists, and any run with timing (SDF).
 * The gate-level tests other than ``partition`` and ``cold_read``.
 * A trace of the final netlist from x, so the list of flops above is that of the failing run.

@@ -128,8 +128,8 @@ routed `imc_cold`.
 | Layout of `imc_memport` at its shipped size: worst setup and hold slack at WC and BC (3.125 ns), router DRC violations, unrouted nets | setup +246.4 / +622.9 ps, hold +7.0 / +3.8 ps, 0, 0 (35,751 cells, 4,496 um2, 51.9 %, 4 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="memport alloc"` |
 | The same, `imc_alloc` at its shipped size | setup +557.9 / +810.7 ps, hold +16.2 / +5.9 ps, 0, 0 (34,195 cells, 4,796 um2, 49.0 %, 4 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="memport alloc"` |
 | Layout of `imc_ingress` at `TRACKERS=8 RESERVED=1` (past 40,000 cells at shipped size) | setup +696.7 / +852.1 ps, hold +21.3 / +11.0 ps, 0, 0 (57,928 cells, 22,755 um2, 47.7 %, 7 min) | no negative slack, 0, 0 | `make pnr PNR_UNITS="ingress"` |
-| Equivalence of each unit's synthesized netlist to its RTL at shipped size | EQUNITS | every unit proved | `make equiv-synth UNIT=name` with `make equiv`, and `make equiv-units` |
-| Equivalence of the routed netlists above to their RTL | EQROUTED | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
+| Equivalence of each unit's synthesized netlist to its RTL at shipped size | all 8 units proved: `imc_hot` (234,498 cells, 2,854 s), `imc_xlat` (136,627 cells, 536 s) and `imc_ingress` (200,558 cells, 356 s) on this tree, the other five on earlier commits with the same RTL (28,384 to 382,585 cells, 6 s to 184 s each) | every unit proved | `make equiv-synth UNIT=name` with `make equiv`, and `make equiv-units` |
+| Equivalence of the routed netlists above to their RTL | `imc_ingress` (`TRACKERS=8 RESERVED=1`) proved in 521 s on this tree; `imc_memport` in 14 s and `imc_alloc` in 18 s on an earlier commit with the same RTL | every routed unit proved | `make equiv UNIT=name NETLIST=path` |
 | Top-level test `partition` on the synthesized whole design, every flop starting at x | passed, 62,467 cycles as in RTL, image clean (473 s) | passes | `make gate-test` |
 | Top-level test `cold_read` on the same netlist, every flop starting at x | passed, 17,051 cycles as in RTL (133 s) | passes | `make gate-test` |
 | Control outputs of the same netlist from x, 20 reset cycles, then 2,000 cycles idle | every one known, and the RTL without reset fails the check first (12 s) | every one known | `make gate-reset` |
