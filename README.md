@@ -255,9 +255,11 @@ took 5 minutes here, and six top-level tests in Verilator took between 2 and 37 
 | `.ci/run` (`make -j 8 --output-sync=target ci`) on a clean clone with an empty HOME, on an earlier tree | 33 m 54 s | not recorded | passed |
 | `.ci/run` on a clean clone of an earlier tree with an empty HOME | 28 m 40 s | 0.5 | passed: 13 formal runs with none failed (F5 a listed known issue), 34 mutant rows killed, 68 top-level tests in each simulator with the 5 listed known issues failing as listed |
 | `.ci/run` on a clean clone of an earlier tree with an empty HOME, shared with its sign-off runs | 48 m 45 s | about 10 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived, M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 95 top-level tests in each simulator with the one listed known issue (`weighted_mixed`) failing as listed, cover points 50 of 50, coverage 98.0 % of lines and 97.3 % of branches |
-| `.ci/run` on a clean clone of this tree's RTL and tests (commit 54639c6; later commits change documents only) with an empty HOME | 14 m 13 s | 1.0 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived; M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 102 top-level tests in each simulator with none failing, cover points 50 of 50, coverage 97.8 % of lines and 97.2 % of branches |
+| `.ci/run` on a clean clone of an earlier tree (commit 54639c6) with an empty HOME | 14 m 13 s | 1.0 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived; M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 102 top-level tests in each simulator with none failing, cover points 50 of 50, coverage 97.8 % of lines and 97.2 % of branches |
+| `.ci/run` on a clean clone of this tree's RTL and tests with an empty HOME, after a first run had failed while it shared the machine with three equivalence proofs and two syntheses (a compiler killed for memory, a proof past its time limit) | 21 m 42 s | 0.1 | passed: 14 formal runs with none failed (F5 a listed known issue), 61 mutant rows killed (M008 and M025 waived; M006, M007, M021, M031, M034 and M036 left the table because no line holds their old text), 111 top-level tests in each simulator with the one listed known issue (`weighted_lines_port95`) failing as listed, cover points 50 of 50, coverage 98.3 % of lines and 97.3 % of branches |
 
 The first run shared the machine with other work, and the second only with a testbench lint and
 two top-level tests. The third shared it with the sign-off runs of its tree and took 48 m 45 s
-against the half hour that CI aims at. The last shared it with the sign-off runs of this tree
-(whole-design and unit synthesis, two gate-level tests and three equivalence proofs).
+against the half hour that CI aims at. The fourth shared it with the sign-off runs of its tree
+(whole-design and unit synthesis, two gate-level tests and three equivalence proofs), and the last
+ran alone.
