@@ -120,8 +120,8 @@ routed `imc_cold`.
 | Cold compressor output on the generated pages against lz4 default block compression | 168,024 B against 163,928 B (1.025) | within 10 % | `make cold-size` |
 | Cold compression, cycles per 4 KB page with pages back to back (seeds 1 to 3) | 1,024 for every page | 1,024 (4 B per cycle) | `make test-cold` |
 | Cold decompression, cycles per 4 KB page (seeds 1 to 3) | mean 147.4, 153.4 and 157.4 (about 26 to 28 B per cycle), slowest page 179, 181 and 183 | 256 (16 B per cycle) for every page | `make test-cold` |
-| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 97.8 % of lines, 97.2 % of branches | 90 % each | `make coverage` |
-| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 102 runs | 50 of 50 | every one | `make coverage` |
+| Line and branch coverage of the RTL over the top-level tests in Verilator (Verilator's line and branch points, no exclusions) | 98.3 % of lines, 97.3 % of branches | 90 % each | `make coverage` |
+| Cover points of the test plan (`dv/tests/cover_points.txt`) reached by the same 112 runs | 50 of 50 | every one | `make coverage` |
 | Worst setup slack of the whole design, slow corner, 3.125 ns, estimated wire loads, paths built with a 10 % derate (1,033,447 cells, 233 macros), over the run's own timing and the written netlist timed again | +52.2 ps, none of 243,423 endpoints failing in either timing | 0 | `make synth` |
 | The same without wire loads | +515.5 ps | 0 | `make synth` |
 | The same with estimated wire loads and no derate | -427.7 ps (6,503 of 243,423 endpoints, listed) | 0 | `make synth SYNTH_DERATE=0` |
